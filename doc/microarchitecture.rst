@@ -1,0 +1,249 @@
+Handloom-TDC microarchitecture
+==============================
+
+This document is the designers' view of the block: the units, the signals
+between them and the pipeline timing they share. The externally visible
+behaviour is in the Handloom-TDC interface specification, which decides
+wherever the two disagree.
+
+Structure
+---------
+
+``hl_tdc`` contains one ``hl_reg``, one ``hl_crs``, one ``hl_channel`` per
+channel, one ``hl_mrg`` and one ``hl_dma``. ``hl_channel`` contains the channel
+pipeline ``hl_cap``, ``hl_fin`` and ``hl_chq``, which is identical for every
+channel. Nothing upstream of the queue in ``hl_chq`` ever stalls.
+
+::
+
+   tap_data --> hl_cap --> hl_fin --> hl_chq --(queue)--> hl_mrg --> hl_dma --> m_axi
+                  ^          ^  ^        ^                  ^
+                  |          |  +--------|------ hl_crs ----+ (rollover source)
+                  +----------+-----------+------ hl_reg <-- s_axil
+
+Cycles are named after the rising edge that starts them. Sample ``n`` is on
+``tap_data`` in cycle ``n``.
+
+Pipeline timing
+---------------
+
+The shared latencies are fixed in the common header and every unit meets them
+exactly, padding with registers where it has slack.
+
+=========================  =====  ===========================================================
+Macro                      Value  Meaning
+=========================  =====  ===========================================================
+``HL_CAP_LATENCY``         7      A non-held edge of sample ``n`` is on the ``hl_cap`` output
+                                  in cycle ``n + 7``, a held edge in cycle ``n + 8``
+``HL_FIN_CHOICE_STAGE``    4      An edge on the ``hl_fin`` input in cycle ``x`` reaches the
+                                  period choice in cycle ``x + 4``
+``HL_FIN_LATENCY``         8      and leaves ``hl_fin`` as a tag in cycle ``x + 8``
+``HL_WM_LAG``              32     Watermark lag in clocks, see `Watermarks`_
+``HL_LOAD_DELAY``          3      ``load_valid`` in cycle ``x`` gives sample ``x + 3`` the count
+=========================  =====  ===========================================================
+
+``hl_crs`` drives ``choice_count`` with four 46-bit copies, copy ``i`` in bits
+``46 * i`` up, where copy 0 in cycle ``m`` is the count of sample
+``m - HL_CAP_LATENCY - HL_FIN_CHOICE_STAGE`` and copy ``i`` is the count of the
+sample ``i`` earlier. A non-held edge takes copies 0 to 2 and a held edge copies
+1 to 3 for the period choice.
+
+Watermarks
+----------
+
+``hl_crs`` drives ``wm_base`` in cycle ``m`` as
+``((count of sample m) - HL_WM_LAG) * 4096`` modulo 2^58. Each ``hl_chq`` adds
+its channel's sign-extended active offset, registered, and presents the sum as
+its watermark when its queue is empty. Any tag that has not yet reached the
+queue comes from a sample taken less than ``HL_WM_LAG - 2`` clocks before, and
+its time is at least ``(C - 2) * 4096 + 1 + offset``, so the watermark is a lower
+bound of every later key. The rollover source presents ``wm_base`` too.
+
+Unit ports
+----------
+
+Every unit has ``clk`` and ``rst_n``. Units that empty on a channel soft reset
+have ``flush``, a one-clock pulse that clears every valid bit, pointer and filter
+state in that clock. ``MREC`` is ``HL_MREC_WIDTH``, the merge record
+``{tagless, loss, loss count[47:0], record[63:0]}``. Packed per-line buses hold
+line 0 in the lowest bits.
+
+hl_cap
+~~~~~~
+
+======================  ===  ========  ==========================================================
+Port                    Dir  Width     Meaning
+======================  ===  ========  ==========================================================
+``flush``               in   1         Channel soft reset
+``tap_data``            in   768       This channel's taps, line-major
+``apply_token``         in   1         Apply token from ``hl_reg``
+``pending_enable``      in   1         ``CH_CTRL.ENABLE`` of the pending set
+``table_ready``         in   1         Table reset sequence finished
+``active_version``      in   1         Channel's active table version
+``active_window``       in   32        ``W`` of each line in the active version
+``active_guard``        in   20        ``G`` of each line in the active version
+``cal_enable``          in   1         Search calibration hits on this channel
+``cal_falling``         in   1         Polarity under calibration
+``edge_valid``          out  1         Edge valid this cycle
+``edge_falling``        out  1         Polarity
+``edge_held``           out  1         Second edge of a sample, one clock late
+``edge_version``        out  1         Latched table version
+``edge_code``           out  32        Code per line
+``edge_late``           out  4         Sample-offset bit per line
+``edge_source``         out  8         Line whose code and table serve each line
+``edge_missing``        out  1         At least one line was missing
+``token_out``           out  1         Apply token, in order with the edges
+``active_enable``       out  1         Enable in force
+``miss_count``          out  2         Window misses counted this cycle (0 to 2)
+``cal_hit_valid``       out  4         Calibration hit per line
+``cal_hit_code``        out  32        Code of each hit
+``busy``                out  1         An edge or a token is inside ``hl_cap``
+======================  ===  ========  ==========================================================
+
+hl_fin
+~~~~~~
+
+======================  ===  ========  ==========================================================
+Port                    Dir  Width     Meaning
+======================  ===  ========  ==========================================================
+``flush``               in   1         Channel soft reset
+``table_reset``         in   1         Pulse: rewrite both versions with the linear table
+``edge_*``, ``token_in``  in  \-       From ``hl_cap``
+``choice_count``        in   184       From ``hl_crs``
+``pending_offset``      in   16        ``CH_OFFSET`` of the pending set
+``channel_idle``        in   1         ``CH_STATUS.IDLE`` for the offset rule
+``table_write_valid``   in   1         Host table entry write
+``window_write_valid``  in   1         Host window write
+``table_write_ready``   out  1         Write taken (also for windows)
+``table_write_line``    in   2
+``table_write_code``    in   8
+``table_write_value``   in   13
+``window_write_window`` in   8
+``window_write_guard``  in   5
+``table_swap``          in   1         Pulse: flip the active version
+``tag_valid``           out  1
+``tag_falling``         out  1
+``tag_time``            out  58
+``tag_missing``         out  1         Edge had a missing line
+``token_out``           out  1
+``offset_error``        out  1         Pulse: an apply refused an offset change
+``active_offset``       out  16
+``active_version``      out  1
+``active_window``       out  32
+``active_guard``        out  20
+``table_ready``         out  1         Reset sequence finished
+``table_busy``          out  1         Freed version still in use, or sequence running
+``busy``                out  1         An edge or a token is inside ``hl_fin``
+======================  ===  ========  ==========================================================
+
+hl_chq
+~~~~~~
+
+======================  ===  ========  ==========================================================
+Port                    Dir  Width     Meaning
+======================  ===  ========  ==========================================================
+``flush``               in   1         Channel soft reset
+``tag_*``, ``token_in``  in  \-        From ``hl_fin``
+``miss_count``          in   2         From ``hl_cap``
+``active_enable``       in   1         From ``hl_cap``
+``pending_ctrl``        in   16        ``CH_CTRL`` of the pending set
+``pending_dead_time``   in   16
+``pending_divider``     in   16
+``active_offset``       in   16        From ``hl_fin``, for the watermark
+``wm_base``             in   58        From ``hl_crs``
+``gate_levels``         in   CHANNELS  Every channel's gate level
+``gate_level``          out  1         This channel's gate level
+``queue_valid``         out  1         Head record to the merge
+``queue_ready``         in   1
+``queue_record``        out  MREC
+``queue_watermark``     out  58        Lower bound of any later key's time
+``lane_valid``          out  1         Analysis lane (undelayed)
+``lane_falling``        out  1
+``lane_time``           out  58
+``counter_select``      in   3         Counter read bus
+``counter_value``       out  48        Registered, one clock after the select
+``queue_level``         out  11
+``queue_empty``         out  1
+``loss_pending``        out  1         A run not yet reported, or a count FIFO entry
+``loss_event``          out  1         Pulse: a tag was dropped
+``miss_event``          out  1         Pulse: a window miss was counted
+``token_out``           out  1         Token has passed the last stage
+``busy``                out  1         Any tag in the filters or entry in the queue
+======================  ===  ========  ==========================================================
+
+hl_crs
+~~~~~~
+
+======================  ===  ========  ==========================================================
+``load_valid``          in   1         Accepted counter load
+``load_value``          in   46
+``choice_count``        out  184       See `Pipeline timing`_
+``wm_base``             out  58
+``coarse_count``        out  46        Count of the sample of this cycle
+``epoch``               out  32
+``rollover_valid``      out  1         Rollover marker to the merge (source 0)
+``rollover_ready``      in   1
+``rollover_record``     out  MREC
+``rollover_watermark``  out  58
+``rollover_event``      out  1         Pulse for the interrupt
+======================  ===  ========  ==========================================================
+
+hl_mrg
+~~~~~~
+
+Input ``i`` of ``CHANNELS + 1`` has source number ``i``: input 0 is the rollover
+source and input ``c + 1`` is channel ``c``.
+
+======================  ===  ============  ======================================================
+``flush``               in   1             Channel soft reset
+``in_valid``            in   N
+``in_ready``            out  N
+``in_record``           in   N x MREC
+``in_watermark``        in   N x 58
+``out_valid``           out  1
+``out_ready``           in   1
+``out_record``          out  MREC          Tag records carry their channel in bits 61:58
+``empty``               out  1             No record inside the tree
+======================  ===  ============  ======================================================
+
+hl_dma
+~~~~~~
+
+======================  ===  ========  ==========================================================
+``in_valid``            in   1         Merged record
+``in_ready``            out  1
+``in_record``           in   MREC
+``m_axi_*``             \-   \-        See the interface specification
+``enable``              in   1         ``DMA_CTRL.ENABLE``
+``flush``               in   1         Pulse, ``DMA_CTRL.FLUSH``
+``ring_base``           in   64
+``ring_size``           in   5         Log2 of bytes
+``ring_tail``           in   32
+``irq_threshold``       in   32
+``irq_timer``           in   32
+``flush_timeout``       in   32
+``soft_reset``          in   1         Pulse
+``soft_reset_done``     out  1         Pulse
+``ring_head``           out  32
+``running``             out  1
+``stopped``             out  1
+``error_response``      out  2
+``outstanding_none``    out  1         No burst outstanding
+``empty``               out  1         No record waiting for a burst
+``error_address``       out  64
+``threshold_event``     out  1         Pulse
+``timer_event``         out  1         Pulse
+``error_event``         out  1         Pulse
+======================  ===  ========  ==========================================================
+
+hl_reg
+~~~~~~
+
+``hl_reg`` holds the register map, the shadow and pending sets, the interrupt
+status and the snapshot register. It drives ``apply_token`` and the pending sets
+to every channel, the table write port per channel (one-hot valid, shared line,
+code, value, window and guard), ``table_swap`` per channel, ``table_reset``,
+``flush``, the counter read bus (``counter_select`` to every channel and a
+registered channel mux), ``load_valid``, the DMA settings and ``cal_select``. It
+returns the write response of ``APPLY`` when ``token_out`` of every channel has
+been seen after the token was sent.
