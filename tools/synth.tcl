@@ -1,0 +1,75 @@
+# Synthesis of one top
+
+proc env_or {name default} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  return $default
+}
+
+# Read a file list of sources, include folders and nested lists
+proc read_file_list {path} {
+  set handle [open $path]
+  set text [read $handle]
+  close $handle
+  set words {}
+  foreach line [split $text "\n"] {
+    regsub {//.*$} $line {} line
+    regsub {#.*$} $line {} line
+    foreach word $line {
+      lappend words $word
+    }
+  }
+  set sources {}
+  for {set index 0} {$index < [llength $words]} {incr index} {
+    set word [lindex $words $index]
+    if {$word eq "-f"} {
+      incr index
+      lappend sources {*}[read_file_list [lindex $words $index]]
+    } elseif {[string match +incdir+* $word]} {
+      foreach folder [split [string range $word 8 end] +] {
+        if {$folder ne ""} {
+          read_rtl -include $folder
+        }
+      }
+    } else {
+      lappend sources $word
+    }
+  }
+  return $sources
+}
+
+set top [env_or SYNTH_TOP hl_tdc]
+set out [env_or SYNTH_OUT build/synth]
+
+# Read libraries
+foreach library [env_or SYNTH_LIBS {}] {
+  puts "reading $library"
+  read_liberty $library
+}
+foreach pattern [env_or SYNTH_DONT_USE {}] {
+  set_dont_use -quiet $pattern
+}
+set_thread_count [env_or SYNTH_THREADS 1]
+
+# Read the design
+set sources [read_file_list [env_or SYNTH_FILES rtl/hl_tdc.f]]
+foreach parameter [env_or SYNTH_PARAMS {}] {
+  read_rtl -parameter $parameter
+}
+read_rtl -top $top {*}$sources
+
+# Keep register polarity so that equivalence checks can pair registers
+set_design_rules -same_polarity
+
+read_sdc [env_or SYNTH_SDC syn/hl_tdc.sdc]
+
+# Build and report
+synthesize
+report_results > $out/results.txt
+report_cell_usage > $out/area.txt
+report_design_area >> $out/area.txt
+report_checks -path_count 20 > $out/worst_paths.txt
+report_estimate -path_count 4 > $out/estimate.txt
+write_netlist $out/$top.v
+puts "reports in $out"
