@@ -1,0 +1,99 @@
+# Handloom-TDC build
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD := build
+SEED ?= 1
+
+# ASAP7 macros and their simulation models
+PLATFORM := $(FLOW_HOME)/platforms/asap7
+MACRO_CELLS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+MACRO_MODELS := $(foreach cell,$(MACRO_CELLS),dv/models/$(cell).v)
+
+# Slow-corner libraries for synthesis
+SYNTH_CELL_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz,$(PLATFORM)/lib/NLDM/asap7sc7p5t_$(group))
+SYNTH_MACRO_LIBS := $(foreach cell,$(MACRO_CELLS),$(PLATFORM)/lib/NLDM/$(cell).lib)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+REQUIRED_TOOLS := verilator slang
+
+include tools/tools.mk
+include $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk)
+
+.PHONY: all lint lint-full lint-no-hst lint-no-wnd test elab synth check-tools versions clean
+
+all: lint test elab
+
+# Lint
+LINT_TOP ?= hl_tdc
+VERILATOR_LINT = verilator --lint-only -Wall --top-module $(LINT_TOP) rtl/lint_waivers.vlt -f dv/sim_models.f
+SLANG_LINT = slang -q --top $(LINT_TOP) -Wextra -Werror -f dv/sim_models.f
+
+lint: lint-full lint-no-hst lint-no-wnd
+
+lint-full:
+	@echo "lint: full build"
+	$(VERILATOR_LINT) -f rtl/hl_tdc.f
+	$(SLANG_LINT) -f rtl/hl_tdc.f
+
+lint-no-hst:
+	@echo "lint: build without histograms"
+	$(VERILATOR_LINT) -f rtl/hl_tdc_no_hst.f -GHAS_HST=0
+	$(SLANG_LINT) -f rtl/hl_tdc_no_hst.f -G HAS_HST=0
+
+lint-no-wnd:
+	@echo "lint: build without wander analysis"
+	$(VERILATOR_LINT) -f rtl/hl_tdc_no_wnd.f -GHAS_WND=0
+	$(SLANG_LINT) -f rtl/hl_tdc_no_wnd.f -G HAS_WND=0
+
+# Tests
+test:
+	dv/run_tests.sh dv/testlist.txt
+
+# Verilator build of a testbench, for the second simulator and for coverage
+# $(call VERILATOR_RUN,file list,top,build folder[,more options])
+VERILATOR_RUN = verilator --binary --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
+	-Wno-fatal -j $(shell nproc) --top-module $(2) -f $(1) -Mdir $(3) -o $(2) $(4) > $(3).build.log 2>&1 \
+	|| { tail -n 40 $(3).build.log; exit 1; }; \
+	$(3)/$(2) +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# Elaboration check
+ELAB_TOP ?= hl_tdc
+ELAB_FILES ?= rtl/hl_tdc.f
+ELAB_PARAMS ?=
+
+elab:
+	@echo "elab: $(ELAB_TOP) from $(ELAB_FILES) $(ELAB_PARAMS)"
+	$(call ELAB,$(ELAB_FILES),$(ELAB_TOP),$(ELAB_PARAMS))
+	@echo "elab: passed"
+
+# Synthesis of the sixteen-channel build at the slow corner
+SYNTH_TOP ?= hl_tdc
+SYNTH_FILES ?= rtl/hl_tdc.f
+SYNTH_PARAMS ?=
+
+synth:
+	$(call SYNTH,$(SYNTH_FILES),$(SYNTH_TOP),syn/hl_tdc.sdc,$(BUILD)/synth,$(SYNTH_PARAMS))
+
+# Tools
+check-tools:
+	@missing=0; \
+	for tool in $(REQUIRED_TOOLS); do \
+	  if command -v $$tool > /dev/null; then \
+	    echo "found $$tool at $$(command -v $$tool)"; \
+	  else \
+	    echo "missing tool: $$tool is not on PATH" >&2; \
+	    missing=1; \
+	  fi; \
+	done; \
+	exit $$missing
+
+versions:
+	@$(TOOL_VERSIONS)
+	@verilator --version
+	@slang --version
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,3 @@
+dv/models/fakeregfile_128x64.v
+dv/models/fakeregfile_64x64.v
+dv/models/fakeregfile_32x46.v

@@ -1,0 +1,19 @@
+# Handloom-TDC timing constraints
+
+# Times are in picoseconds, the unit of the ASAP7 cell libraries.
+set clock_period 2083
+set input_delay_max [expr {0.2 * $clock_period}]
+set input_delay_min 20
+set output_delay_max [expr {0.2 * $clock_period}]
+set output_delay_min 20
+
+# Clock
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Port delays
+set clock_port [get_ports clk]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
+set_input_delay -clock clk -max $input_delay_max $data_inputs
+set_input_delay -clock clk -min $input_delay_min $data_inputs
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
