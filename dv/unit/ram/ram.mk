@@ -1,0 +1,17 @@
+# RAM wrapper unit test
+
+RAM_TB := dv/unit/ram/tb_hl_ram_1r1w.f
+RAM_BUILD := $(BUILD)/test/ram
+
+.PHONY: test-ram test-ram-sim test-ram-verilator
+
+test-ram: test-ram-sim test-ram-verilator
+
+test-ram-sim:
+	@echo "test-ram: simulator, seed $(SEED)"
+	$(call SIM_RUN,$(RAM_TB),tb_hl_ram_1r1w,$(SEED))
+
+test-ram-verilator:
+	@echo "test-ram: Verilator, seed $(SEED)"
+	mkdir -p $(RAM_BUILD)
+	$(call VERILATOR_RUN,$(RAM_TB),tb_hl_ram_1r1w,$(RAM_BUILD)/verilator)
