@@ -1,0 +1,153 @@
+Handloom-TDC design review
+==========================
+
+The plan was reviewed before design by working concrete cases through it:
+operations that meet on the same state, full queues, errors and resets in
+mid-operation, and the budgets. Each row gives the failing case, its severity,
+the fix now in the design, and the test or run that covers it. Rows DR11 to
+DR16 come from a second reading of the plan against the requirements.
+
+A test named here is in ``dv/testlist.txt`` unless the row says it does not
+exist yet. The README's known-issues list names every test that fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - DR1
+     - A merge tree that only forwards the smaller key has no second key ready
+       after a pop, so four channels at a quarter rate each get one record out
+       every seven clocks or more and the queues overflow.
+     - high
+     - Buffered two-input nodes with a two-entry output FIFO that decide each pop
+       in one clock from registered keys. The compare is two 29-bit halves in
+       parallel.
+     - ``mrg`` (winner alternating every clock, one record per clock) and
+       ``top-stream``.
+   * - DR2
+     - With the ring held full, an overflow report that takes a queue or merge
+       slot causes the next drop after release, so loss reports never end.
+     - high
+     - A loss takes no queue entry while the queue is full. The next tag carries
+       a flag, the count waits in a count FIFO, and the stream writer inserts the
+       overflow record in the spare half of a beat.
+     - ``chq`` (run of drops, count FIFO overflow) and ``top-corners`` (ring held
+       full for 10,000 clocks at one tag per clock).
+   * - DR3
+     - Lowering the offset of a live channel puts its later tags before tags
+       already queued, and the stream steps back.
+     - high
+     - An offset changes only on an idle channel. Otherwise the apply leaves it
+       unchanged and sets ``ERROR.OFFSET``.
+     - ``fin`` (apply with and without an idle channel) and ``top-corners``.
+   * - DR4
+     - A window set from accepted edges grows by one code per run, so a channel
+       calibrated from reset at PVT scale 0.75 never accepts a quarter of its
+       edges, and drift past the guard loses edges uncounted.
+     - high
+     - Linear reset table over the whole line with ``W = 192``, calibration hits
+       with the window fully open, a guard of eight codes and a window-miss
+       counter.
+     - ``cap`` (window and miss cases). Calibration from reset and the drift
+       test need the calibration unit, which is not built yet.
+   * - DR5
+     - Analysis units that read the lanes in capture order pair a stop with the
+       wrong start when offsets or held edges reorder them.
+     - high
+     - Offsets of 16 bits, lanes delayed by the whole-clock part of the offset,
+       skew of at most two clocks, and consumers exact within that skew.
+     - Not built yet (analysis units). The rule is in the specification.
+   * - DR6
+     - A narrow pulse with both edges in one sample. The second edge waits a
+       clock and picks up the next count, so the width reads one period long.
+     - high
+     - The waiting edge carries a held bit, and the period choice reads the
+       count copies one older.
+     - ``cap`` (two edges in one sample), ``fin`` (held edge) and the coarse
+       proof ``formal-coarse`` with the held bit free.
+   * - DR7
+     - Two lines see an edge at code 0 and two in the next sample, the average
+       is exactly 0, and a closed range gives count ``C - 1`` with fraction 4096.
+     - medium
+     - Half-open ranges: an average of 0 or below gives count ``C``.
+     - ``fin`` (the straddling case) and ``formal-coarse``.
+   * - DR8
+     - A 32-bit offset spreads channels by milliseconds, so tags wait behind
+       watermarks far longer than a queue lasts.
+     - medium
+     - Offsets limited to 16 bits, a spread of at most 16 clocks.
+     - ``fin`` (offsets at both ends of the range) and ``top-stream`` with
+       offsets at both ends.
+   * - DR9
+     - Tables in flip-flops cost about 20,000 flops per channel and alone exceed
+       the layout size of a two-channel build.
+     - high
+     - Each line's two table versions in one 96 x 64 register-file macro behind
+       the RAM wrapper, four entries a word, masked writes.
+     - ``make synth`` area report. The table-swap proof needs the calibration
+       unit and is not written yet.
+   * - DR10
+     - Calibration runs at two PVT scales and the 2^20-tag stream run do not fit
+       a ten-minute CI.
+     - medium
+     - Accuracy on a two-channel build with the source at the dead-time limit,
+       further PVT points in the longer CI stage, and the simulator's clock rate
+       measured on the first top-level build.
+     - ``top-stream`` prints the clock rate. The accuracy test needs the
+       calibration unit and is not written yet.
+   * - DR11
+     - Calibration from live data at PVT scale 1.5 with an edge every four
+       clocks. An edge still on the line two samples later blocks the next hit,
+       so every edge younger than a fifth of a period is discarded and the table
+       is stretched.
+     - high
+     - A calibration hit is the lowest-coded transition of a line when that line
+       showed no transition of the polarity at a lower code in the sample
+       before. Only an edge that moved in from below code 0 qualifies, and an old
+       edge higher on the line blocks nothing.
+     - ``cap`` (live edges every four clocks at PVT scale 1.5 with drifting
+       phase).
+   * - DR12
+     - Tags dropped at the end of a burst are never reported when no later tag
+       arrives to carry the loss flag.
+     - high
+     - When a run is still unreported and the queue has drained to half, a
+       tagless loss entry with the last dropped tag's time takes its place, and
+       the stream writer turns it into an overflow record alone.
+     - ``chq`` (run then silence) and ``top-corners``.
+   * - DR13
+     - Changing the offset of a disabled channel moves the lowest offset, so the
+       lane delays of every live channel change and edges on them are skipped or
+       repeated.
+     - high
+     - Each lane's delay is measured from the lowest offset the register can
+       hold, so it changes only with its own channel's offset.
+     - Not built yet (analysis bus). The rule is in the specification.
+   * - DR14
+     - An edge that first shows during dead time reaches the guard region of a
+       later live sample and is accepted about a guard's width too young.
+     - high
+     - A line's window shrinks by the guard in a sample after one in which it
+       showed a transition of that polarity below the guard, dead or not.
+     - ``cap`` (second edge about 5 ns after an accepted one on a calibrated
+       line).
+   * - DR15
+     - A counter load with tags still queued leaves an old head that waits for
+       the new watermarks for hours, and the channel's later tags are dropped or
+       leave out of order.
+     - high
+     - A load is accepted only when every channel is idle and the merge and
+       stream writer hold no record. Otherwise ``ERROR.LOAD`` is set.
+     - ``reg`` (load accepted and refused).
+   * - DR16
+     - A channel without signal stops background calibration of every other
+       channel, because the unit waits for its hits forever.
+     - high
+     - A per-channel time limit ends the run, keeps the current table, raises
+       ``CAL_TIMEOUT`` and moves on.
+     - Not built yet (calibration unit). The rule is in the specification.

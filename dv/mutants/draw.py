@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for the mutant table."""
+
+import argparse
+import pathlib
+import re
+import subprocess
+import sys
+
+# Operators tried in order on a drawn line; the first that matches is used
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("<=", "<"),
+    (">=", ">"),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" ? ", " ? ~"),
+    ("~", ""),
+    ("!", ""),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|enable|full|empty|pop|push|flush|dead|busy|token|select)\b")
+SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|parameter|localparam|wire\s*\[|reg\s*\[|wire\s+\w+;|reg\s+\w+;|end|begin|\)|\(|$)")
+
+
+def candidate_lines(path):
+    rows = []
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        if SKIP.match(text) or "<=" not in text and "=" not in text and "if" not in text:
+            continue
+        for old, new in OPERATORS:
+            index = text.find(old)
+            if old == "<=" and index >= 0 and re.match(r"^\s*\w+(\[[^\]]*\])?\s*<=", text):
+                # A non-blocking assignment is not a compare
+                rest = text.find("<=", index + 2)
+                if rest < 0:
+                    continue
+                index = rest
+            if index < 0:
+                continue
+            mutated = text[:index] + new + text[index + len(old):]
+            kind = "control" if CONTROL_WORDS.search(text) else "data"
+            rows.append((number, text, mutated, kind))
+            break
+    return rows
+
+
+def shuf(lines, count, seed):
+    # Draw with shuf, repeatable from the seed
+    command = f"shuf -n {count} --random-source=<(yes {seed})"
+    result = subprocess.run(["bash", "-c", command], input="\n".join(lines) + "\n",
+                            check=True, capture_output=True, text=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", action="append", required=True,
+                        help="unit=test target=file[,file...]")
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--seed", required=True)
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--first-id", type=int, default=1)
+    args = parser.parse_args()
+
+    pool = {"control": [], "data": []}
+    for spec in args.unit:
+        unit, target, files = spec.split("=", 2)
+        for name in files.split(","):
+            path = pathlib.Path(name)
+            for number, text, mutated, kind in candidate_lines(path):
+                pool[kind].append(f"{unit}\t{target}\t{name}\t{number}\t{kind}")
+
+    # Draw half in control logic, half in data path
+    half = args.count // 2
+    drawn = shuf(pool["control"], args.count - half, args.seed + "c")
+    drawn += shuf(pool["data"], half, args.seed + "d")
+    if len(drawn) < args.count:
+        print(f"only {len(drawn)} lines could be drawn", file=sys.stderr)
+        return 1
+
+    table = pathlib.Path(args.table)
+    new_table = not table.exists()
+    with table.open("a") as handle:
+        if new_table:
+            handle.write("id\tunit\ttest\tfile\tline\tkind\told\tnew\n")
+        for offset, row in enumerate(sorted(drawn)):
+            unit, target, name, number, kind = row.split("\t")
+            old_text, new_text = next((old, new) for line, old, new, _ in candidate_lines(pathlib.Path(name))
+                                      if line == int(number))
+            handle.write("\t".join([
+                f"M{args.first_id + offset:02d}", unit, target, name, number, kind,
+                old_text.strip(), new_text.strip(),
+            ]) + "\n")
+            print(f"drew {name}:{number} ({kind}) {old_text.strip()}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

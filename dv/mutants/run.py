@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test."""
+
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+
+def copy_tree(destination):
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], check=True,
+                           capture_output=True, text=True).stdout.split("\n")
+    if destination.exists():
+        shutil.rmtree(destination)
+    for name in files:
+        source = pathlib.Path(name)
+        if not name or name.startswith("build/") or not source.is_file():
+            continue
+        target = destination / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(source, target)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--units", default="dv/mutants/units.txt")
+    parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", nargs="*", default=None)
+    args = parser.parse_args()
+
+    units = set()
+    for line in pathlib.Path(args.units).read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            units.add(line)
+
+    with open(args.table, newline="") as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+
+    killed, survived, errors, skipped = [], [], [], []
+    for row in rows:
+        identifier = row["id"]
+        if args.only and identifier not in args.only:
+            continue
+        if row["unit"] not in units:
+            skipped.append(identifier)
+            continue
+        waiver = row.get("waiver", "").strip()
+
+        # Check the drawn line is still there
+        path = pathlib.Path(row["file"])
+        lines = path.read_text().splitlines()
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            print(f"ERROR {identifier}: {row['file']}:{number} no longer reads '{row['old']}'")
+            errors.append(identifier)
+            continue
+
+        # Apply the fault to a copy
+        work = pathlib.Path(args.work) / identifier
+        copy_tree(work)
+        mutated = work / row["file"]
+        text = mutated.read_text().splitlines()
+        text[number - 1] = text[number - 1].replace(row["old"], row["new"], 1)
+        mutated.write_text("\n".join(text) + "\n")
+
+        # Check that the mutant builds
+        lint = subprocess.run(["make", "--no-print-directory", "lint-full"], cwd=work,
+                              capture_output=True, text=True)
+        if lint.returncode != 0:
+            print(f"ERROR {identifier}: the mutant does not build")
+            errors.append(identifier)
+            continue
+
+        # Run the catching test
+        print(f"RUN  {identifier} {row['file']}:{number} with {row['test']}", flush=True)
+        log = work / "mutant.log"
+        try:
+            with log.open("w") as output:
+                result = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=work,
+                                        stdout=output, stderr=subprocess.STDOUT,
+                                        timeout=args.timeout)
+            status = result.returncode
+        except subprocess.TimeoutExpired:
+            print(f"ERROR {identifier}: wall-clock time-out, which is not a kill")
+            errors.append(identifier)
+            continue
+
+        if status != 0:
+            print(f"KILLED {identifier}")
+            killed.append(identifier)
+        elif waiver:
+            print(f"WAIVED {identifier}: {waiver}")
+            killed.append(identifier)
+        else:
+            print(f"SURVIVED {identifier}: {row['old']} -> {row['new']}")
+            survived.append(identifier)
+
+    print()
+    print(f"mutants not yet in CI: {' '.join(skipped) if skipped else 'none'}")
+    if errors:
+        print(f"errors: {' '.join(errors)}")
+    if survived:
+        print(f"survivors: {' '.join(survived)}")
+    print(f"{len(killed)} passed, {len(survived) + len(errors)} failed")
+    if not killed and not survived and not errors:
+        print("no mutant ran", file=sys.stderr)
+        return 1
+    return 1 if survived or errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
