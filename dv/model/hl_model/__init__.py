@@ -1,0 +1,1 @@
+"""Handloom-TDC transaction-level reference model."""

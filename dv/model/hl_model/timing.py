@@ -1,0 +1,56 @@
+"""Table lookups and the time equation."""
+
+from .records import TIME_MASK
+
+PERIOD = 4096
+CODES = 192
+TABLE_MAX = (1 << 13) - 1
+
+LINEAR_HALF_STEP = 1030792
+LINEAR_ROUND = 32768
+LINEAR_SHIFT = 16
+
+
+def linear_value(code):
+    return ((2 * code + 1) * LINEAR_HALF_STEP + LINEAR_ROUND) >> LINEAR_SHIFT
+
+
+def linear_table():
+    return [linear_value(code) for code in range(CODES)]
+
+
+def signed_offset(value):
+    """Interpret a 16-bit register value as a signed offset."""
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def line_sum(values, late):
+    return sum(values) - PERIOD * sum(late)
+
+
+def average(values, late):
+    """Rounded average A = floor((S + 2) / 4), half up."""
+    return (line_sum(values, late) + 2) // 4
+
+
+def period_choice(average_value):
+    """Return (periods before C, fraction) for an average, with half-open ranges."""
+    if average_value <= 0:
+        return 0, -average_value
+    if average_value <= PERIOD:
+        return 1, PERIOD - average_value
+    return 2, 2 * PERIOD - average_value
+
+
+def edge_time(count, average_value, offset=0):
+    return (count * PERIOD - average_value + offset) & TIME_MASK
+
+
+def edge_values(edge, tables):
+    """Table values of an edge: tables[version][line][code], read through each line's source."""
+    return [tables[edge.version][edge.source[line]][edge.code[line]] for line in range(4)]
+
+
+def tag_time(edge, count, tables, offset=0):
+    return edge_time(count, average(edge_values(edge, tables), edge.late), offset)
