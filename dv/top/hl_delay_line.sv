@@ -1,0 +1,237 @@
+// Delay-line macro model
+
+`timescale 1ps/1fs
+
+module hl_delay_line #(
+  parameter int  CHANNELS = 16,
+  parameter int  SEED = 1,
+  parameter real MISMATCH = 0.30,
+  parameter real SKEW_MAX = 20.0
+) (
+  input  logic                        clk,
+  input  logic [CHANNELS-1:0]         cal_select,
+  output logic [CHANNELS*4*192-1:0]   tap_data
+);
+
+  localparam int  LINES = 4;
+  localparam int  TAPS = 192;
+  localparam real PERIOD = 1.0e6 / 480.0;
+  localparam real TAP_NOMINAL = 16.0;
+  localparam real BUBBLE_WINDOW = 2.0;
+
+  typedef struct {
+    real time_ps;
+    bit  level;
+  } edge_t;
+
+  // Delays, skews and scale
+  real delay [CHANNELS][LINES][TAPS];
+  real cumulative [CHANNELS][LINES][TAPS];
+  real skew [CHANNELS][LINES];
+  real scale = 1.0;
+
+  // Input waveforms, level before the oldest kept edge
+  edge_t input_edges [CHANNELS][$];
+  edge_t cal_edges [CHANNELS][$];
+  bit    input_base [CHANNELS];
+  bit    cal_base [CHANNELS];
+
+  // Sample numbering and logs
+  longint sample = -1;
+  longint origin = 0;
+  bit     origin_set = 0;
+  int     log_file = 0;
+  longint bubbles = 0;
+  longint logged_samples = 0;
+
+  longint unsigned random_state;
+
+  function automatic longint unsigned next_random();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 7;
+    random_state ^= random_state << 17;
+    return random_state;
+  endfunction
+
+  function automatic real uniform();
+    return real'(next_random() >> 11) / 9007199254740992.0;
+  endfunction
+
+  function automatic real sample_time(longint index);
+    return real'(index) * PERIOD;
+  endfunction
+
+  // Draw delays and skews for the seed
+  initial begin
+    random_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(SEED) * 64'h0000_0100_0000_01B3;
+    repeat (8) void'(next_random());
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      for (int line = 0; line < LINES; line++) begin
+        automatic real total = 0.0;
+        automatic real sum = 0.0;
+        for (int tap = 0; tap < TAPS; tap++) begin
+          delay[channel][line][tap] = TAP_NOMINAL * (1.0 + MISMATCH * (2.0 * uniform() - 1.0));
+          total += delay[channel][line][tap];
+        end
+        for (int tap = 0; tap < TAPS; tap++) begin
+          delay[channel][line][tap] = delay[channel][line][tap] * TAP_NOMINAL * TAPS / total;
+          sum += delay[channel][line][tap];
+          cumulative[channel][line][tap] = sum;
+        end
+        skew[channel][line] = SKEW_MAX * uniform();
+      end
+      input_base[channel] = 0;
+      cal_base[channel] = next_random() & 1;
+    end
+  end
+
+  // Run-time controls
+  function automatic void set_scale(real value);
+    if (value < 0.75 || value > 1.5) $error("delay line: PVT scale %f out of range", value);
+    scale = value;
+    if (log_file != 0) $fdisplay(log_file, "S %0d %.6f", sample - origin, value);
+  endfunction
+
+  function automatic void set_skew(int channel, int line, real value);
+    skew[channel][line] = value;
+    if (log_file != 0) $fdisplay(log_file, "K %0d %0d %.6f", channel, line, value);
+  endfunction
+
+  function automatic void open_log(string path);
+    log_file = $fopen(path, "w");
+    if (log_file == 0) $fatal(1, "delay line: cannot write %s", path);
+    $fdisplay(log_file, "P %.9f %0d", PERIOD, SEED);
+    $fdisplay(log_file, "S 0 %.6f", scale);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      for (int line = 0; line < LINES; line++) begin
+        string text = $sformatf("D %0d %0d %.6f", channel, line, skew[channel][line]);
+        for (int tap = 0; tap < TAPS; tap++) text = {text, $sformatf(" %.6f", delay[channel][line][tap])};
+        $fdisplay(log_file, "%s", text);
+      end
+    end
+  endfunction
+
+  function automatic void close_log();
+    if (log_file != 0) $fclose(log_file);
+    log_file = 0;
+  endfunction
+
+  // Number samples from this one, the block's edge 0
+  function automatic void set_origin(longint index);
+    origin = index;
+    origin_set = 1;
+  endfunction
+
+  function automatic longint current_sample();
+    return sample;
+  endfunction
+
+  // Time of a sample in the block's numbering
+  function automatic real edge_time(longint index);
+    return sample_time(index + origin);
+  endfunction
+
+  function automatic bit current_level(int channel);
+    if (input_edges[channel].size() == 0) return input_base[channel];
+    return input_edges[channel][$].level;
+  endfunction
+
+  // Append an input edge, time in ps in the block's numbering
+  function automatic void add_edge(int channel, real time_ps, bit level);
+    edge_t item;
+    real absolute = time_ps + sample_time(origin);
+    if (absolute <= sample_time(sample)) $error("delay line: edge at %f ps is in the past", time_ps);
+    if (input_edges[channel].size() > 0 && input_edges[channel][$].time_ps >= absolute)
+      $error("delay line: channel %0d edges out of order at %f ps", channel, time_ps);
+    if (level == current_level(channel)) $error("delay line: channel %0d edge does not change level", channel);
+    item.time_ps = absolute;
+    item.level = level;
+    input_edges[channel].push_back(item);
+    if (log_file != 0)
+      $fdisplay(log_file, "E %0d %0d %.6f %0d in", channel, !level, time_ps,
+                longint'($ceil(absolute / PERIOD)) - origin);
+  endfunction
+
+  // Level and bubble of one tap
+  function automatic bit level_at(ref edge_t edges[$], input bit base, input real at, inout int index,
+                                  output bit near);
+    while (index >= 0 && edges[index].time_ps > at) index--;
+    near = 0;
+    if (index >= 0 && at - edges[index].time_ps < BUBBLE_WINDOW) near = 1;
+    if (index + 1 < edges.size() && edges[index + 1].time_ps - at < BUBBLE_WINDOW) near = 1;
+    return (index >= 0) ? edges[index].level : base;
+  endfunction
+
+  // Keep the calibration source ahead of the lines
+  function automatic void extend_cal(int channel, real horizon);
+    edge_t item;
+    real last = cal_edges[channel].size() > 0 ? cal_edges[channel][$].time_ps : sample_time(sample);
+    bit  level = cal_edges[channel].size() > 0 ? cal_edges[channel][$].level : cal_base[channel];
+    while (last < horizon) begin
+      last += PERIOD * (1.0 + 7.0 * uniform());
+      level = !level;
+      item.time_ps = last;
+      item.level = level;
+      cal_edges[channel].push_back(item);
+      if (log_file != 0 && cal_select[channel])
+        $fdisplay(log_file, "E %0d %0d %.6f %0d cal", channel, !level, last - sample_time(origin),
+                  longint'($ceil(last / PERIOD)) - origin);
+    end
+  endfunction
+
+  function automatic void prune(ref edge_t edges[$], inout bit base, input real oldest);
+    while (edges.size() > 1 && edges[1].time_ps < oldest) begin
+      base = edges[0].level;
+      void'(edges.pop_front());
+    end
+  endfunction
+
+  function automatic string encode(logic [TAPS-1:0] taps);
+    string text = taps[0] ? "1" : "0";
+    for (int tap = 0; tap < TAPS - 1; tap++)
+      if (taps[tap] != taps[tap + 1]) text = {text, $sformatf(":%0d", tap)};
+    return text;
+  endfunction
+
+  // Sample every line at the clock edge
+  logic [CHANNELS*4*192-1:0] taps_next;
+
+  always @(posedge clk) begin
+    real now;
+    sample++;
+    now = sample_time(sample);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      logic [TAPS-1:0] line_taps [LINES];
+      automatic bit mixed = 0;
+      extend_cal(channel, now + 16.0 * PERIOD);
+      for (int line = 0; line < LINES; line++) begin
+        automatic real top = now - skew[channel][line];
+        int  index;
+        for (int tap = 0; tap < TAPS; tap++) begin
+          automatic real at = top - scale * cumulative[channel][line][tap];
+          bit  near;
+          bit  level;
+          if (tap == 0) index = cal_select[channel] ? cal_edges[channel].size() - 1 : input_edges[channel].size() - 1;
+          if (cal_select[channel]) level = level_at(cal_edges[channel], cal_base[channel], at, index, near);
+          else level = level_at(input_edges[channel], input_base[channel], at, index, near);
+          if (near) begin
+            level = next_random() & 1;
+            bubbles++;
+          end
+          line_taps[line][tap] = level;
+          taps_next[(channel * LINES + line) * TAPS + tap] = level;
+        end
+        if (line_taps[line] != '0 && line_taps[line] != '1) mixed = 1;
+      end
+      if (mixed && log_file != 0 && origin_set) begin
+        $fdisplay(log_file, "T %0d %0d %s %s %s %s", sample - origin, channel, encode(line_taps[0]),
+                  encode(line_taps[1]), encode(line_taps[2]), encode(line_taps[3]));
+        logged_samples++;
+      end
+      prune(input_edges[channel], input_base[channel], now - 4.0 * PERIOD - 1.5 * TAPS * TAP_NOMINAL * 1.5);
+      prune(cal_edges[channel], cal_base[channel], now - 4.0 * PERIOD - 1.5 * TAPS * TAP_NOMINAL * 1.5);
+    end
+    tap_data <= taps_next;
+  end
+
+endmodule
