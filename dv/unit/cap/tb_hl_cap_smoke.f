@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/hl_priority_encoder.v
+rtl/hl_cap_line.v
+rtl/hl_cap.v
+dv/unit/cap/tb_hl_cap_smoke.sv
