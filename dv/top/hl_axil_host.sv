@@ -1,0 +1,205 @@
+// AXI4-Lite host driver
+
+`timescale 1ps/1fs
+
+`include "hl_defs.vh"
+
+module hl_axil_host (
+  input  logic        clk,
+  input  logic        rst_n,
+
+  output logic        s_axil_awvalid,
+  input  logic        s_axil_awready,
+  output logic [19:0] s_axil_awaddr,
+  output logic [2:0]  s_axil_awprot,
+  output logic        s_axil_wvalid,
+  input  logic        s_axil_wready,
+  output logic [31:0] s_axil_wdata,
+  output logic [3:0]  s_axil_wstrb,
+  input  logic        s_axil_bvalid,
+  output logic        s_axil_bready,
+  input  logic [1:0]  s_axil_bresp,
+  output logic        s_axil_arvalid,
+  input  logic        s_axil_arready,
+  output logic [19:0] s_axil_araddr,
+  output logic [2:0]  s_axil_arprot,
+  input  logic        s_axil_rvalid,
+  output logic        s_axil_rready,
+  input  logic [31:0] s_axil_rdata,
+  input  logic [1:0]  s_axil_rresp
+);
+
+  bit     random_delays = 1;
+  bit     busy = 0;
+  int     errors = 0;
+  longint writes = 0;
+  longint reads = 0;
+
+  // Clocks from valid to ready of the last transfer
+  int     last_accept_clocks = 0;
+
+  initial begin
+    s_axil_awvalid = 0;
+    s_axil_awaddr = '0;
+    s_axil_awprot = '0;
+    s_axil_wvalid = 0;
+    s_axil_wdata = '0;
+    s_axil_wstrb = '0;
+    s_axil_bready = 0;
+    s_axil_arvalid = 0;
+    s_axil_araddr = '0;
+    s_axil_arprot = '0;
+    s_axil_rready = 0;
+  end
+
+  function automatic int pause();
+    if (!random_delays) return 0;
+    case ($urandom % 8)
+      0, 1, 2, 3: return 0;
+      4, 5: return 1;
+      6: return 2;
+      default: return 3 + $urandom % 4;
+    endcase
+  endfunction
+
+  function automatic string response_name(logic [1:0] response);
+    case (response)
+      `HL_RESP_OKAY: return "OKAY";
+      `HL_RESP_EXOKAY: return "EXOKAY";
+      `HL_RESP_SLVERR: return "SLVERR";
+      default: return "DECERR";
+    endcase
+  endfunction
+
+  task automatic acquire();
+    if (clk !== 1'b0) @(negedge clk);
+    while (busy) @(negedge clk);
+    busy = 1;
+  endtask
+
+  task automatic release_bus();
+    busy = 0;
+  endtask
+
+  // Write with response check
+  task automatic write(input logic [19:0] address, input logic [31:0] data,
+                       input logic [1:0] expected = `HL_RESP_OKAY, input logic [3:0] strobe = 4'hF);
+    logic [1:0] response;
+    write_raw(address, data, strobe, response);
+    if (response !== expected) begin
+      errors++;
+      $error("axil: write 0x%05h = 0x%08h answered %s, expected %s", address, data,
+             response_name(response), response_name(expected));
+    end
+  endtask
+
+  // Drive at the falling edge and sample just after it, because every ready and valid of the
+  // subordinate changes at the rising edge only. A process woken at the rising edge sees the
+  // values after that edge in one simulator and before it in the other.
+  task automatic settle();
+    @(negedge clk);
+    #1;
+  endtask
+
+  task automatic write_raw(input logic [19:0] address, input logic [31:0] data, input logic [3:0] strobe,
+                           output logic [1:0] response);
+    int address_pause = pause();
+    int data_pause = pause();
+    int response_pause = pause();
+    int waited = 0;
+    acquire();
+    fork
+      begin
+        repeat (address_pause) @(negedge clk);
+        s_axil_awvalid = 1;
+        s_axil_awaddr = address;
+        s_axil_awprot = 3'($urandom);
+        #1;
+        while (!s_axil_awready) begin
+          settle();
+          waited++;
+        end
+        @(negedge clk);
+        s_axil_awvalid = 0;
+      end
+      begin
+        repeat (data_pause) @(negedge clk);
+        s_axil_wvalid = 1;
+        s_axil_wdata = data;
+        s_axil_wstrb = strobe;
+        #1;
+        while (!s_axil_wready) settle();
+        @(negedge clk);
+        s_axil_wvalid = 0;
+      end
+      begin
+        repeat (response_pause) @(negedge clk);
+        s_axil_bready = 1;
+      end
+    join
+    s_axil_bready = 1;
+    #1;
+    while (!s_axil_bvalid) settle();
+    response = s_axil_bresp;
+    @(negedge clk);
+    s_axil_bready = 0;
+    last_accept_clocks = waited;
+    writes++;
+    release_bus();
+  endtask
+
+  // Read with response check
+  task automatic read(input logic [19:0] address, output logic [31:0] data,
+                      input logic [1:0] expected = `HL_RESP_OKAY);
+    logic [1:0] response;
+    read_raw(address, data, response);
+    if (response !== expected) begin
+      errors++;
+      $error("axil: read 0x%05h answered %s, expected %s", address, response_name(response),
+             response_name(expected));
+    end
+  endtask
+
+  task automatic read_raw(input logic [19:0] address, output logic [31:0] data, output logic [1:0] response);
+    int address_pause = pause();
+    int response_pause = pause();
+    int waited = 0;
+    acquire();
+    repeat (address_pause) @(negedge clk);
+    s_axil_arvalid = 1;
+    s_axil_araddr = address;
+    s_axil_arprot = 3'($urandom);
+    #1;
+    while (!s_axil_arready) begin
+      settle();
+      waited++;
+    end
+    @(negedge clk);
+    s_axil_arvalid = 0;
+    repeat (response_pause) @(negedge clk);
+    s_axil_rready = 1;
+    #1;
+    while (!s_axil_rvalid) settle();
+    data = s_axil_rdata;
+    response = s_axil_rresp;
+    @(negedge clk);
+    s_axil_rready = 0;
+    last_accept_clocks = waited;
+    reads++;
+    release_bus();
+  endtask
+
+  // Read a 48-bit counter, low word first
+  task automatic read_wide(input logic [19:0] address, output logic [47:0] value);
+    logic [31:0] low;
+    logic [31:0] high;
+    read(address, low);
+    read(address + 20'h4, high);
+    value = {high[15:0], low};
+  endtask
+
+  function automatic logic [19:0] channel_register(int channel, logic [5:0] offset);
+    return `HL_REG_CHANNEL_BASE + `HL_REG_CHANNEL_STRIDE * channel + 20'(offset);
+  endfunction
+
+endmodule
