@@ -1,0 +1,727 @@
+// Stream writer
+
+`include "hl_defs.vh"
+
+module hl_dma #(
+    parameter integer BUFFER_BLOCKS = 8
+) (
+    input                                clk,
+    input                                rst_n,
+    input                                in_valid,
+    output                               in_ready,
+    input      [     `HL_MREC_WIDTH-1:0] in_record,
+    output                               m_axi_awvalid,
+    input                                m_axi_awready,
+    output     [   `HL_AXI_ID_WIDTH-1:0] m_axi_awid,
+    output     [ `HL_AXI_ADDR_WIDTH-1:0] m_axi_awaddr,
+    output     [                    7:0] m_axi_awlen,
+    output     [                    2:0] m_axi_awsize,
+    output     [                    1:0] m_axi_awburst,
+    output                               m_axi_awlock,
+    output     [                    3:0] m_axi_awcache,
+    output     [                    2:0] m_axi_awprot,
+    output     [                    3:0] m_axi_awqos,
+    output                               m_axi_wvalid,
+    input                                m_axi_wready,
+    output     [ `HL_AXI_DATA_WIDTH-1:0] m_axi_wdata,
+    output     [ `HL_AXI_STRB_WIDTH-1:0] m_axi_wstrb,
+    output                               m_axi_wlast,
+    input                                m_axi_bvalid,
+    output                               m_axi_bready,
+    input      [   `HL_AXI_ID_WIDTH-1:0] m_axi_bid,
+    input      [                    1:0] m_axi_bresp,
+    input                                enable,
+    input                                flush,
+    input      [ `HL_AXI_ADDR_WIDTH-1:0] ring_base,
+    input      [                    4:0] ring_size,
+    input      [ `HL_POINTER_WIDTH-1:0] ring_tail,
+    input      [ `HL_POINTER_WIDTH-1:0] irq_threshold,
+    input      [ `HL_POINTER_WIDTH-1:0] irq_timer,
+    input      [ `HL_POINTER_WIDTH-1:0] flush_timeout,
+    input                                soft_reset,
+    output                               soft_reset_done,
+    output     [ `HL_POINTER_WIDTH-1:0] ring_head,
+    output                               running,
+    output                               stopped,
+    output     [                    1:0] error_response,
+    output                               outstanding_none,
+    output                               empty,
+    output     [ `HL_AXI_ADDR_WIDTH-1:0] error_address,
+    output                               threshold_event,
+    output                               timer_event,
+    output                               error_event
+);
+
+  // Sizes
+  localparam integer POINTER_WIDTH = `HL_POINTER_WIDTH;
+  localparam integer RECORD_WIDTH = `HL_RECORD_WIDTH;
+  localparam integer BLOCK_RECORDS = `HL_BURST_RECORDS;
+  localparam integer BLOCK_BITS = $clog2(BLOCK_RECORDS);
+  localparam integer BLOCK_INDEX_BITS = $clog2(BUFFER_BLOCKS);
+  localparam integer BUFFER_RECORDS = BUFFER_BLOCKS * BLOCK_RECORDS;
+  localparam integer POSITION_WIDTH = $clog2(BUFFER_RECORDS);
+  localparam integer BEAT_ADDR_WIDTH = POSITION_WIDTH - 1;
+  localparam integer LEVEL_WIDTH = POSITION_WIDTH + 1;
+  localparam integer BURST_COUNT_WIDTH = BLOCK_BITS + 1;
+  localparam integer MAX_BURSTS = `HL_MAX_BURSTS;
+  localparam integer BURST_INDEX_WIDTH = $clog2(MAX_BURSTS);
+  localparam integer OUTSTANDING_WIDTH = BURST_INDEX_WIDTH + 1;
+  localparam integer BYTE_SHIFT = 3;
+  localparam integer HALF_STRB_WIDTH = `HL_AXI_STRB_WIDTH / 2;
+  localparam integer BEAT_INDEX_WIDTH = BLOCK_BITS - 1;
+  localparam integer OVERFLOW_PAD_WIDTH = `HL_REC_SP_CHANNEL_LSB - `HL_LOSS_COUNT_WIDTH;
+  localparam integer SKID_DEPTH = 4;
+  localparam integer SKID_INDEX_WIDTH = 2;
+
+  // Fixed AXI attributes
+  localparam [2:0] AXI_SIZE_16_BYTES = 3'b100;
+  localparam [1:0] AXI_BURST_INCR = 2'b01;
+  localparam [3:0] AXI_CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
+
+  localparam integer ACCEPT_LIMIT = BUFFER_RECORDS - 2;
+  localparam [LEVEL_WIDTH-1:0] LEVEL_ACCEPT_MAX = ACCEPT_LIMIT[LEVEL_WIDTH-1:0];
+  localparam [BURST_COUNT_WIDTH-1:0] FULL_BURST = BLOCK_RECORDS[BURST_COUNT_WIDTH-1:0];
+  localparam [OUTSTANDING_WIDTH-1:0] OUTSTANDING_MAX = MAX_BURSTS[OUTSTANDING_WIDTH-1:0];
+  localparam [LEVEL_WIDTH-1:0] LEVEL_ONE = 1;
+  localparam [LEVEL_WIDTH-1:0] LEVEL_TWO = 2;
+  localparam [BURST_COUNT_WIDTH-1:0] COUNT_ONE = 1;
+  localparam [BURST_COUNT_WIDTH-1:0] COUNT_TWO = 2;
+  localparam [SKID_INDEX_WIDTH:0] SKID_FULL = SKID_DEPTH[SKID_INDEX_WIDTH:0];
+
+  genvar block;
+  integer bit_index;
+
+  // Ring geometry and free-running clock count
+
+  reg  [     POINTER_WIDTH-1:0] ring_mask_reg;
+  reg  [     POINTER_WIDTH-1:0] ring_mask_next;
+  reg  [`HL_AXI_ADDR_WIDTH-1:0] ring_base_reg;
+  reg  [     POINTER_WIDTH-1:0] now_reg;
+  wire [`HL_AXI_ADDR_WIDTH-1:0] byte_mask;
+
+  // Decode the record mask of the ring, R - 1
+  always @* begin
+    for (bit_index = 0; bit_index < POINTER_WIDTH; bit_index = bit_index + 1) begin
+      ring_mask_next[bit_index] = (bit_index + BYTE_SHIFT) < ring_size;
+    end
+  end
+
+  assign byte_mask = {{(`HL_AXI_ADDR_WIDTH - POINTER_WIDTH - BYTE_SHIFT) {1'b0}}, ring_mask_reg, {BYTE_SHIFT{1'b1}}};
+
+  // Register the ring settings, which change only while the writer is idle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_mask_reg <= {POINTER_WIDTH{1'b0}};
+      ring_base_reg <= {`HL_AXI_ADDR_WIDTH{1'b0}};
+      now_reg <= {POINTER_WIDTH{1'b0}};
+    end else begin
+      ring_mask_reg <= ring_mask_next;
+      ring_base_reg <= ring_base & ~byte_mask;
+      now_reg <= now_reg + 1'b1;
+    end
+  end
+
+  // Control state
+
+  reg  resetting_reg;
+  reg  reset_done_reg;
+  reg  stopped_reg;
+  wire reset_finish;
+
+  // Input expansion and staging
+
+  reg                     in_ready_reg;
+  reg                     stage_valid_reg;
+  reg                     stage_pair_reg;
+  reg  [RECORD_WIDTH-1:0] stage_first_reg;
+  reg  [RECORD_WIDTH-1:0] stage_second_reg;
+  wire                    in_fire;
+  wire                    in_loss;
+  wire                    in_pair;
+  wire [RECORD_WIDTH-1:0] in_tag;
+  wire [RECORD_WIDTH-1:0] in_overflow;
+  wire [ LEVEL_WIDTH-1:0] in_count;
+  wire [ LEVEL_WIDTH-1:0] stage_count;
+
+  assign in_fire = in_valid && in_ready_reg;
+  assign in_loss = in_record[`HL_MREC_LOSS_BIT];
+  assign in_pair = in_loss && !in_record[`HL_MREC_TAGLESS_BIT];
+  assign in_tag = in_record[`HL_MREC_RECORD_MSB:0];
+  assign in_overflow = {
+    1'b1,
+    `HL_KIND_OVERFLOW,
+    in_record[`HL_REC_CHANNEL_MSB:`HL_REC_CHANNEL_LSB],
+    {OVERFLOW_PAD_WIDTH{1'b0}},
+    in_record[`HL_MREC_COUNT_MSB:`HL_MREC_COUNT_LSB]
+  };
+  assign in_count = !in_fire ? {LEVEL_WIDTH{1'b0}} : in_pair ? LEVEL_TWO : LEVEL_ONE;
+  assign stage_count = !stage_valid_reg ? {LEVEL_WIDTH{1'b0}} : stage_pair_reg ? LEVEL_TWO : LEVEL_ONE;
+
+  // Stage the accepted entry as one or two records
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg <= 1'b0;
+      stage_pair_reg <= 1'b0;
+    end else begin
+      stage_valid_reg <= in_fire;
+      stage_pair_reg <= in_fire && in_pair;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_fire) begin
+      stage_first_reg <= in_loss ? in_overflow : in_tag;
+      stage_second_reg <= in_tag;
+    end
+  end
+
+  // Assembly buffer, even records in the low half and odd ones in the high
+
+  reg  [   POSITION_WIDTH-1:0] write_position_reg;
+  wire [  BEAT_ADDR_WIDTH-1:0] write_beat;
+  wire [  BEAT_ADDR_WIDTH-1:0] write_beat_after;
+  wire                         write_odd;
+  wire                         low_write;
+  wire                         high_write;
+  wire [  BEAT_ADDR_WIDTH-1:0] low_write_addr;
+  wire [     RECORD_WIDTH-1:0] low_write_data;
+  wire [     RECORD_WIDTH-1:0] high_write_data;
+  wire                         read_enable;
+  wire [  BEAT_ADDR_WIDTH-1:0] read_addr;
+  wire [     RECORD_WIDTH-1:0] low_read_data;
+  wire [     RECORD_WIDTH-1:0] high_read_data;
+
+  assign write_odd = write_position_reg[0];
+  assign write_beat = write_position_reg[POSITION_WIDTH-1:1];
+  assign write_beat_after = write_beat + 1'b1;
+  assign low_write = stage_valid_reg && (!write_odd || stage_pair_reg);
+  assign high_write = stage_valid_reg && (write_odd || stage_pair_reg);
+  assign low_write_addr = write_odd ? write_beat_after : write_beat;
+  assign low_write_data = write_odd ? stage_second_reg : stage_first_reg;
+  assign high_write_data = write_odd ? stage_first_reg : stage_second_reg;
+
+  hl_ram_1r1w #(
+      .DEPTH(BUFFER_RECORDS / 2),
+      .WIDTH(RECORD_WIDTH)
+  ) u_low_buffer (
+      .clk    (clk),
+      .wr_en  (low_write),
+      .wr_addr(low_write_addr),
+      .wr_data(low_write_data),
+      .wr_mask({RECORD_WIDTH{1'b1}}),
+      .rd_en  (read_enable),
+      .rd_addr(read_addr),
+      .rd_data(low_read_data)
+  );
+
+  hl_ram_1r1w #(
+      .DEPTH(BUFFER_RECORDS / 2),
+      .WIDTH(RECORD_WIDTH)
+  ) u_high_buffer (
+      .clk    (clk),
+      .wr_en  (high_write),
+      .wr_addr(write_beat),
+      .wr_data(high_write_data),
+      .wr_mask({RECORD_WIDTH{1'b1}}),
+      .rd_en  (read_enable),
+      .rd_addr(read_addr),
+      .rd_data(high_read_data)
+  );
+
+  // Advance the write position and stamp the arrival of each block start
+  reg  [   POINTER_WIDTH-1:0] block_time_reg [0:BUFFER_BLOCKS-1];
+  wire [  POSITION_WIDTH-1:0] second_position;
+  wire                        first_starts_block;
+  wire                        second_starts_block;
+
+  assign second_position = write_position_reg + 1'b1;
+  assign first_starts_block = stage_valid_reg && (write_position_reg[BLOCK_BITS-1:0] == {BLOCK_BITS{1'b0}});
+  assign second_starts_block = stage_pair_reg && (second_position[BLOCK_BITS-1:0] == {BLOCK_BITS{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n || reset_finish) begin
+      write_position_reg <= {POSITION_WIDTH{1'b0}};
+    end else begin
+      write_position_reg <= write_position_reg + stage_count[POSITION_WIDTH-1:0];
+    end
+  end
+
+  generate
+    for (block = 0; block < BUFFER_BLOCKS; block = block + 1) begin : g_block_time
+      localparam [BLOCK_INDEX_BITS-1:0] BLOCK_INDEX = block;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          block_time_reg[block] <= {POINTER_WIDTH{1'b0}};
+        end else if ((first_starts_block && write_position_reg[POSITION_WIDTH-1:BLOCK_BITS] == BLOCK_INDEX) ||
+                     (second_starts_block && second_position[POSITION_WIDTH-1:BLOCK_BITS] == BLOCK_INDEX)) begin
+          block_time_reg[block] <= now_reg;
+        end
+      end
+    end
+  endgenerate
+
+  // Burst issue
+
+  reg  [    POINTER_WIDTH-1:0] issue_pointer_reg;
+  reg  [POINTER_WIDTH-BLOCK_BITS-1:0] issue_block_after_reg;
+  reg  [      LEVEL_WIDTH-1:0] waiting_reg;
+  reg  [      LEVEL_WIDTH-1:0] waiting_next;
+  reg  [      LEVEL_WIDTH-1:0] flush_records_reg;
+  reg  [      LEVEL_WIDTH-1:0] flush_records_next;
+  reg  [    POINTER_WIDTH-1:0] distance_reg;
+  reg                          distance_fresh_reg;
+  reg  [BURST_COUNT_WIDTH-1:0] room_reg;
+  reg                          room_fresh_reg;
+  reg  [OUTSTANDING_WIDTH-1:0] outstanding_reg;
+  reg                          awvalid_reg;
+  reg  [`HL_AXI_ADDR_WIDTH-1:0] awaddr_reg;
+  reg  [ BEAT_INDEX_WIDTH-1:0] awlen_reg;
+  reg  [    POINTER_WIDTH-1:0] oldest_time_reg;
+  reg  [    POINTER_WIDTH-1:0] age_reg;
+  reg                          age_fresh_reg;
+  reg                          expired_reg;
+  wire [       BLOCK_BITS-1:0] issue_offset;
+  wire [BURST_COUNT_WIDTH-1:0] to_block_end;
+  wire                         block_complete;
+  wire [BURST_COUNT_WIDTH-1:0] burst_count;
+  wire [       BLOCK_BITS-1:0] burst_end_offset;
+  wire [ BEAT_INDEX_WIDTH-1:0] burst_last_beat;
+  wire                         burst_wanted;
+  wire                         burst_allowed;
+  wire                         issue;
+  wire [    POINTER_WIDTH-1:0] issue_pointer_after;
+  wire [      LEVEL_WIDTH-1:0] waiting_left;
+  wire                         oldest_restart;
+  wire                         distance_inside;
+  wire                         distance_near_end;
+  wire [BURST_COUNT_WIDTH-1:0] room_next;
+  wire [ BLOCK_INDEX_BITS-1:0] next_block_index;
+  wire                         aw_fire;
+
+  // Choose the burst: the rest of the block when it is complete, else every waiting record
+  assign issue_offset = issue_pointer_reg[BLOCK_BITS-1:0];
+  assign to_block_end = FULL_BURST - {1'b0, issue_offset};
+  assign block_complete = waiting_reg >= {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, to_block_end};
+  assign burst_count = block_complete ? to_block_end : waiting_reg[BURST_COUNT_WIDTH-1:0];
+  assign burst_end_offset = issue_offset + burst_count[BLOCK_BITS-1:0];
+  assign burst_last_beat = burst_end_offset[BLOCK_BITS-1:1] - {{(BEAT_INDEX_WIDTH - 1) {1'b0}}, burst_end_offset[0] == 1'b0};
+
+  assign burst_wanted = block_complete ||
+                        ((waiting_reg != {LEVEL_WIDTH{1'b0}}) && ((flush_records_reg != {LEVEL_WIDTH{1'b0}}) || expired_reg));
+
+  // Issue only with the room computed from the current issue pointer
+  assign burst_allowed = enable && !stopped_reg && !resetting_reg && !awvalid_reg && room_fresh_reg &&
+                         (outstanding_reg != OUTSTANDING_MAX) && (burst_count <= room_reg);
+  assign issue = burst_wanted && burst_allowed;
+
+  assign issue_pointer_after = block_complete ? {issue_block_after_reg, {BLOCK_BITS{1'b0}}}
+                                              : {issue_pointer_reg[POINTER_WIDTH-1:BLOCK_BITS], burst_end_offset};
+  assign waiting_left = waiting_reg - {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, burst_count};
+  assign next_block_index = issue_pointer_reg[BLOCK_BITS+BLOCK_INDEX_BITS-1:BLOCK_BITS] + 1'b1;
+
+  // Count records waiting for a burst
+  always @* begin
+    waiting_next = waiting_reg + stage_count;
+    if (issue) begin
+      waiting_next = waiting_next - {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, burst_count};
+    end
+  end
+
+  // Track the records a flush command still has to write
+  always @* begin
+    if (flush) begin
+      flush_records_next = waiting_next;
+    end else if (issue && flush_records_reg > {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, burst_count}) begin
+      flush_records_next = flush_records_reg - {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, burst_count};
+    end else if (issue) begin
+      flush_records_next = {LEVEL_WIDTH{1'b0}};
+    end else begin
+      flush_records_next = flush_records_reg;
+    end
+  end
+
+  // Room before the tail in records, saturated at a full burst
+  assign distance_inside = (distance_reg & ~ring_mask_reg) == {POINTER_WIDTH{1'b0}};
+  assign distance_near_end = &(distance_reg[POINTER_WIDTH-1:BLOCK_BITS] | ~ring_mask_reg[POINTER_WIDTH-1:BLOCK_BITS]);
+  assign room_next = !distance_inside ? {BURST_COUNT_WIDTH{1'b0}} :
+                     distance_near_end ? FULL_BURST - {1'b0, distance_reg[BLOCK_BITS-1:0]} : FULL_BURST;
+
+  always @(posedge clk) begin
+    if (!rst_n || reset_finish) begin
+      issue_pointer_reg <= {POINTER_WIDTH{1'b0}};
+      issue_block_after_reg <= {{(POINTER_WIDTH - BLOCK_BITS - 1) {1'b0}}, 1'b1};
+      waiting_reg <= {LEVEL_WIDTH{1'b0}};
+      flush_records_reg <= {LEVEL_WIDTH{1'b0}};
+      distance_fresh_reg <= 1'b0;
+      room_fresh_reg <= 1'b0;
+      room_reg <= {BURST_COUNT_WIDTH{1'b0}};
+      distance_reg <= {POINTER_WIDTH{1'b0}};
+    end else begin
+      if (issue) begin
+        issue_pointer_reg <= issue_pointer_after;
+      end
+      issue_block_after_reg <= issue_pointer_reg[POINTER_WIDTH-1:BLOCK_BITS] + 1'b1;
+      waiting_reg <= waiting_next;
+      flush_records_reg <= flush_records_next;
+      distance_reg <= issue_pointer_reg - ring_tail;
+      distance_fresh_reg <= !issue;
+      room_reg <= room_next;
+      room_fresh_reg <= distance_fresh_reg && !issue;
+    end
+  end
+
+  // Age of the oldest waiting record, which restarts when a burst takes it
+  assign oldest_restart = issue || ((waiting_reg == {LEVEL_WIDTH{1'b0}}) && stage_valid_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || reset_finish) begin
+      oldest_time_reg <= {POINTER_WIDTH{1'b0}};
+      age_reg <= {POINTER_WIDTH{1'b0}};
+      age_fresh_reg <= 1'b0;
+      expired_reg <= 1'b0;
+    end else begin
+      if (issue && waiting_left != {LEVEL_WIDTH{1'b0}}) begin
+        oldest_time_reg <= block_time_reg[next_block_index];
+      end else if (oldest_restart) begin
+        oldest_time_reg <= now_reg;
+      end
+      age_reg <= now_reg - oldest_time_reg;
+      age_fresh_reg <= !oldest_restart && (waiting_reg != {LEVEL_WIDTH{1'b0}});
+      expired_reg <= !oldest_restart && age_fresh_reg && (flush_timeout != {POINTER_WIDTH{1'b0}}) &&
+                     (age_reg >= flush_timeout);
+    end
+  end
+
+  // Present the write address of each issued burst
+  assign aw_fire = awvalid_reg && m_axi_awready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awvalid_reg <= 1'b0;
+    end else if (issue) begin
+      awvalid_reg <= 1'b1;
+    end else if (aw_fire) begin
+      awvalid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      awaddr_reg <= ring_base_reg | ({{(`HL_AXI_ADDR_WIDTH - POINTER_WIDTH) {1'b0}}, issue_pointer_reg} << BYTE_SHIFT & byte_mask);
+      awlen_reg <= burst_last_beat - issue_offset[BLOCK_BITS-1:1];
+    end
+  end
+
+  assign m_axi_awvalid = awvalid_reg;
+  assign m_axi_awid = {`HL_AXI_ID_WIDTH{1'b0}};
+  assign m_axi_awaddr = awaddr_reg;
+  assign m_axi_awlen = {{(8 - BEAT_INDEX_WIDTH) {1'b0}}, awlen_reg};
+  assign m_axi_awsize = AXI_SIZE_16_BYTES;
+  assign m_axi_awburst = AXI_BURST_INCR;
+  assign m_axi_awlock = 1'b0;
+  assign m_axi_awcache = AXI_CACHE_MODIFIABLE_BUFFERABLE;
+  assign m_axi_awprot = 3'b000;
+  assign m_axi_awqos = 4'b0000;
+
+  // Burst list, read once by the data engine and once by the response side
+
+  reg  [BURST_COUNT_WIDTH-1:0] burst_list_reg[0:MAX_BURSTS-1];
+  reg  [BURST_INDEX_WIDTH-1:0] list_write_reg;
+  reg  [BURST_INDEX_WIDTH-1:0] list_data_reg;
+  reg  [BURST_INDEX_WIDTH-1:0] list_response_reg;
+  reg  [OUTSTANDING_WIDTH-1:0] data_pending_reg;
+  wire                         data_start;
+  wire                         response_taken;
+
+  always @(posedge clk) begin
+    if (issue) begin
+      burst_list_reg[list_write_reg] <= burst_count;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || reset_finish) begin
+      list_write_reg <= {BURST_INDEX_WIDTH{1'b0}};
+      list_data_reg <= {BURST_INDEX_WIDTH{1'b0}};
+      list_response_reg <= {BURST_INDEX_WIDTH{1'b0}};
+      data_pending_reg <= {OUTSTANDING_WIDTH{1'b0}};
+    end else begin
+      if (issue) begin
+        list_write_reg <= list_write_reg + 1'b1;
+      end
+      if (data_start) begin
+        list_data_reg <= list_data_reg + 1'b1;
+      end
+      if (response_taken) begin
+        list_response_reg <= list_response_reg + 1'b1;
+      end
+      data_pending_reg <= data_pending_reg + {{(OUTSTANDING_WIDTH - 1) {1'b0}}, issue} -
+                          {{(OUTSTANDING_WIDTH - 1) {1'b0}}, data_start};
+    end
+  end
+
+  // Write data engine
+
+  reg                          data_active_reg;
+  reg  [BURST_COUNT_WIDTH-1:0] data_left_reg;
+  reg  [   POSITION_WIDTH-1:0] read_position_reg;
+  reg                          read_valid_reg;
+  reg                          read_low_reg;
+  reg                          read_high_reg;
+  reg                          read_last_reg;
+  reg  [   SKID_INDEX_WIDTH:0] skid_count_reg;
+  reg  [ SKID_INDEX_WIDTH-1:0] skid_write_reg;
+  reg  [ SKID_INDEX_WIDTH-1:0] skid_read_reg;
+  reg  [`HL_AXI_DATA_WIDTH-1:0] skid_data_reg[0:SKID_DEPTH-1];
+  reg  [`HL_AXI_STRB_WIDTH-1:0] skid_strb_reg[0:SKID_DEPTH-1];
+  reg  [   SKID_DEPTH-1:0] skid_last_reg;
+  wire [BURST_COUNT_WIDTH-1:0] beat_left;
+  wire                         beat_available;
+  wire                         beat_credit;
+  wire                         beat_odd;
+  wire                         beat_pair;
+  wire                         beat_last;
+  wire [BURST_COUNT_WIDTH-1:0] beat_records;
+  wire                         w_fire;
+  wire [   SKID_INDEX_WIDTH:0] skid_in_flight;
+
+  assign beat_left = data_active_reg ? data_left_reg : burst_list_reg[list_data_reg];
+  assign beat_available = data_active_reg || (data_pending_reg != {OUTSTANDING_WIDTH{1'b0}});
+  assign skid_in_flight = skid_count_reg + {{SKID_INDEX_WIDTH{1'b0}}, read_valid_reg};
+  assign beat_credit = skid_in_flight != SKID_FULL;
+  assign read_enable = beat_available && beat_credit;
+  assign data_start = read_enable && !data_active_reg;
+
+  // Split the beat: a burst that starts on an odd record has its high half only
+  assign beat_odd = read_position_reg[0];
+  assign beat_pair = !beat_odd && (beat_left > COUNT_ONE);
+  assign beat_records = beat_pair ? COUNT_TWO : COUNT_ONE;
+  assign beat_last = beat_left == beat_records;
+  assign read_addr = read_position_reg[POSITION_WIDTH-1:1];
+
+  always @(posedge clk) begin
+    if (!rst_n || reset_finish) begin
+      data_active_reg <= 1'b0;
+      data_left_reg <= {BURST_COUNT_WIDTH{1'b0}};
+      read_position_reg <= {POSITION_WIDTH{1'b0}};
+      read_valid_reg <= 1'b0;
+    end else begin
+      if (read_enable) begin
+        data_active_reg <= !beat_last;
+        data_left_reg <= beat_left - beat_records;
+        read_position_reg <= read_position_reg + {{(POSITION_WIDTH - 2) {1'b0}}, beat_pair, !beat_pair};
+      end
+      read_valid_reg <= read_enable;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_enable) begin
+      read_low_reg <= !beat_odd;
+      read_high_reg <= beat_odd || beat_pair;
+      read_last_reg <= beat_last;
+    end
+  end
+
+  // Queue beats for the W channel, zeroing the unused half
+  assign w_fire = m_axi_wvalid && m_axi_wready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skid_count_reg <= {(SKID_INDEX_WIDTH + 1) {1'b0}};
+      skid_write_reg <= {SKID_INDEX_WIDTH{1'b0}};
+      skid_read_reg <= {SKID_INDEX_WIDTH{1'b0}};
+    end else begin
+      if (read_valid_reg) begin
+        skid_write_reg <= skid_write_reg + 1'b1;
+      end
+      if (w_fire) begin
+        skid_read_reg <= skid_read_reg + 1'b1;
+      end
+      skid_count_reg <= skid_in_flight - {{SKID_INDEX_WIDTH{1'b0}}, w_fire};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_valid_reg) begin
+      skid_data_reg[skid_write_reg] <= {
+        read_high_reg ? high_read_data : {RECORD_WIDTH{1'b0}}, read_low_reg ? low_read_data : {RECORD_WIDTH{1'b0}}
+      };
+      skid_strb_reg[skid_write_reg] <= {{HALF_STRB_WIDTH{read_high_reg}}, {HALF_STRB_WIDTH{read_low_reg}}};
+      skid_last_reg[skid_write_reg] <= read_last_reg;
+    end
+  end
+
+  assign m_axi_wvalid = skid_count_reg != {(SKID_INDEX_WIDTH + 1) {1'b0}};
+  assign m_axi_wdata = skid_data_reg[skid_read_reg];
+  assign m_axi_wstrb = skid_strb_reg[skid_read_reg];
+  assign m_axi_wlast = skid_last_reg[skid_read_reg];
+
+  // Buffer level and input ready
+
+  reg  [LEVEL_WIDTH-1:0] level_reg;
+  wire [LEVEL_WIDTH-1:0] level_next;
+  wire [LEVEL_WIDTH-1:0] level_freed;
+
+  assign level_freed = read_enable ? {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, beat_records} : {LEVEL_WIDTH{1'b0}};
+  assign level_next = level_reg + in_count - level_freed;
+
+  always @(posedge clk) begin
+    if (!rst_n || reset_finish) begin
+      level_reg <= {LEVEL_WIDTH{1'b0}};
+    end else begin
+      level_reg <= level_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_ready_reg <= 1'b0;
+    end else begin
+      in_ready_reg <= !soft_reset && !(resetting_reg && !reset_finish) && (reset_finish || level_next <= LEVEL_ACCEPT_MAX);
+    end
+  end
+
+  assign in_ready = in_ready_reg;
+
+  // Write responses, head and error stop
+
+  reg                          bready_reg;
+  reg                          response_valid_reg;
+  reg  [                  1:0] response_code_reg;
+  reg  [    POINTER_WIDTH-1:0] head_reg;
+  reg  [                  1:0] error_response_reg;
+  reg  [`HL_AXI_ADDR_WIDTH-1:0] error_address_reg;
+  reg                          error_event_reg;
+  wire                         response_okay;
+
+  assign response_taken = response_valid_reg;
+  assign response_okay = !response_code_reg[1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bready_reg <= 1'b0;
+      response_valid_reg <= 1'b0;
+      response_code_reg <= `HL_RESP_OKAY;
+    end else begin
+      bready_reg <= 1'b1;
+      response_valid_reg <= m_axi_bvalid && bready_reg;
+      response_code_reg <= m_axi_bresp;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_reg <= {OUTSTANDING_WIDTH{1'b0}};
+    end else begin
+      outstanding_reg <= outstanding_reg + {{(OUTSTANDING_WIDTH - 1) {1'b0}}, issue} -
+                         {{(OUTSTANDING_WIDTH - 1) {1'b0}}, response_taken};
+    end
+  end
+
+  // Advance the head over good bursts until the first failure
+  always @(posedge clk) begin
+    if (!rst_n || reset_finish) begin
+      head_reg <= {POINTER_WIDTH{1'b0}};
+      stopped_reg <= 1'b0;
+      error_response_reg <= `HL_RESP_OKAY;
+      error_address_reg <= {`HL_AXI_ADDR_WIDTH{1'b0}};
+      error_event_reg <= 1'b0;
+    end else begin
+      error_event_reg <= 1'b0;
+      if (response_taken && !stopped_reg) begin
+        if (response_okay) begin
+          head_reg <= head_reg + {{(POINTER_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, burst_list_reg[list_response_reg]};
+        end else begin
+          stopped_reg <= 1'b1;
+          error_response_reg <= response_code_reg;
+          error_address_reg <= ring_base_reg |
+                               ({{(`HL_AXI_ADDR_WIDTH - POINTER_WIDTH) {1'b0}}, head_reg} << BYTE_SHIFT & byte_mask);
+          error_event_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign m_axi_bready = bready_reg;
+
+  // Every burst uses ID 0, so the response ID carries nothing
+  wire unused_bid;
+
+  assign unused_bid = ^m_axi_bid;
+
+  // Interrupt moderation
+
+  reg  [POINTER_WIDTH-1:0] reported_reg;
+  reg  [POINTER_WIDTH-1:0] unreported_reg;
+  reg                      unreported_fresh_reg;
+  reg                      differs_reg;
+  reg  [POINTER_WIDTH-1:0] differ_clocks_reg;
+  reg                      threshold_event_reg;
+  reg                      timer_event_reg;
+  wire                     threshold_hit;
+  wire                     timer_hit;
+  wire                     report;
+
+  assign threshold_hit = unreported_fresh_reg && (irq_threshold != {POINTER_WIDTH{1'b0}}) &&
+                         (unreported_reg >= irq_threshold);
+  assign timer_hit = unreported_fresh_reg && differs_reg && (irq_timer != {POINTER_WIDTH{1'b0}}) &&
+                     (differ_clocks_reg >= irq_timer);
+  assign report = threshold_hit || timer_hit;
+
+  always @(posedge clk) begin
+    if (!rst_n || reset_finish) begin
+      reported_reg <= {POINTER_WIDTH{1'b0}};
+      unreported_reg <= {POINTER_WIDTH{1'b0}};
+      unreported_fresh_reg <= 1'b0;
+      differs_reg <= 1'b0;
+      differ_clocks_reg <= {POINTER_WIDTH{1'b0}};
+      threshold_event_reg <= 1'b0;
+      timer_event_reg <= 1'b0;
+    end else begin
+      if (report) begin
+        reported_reg <= head_reg;
+      end
+      unreported_reg <= head_reg - reported_reg;
+      unreported_fresh_reg <= !report;
+      differs_reg <= head_reg != reported_reg;
+      if (report || !differs_reg || !unreported_fresh_reg) begin
+        differ_clocks_reg <= {POINTER_WIDTH{1'b0}};
+      end else begin
+        differ_clocks_reg <= differ_clocks_reg + 1'b1;
+      end
+      threshold_event_reg <= threshold_hit;
+      timer_event_reg <= timer_hit;
+    end
+  end
+
+  // Soft reset: drain issued bursts, then clear
+
+  assign reset_finish = resetting_reg && (outstanding_reg == {OUTSTANDING_WIDTH{1'b0}}) && !stage_valid_reg &&
+                        !response_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resetting_reg <= 1'b0;
+      reset_done_reg <= 1'b0;
+    end else begin
+      resetting_reg <= soft_reset || (resetting_reg && !reset_finish);
+      reset_done_reg <= reset_finish;
+    end
+  end
+
+  // Status
+  assign soft_reset_done = reset_done_reg;
+  assign ring_head = head_reg;
+  assign running = enable && !stopped_reg && !resetting_reg;
+  assign stopped = stopped_reg;
+  assign error_response = error_response_reg;
+  assign outstanding_none = outstanding_reg == {OUTSTANDING_WIDTH{1'b0}};
+  assign empty = (waiting_reg == {LEVEL_WIDTH{1'b0}}) && !stage_valid_reg;
+  assign error_address = error_address_reg;
+  assign threshold_event = threshold_event_reg;
+  assign timer_event = timer_event_reg;
+  assign error_event = error_event_reg;
+
+endmodule
