@@ -156,13 +156,18 @@ module hl_cap (
     end
   end
 
-  // Keep tokens through a flush, because the apply response waits for them
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       token_reg <= {TOKEN_STAGES{1'b0}};
-      cal_enable_reg <= {CAL_STAGES{1'b0}};
     end else begin
       token_reg <= {token_reg[TOKEN_STAGES-2:0], apply_token};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cal_enable_reg <= {CAL_STAGES{1'b0}};
+    end else begin
       cal_enable_reg <= {cal_enable_reg[CAL_STAGES-2:0], cal_enable};
     end
   end
@@ -331,7 +336,7 @@ module hl_cap (
 
   // Send the held edge ahead of new edges and behind it a token of the next sample
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       token_out_reg <= 1'b0;
       token_defer_reg <= 1'b0;
     end else begin

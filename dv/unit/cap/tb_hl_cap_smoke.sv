@@ -279,11 +279,15 @@ module tb_hl_cap_smoke;
     token_enable[185] = 1'b1;
     expected_tokens[185+LATENCY] = 1'b1;
 
-    // Flush drops an edge in flight
+    // Flush drops an edge and a token in flight and forgets the flushed sample
+    for (int at = 200; at < 207; at++) windows[at] = 140;
     samples[200] = all_lines(rising_at(10));
+    tokens[201] = 1'b1;
+    token_enable[201] = 1'b1;
     flushes[203] = 1'b1;
-    samples[204] = all_lines(rising_at(12));
-    expected_edges[204+LATENCY] = plain_edge(1'b0, 1'b0, 1'b0, 12);
+    samples[203] = all_lines(rising_at(3));
+    samples[204] = all_lines(rising_at(135));
+    expected_edges[204+LATENCY] = plain_edge(1'b0, 1'b0, 1'b0, 135);
 
     // Single bubbles vanish
     samples[220] = all_lines(rising_at(30));
