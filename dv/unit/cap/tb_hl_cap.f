@@ -1,0 +1,4 @@
++incdir+rtl/include
+-y rtl
++libext+.v
+dv/unit/cap/tb_hl_cap.sv
