@@ -53,12 +53,15 @@ module hl_cap (
 
   // Sample side band, one bit per stage
   reg  [             SEARCH_STAGES-1:0] live_reg;
+  reg  [             SEARCH_STAGES-2:0] active_reg;
+  wire                                  sample_active;
   reg  [             SEARCH_STAGES-1:0] version_reg;
   reg  [              TOKEN_STAGES-1:0] token_reg;
   reg  [                CAL_STAGES-1:0] cal_enable_reg;
   reg  [                CAL_STAGES-1:0] cal_falling_reg;
 
   // Line results
+  wire [                 `HL_LINES-1:0] line_active;
   wire [      POLARITIES*`HL_LINES-1:0] line_found;
   wire [    POLARITIES*CODES_WIDTH-1:0] line_code;
   wire [      POLARITIES*`HL_LINES-1:0] line_miss;
@@ -151,10 +154,15 @@ module hl_cap (
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       live_reg <= {SEARCH_STAGES{1'b0}};
+      active_reg <= {(SEARCH_STAGES - 1) {1'b0}};
     end else begin
       live_reg <= {live_reg[SEARCH_STAGES-2:0], started_reg & sample_enable & table_ready};
+      active_reg <= {active_reg[SEARCH_STAGES-3:0], sample_active};
     end
   end
+
+  // Track live samples that show a transition, since only they can become edges
+  assign sample_active = live_reg[0] & |line_active;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -188,6 +196,7 @@ module hl_cap (
           .tap_data        (tap_data[line*`HL_TAPS+:`HL_TAPS]),
           .window          (active_window[line*`HL_CODE_WIDTH+:`HL_CODE_WIDTH]),
           .guard           (active_guard[line*`HL_GUARD_WIDTH+:`HL_GUARD_WIDTH]),
+          .active          (line_active[line]),
           .rising_found    (line_found[RISING*`HL_LINES+line]),
           .rising_code     (line_code[RISING*CODES_WIDTH+line*`HL_CODE_WIDTH+:`HL_CODE_WIDTH]),
           .rising_miss     (line_miss[RISING*`HL_LINES+line]),
@@ -393,7 +402,7 @@ module hl_cap (
   assign cal_hit_code = cal_hit_code_reg;
 
   // Report any edge that can still leave, and any token
-  assign busy = |live_reg | |accept_reg | |assembled_reg | hold_valid_reg | edge_valid_reg
+  assign busy = sample_active | |active_reg | |accept_reg | |assembled_reg | hold_valid_reg | edge_valid_reg
       | |token_reg | token_defer_reg | token_out_reg;
 
 endmodule

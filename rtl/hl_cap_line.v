@@ -10,6 +10,7 @@ module hl_cap_line (
     input  [      `HL_TAPS-1:0] tap_data,
     input  [`HL_CODE_WIDTH-1:0] window,
     input  [`HL_GUARD_WIDTH-1:0] guard,
+    output                      active,
     output                      rising_found,
     output [`HL_CODE_WIDTH-1:0] rising_code,
     output                      rising_miss,
@@ -93,6 +94,9 @@ module hl_cap_line (
           | (tap_reg[tap-1] & tap_reg[tap+1]);
     end
   endgenerate
+
+  // Flag a sample with any transition, for the busy status
+  assign active = |filtered_next & !(&filtered_next);
 
   // Find transitions below the guard in the previous sample
   generate
