@@ -3,32 +3,32 @@
 `include "hl_defs.vh"
 
 module hl_cap (
-    input                                                  clk,
-    input                                                  rst_n,
-    input                                                  flush,
-    input  [                       `HL_LINES*`HL_TAPS-1:0] tap_data,
-    input                                                  apply_token,
-    input                                                  pending_enable,
-    input                                                  table_ready,
-    input                                                  active_version,
-    input  [                 `HL_LINES*`HL_CODE_WIDTH-1:0] active_window,
-    input  [                `HL_LINES*`HL_GUARD_WIDTH-1:0] active_guard,
-    input                                                  cal_enable,
-    input                                                  cal_falling,
-    output                                                 edge_valid,
-    output                                                 edge_falling,
-    output                                                 edge_held,
-    output                                                 edge_version,
-    output [                 `HL_LINES*`HL_CODE_WIDTH-1:0] edge_code,
-    output [                                `HL_LINES-1:0] edge_late,
-    output [                `HL_LINES*$clog2(`HL_LINES)-1:0] edge_source,
-    output                                                 edge_missing,
-    output                                                 token_out,
-    output                                                 active_enable,
-    output [                                          1:0] miss_count,
-    output [                                `HL_LINES-1:0] cal_hit_valid,
-    output [                 `HL_LINES*`HL_CODE_WIDTH-1:0] cal_hit_code,
-    output                                                 busy
+    input                                    clk,
+    input                                    rst_n,
+    input                                    flush,
+    input  [         `HL_LINES*`HL_TAPS-1:0] tap_data,
+    input                                    apply_token,
+    input                                    pending_enable,
+    input                                    table_ready,
+    input                                    active_version,
+    input  [   `HL_LINES*`HL_CODE_WIDTH-1:0] active_window,
+    input  [  `HL_LINES*`HL_GUARD_WIDTH-1:0] active_guard,
+    input                                    cal_enable,
+    input                                    cal_falling,
+    output                                   edge_valid,
+    output                                   edge_falling,
+    output                                   edge_held,
+    output                                   edge_version,
+    output [   `HL_LINES*`HL_CODE_WIDTH-1:0] edge_code,
+    output [                  `HL_LINES-1:0] edge_late,
+    output [`HL_LINES*$clog2(`HL_LINES)-1:0] edge_source,
+    output                                   edge_missing,
+    output                                   token_out,
+    output                                   active_enable,
+    output [                            1:0] miss_count,
+    output [                  `HL_LINES-1:0] cal_hit_valid,
+    output [   `HL_LINES*`HL_CODE_WIDTH-1:0] cal_hit_code,
+    output                                   busy
 );
 
   localparam integer POLARITIES = 2;
@@ -46,84 +46,84 @@ module hl_cap (
   localparam integer TOKEN_STAGES = 6;
 
   // Enable in force for new samples
-  reg                                   enable_reg;
-  wire                                  sample_enable;
-  reg                                   started_reg;
-  wire                                  sample_valid;
+  reg                                 enable_reg;
+  wire                                sample_enable;
+  reg                                 started_reg;
+  wire                                sample_valid;
 
   // Sample side band, one bit per stage
-  reg  [             SEARCH_STAGES-1:0] live_reg;
-  reg  [             SEARCH_STAGES-2:0] active_reg;
-  wire                                  sample_active;
-  reg  [             SEARCH_STAGES-1:0] version_reg;
-  reg  [              TOKEN_STAGES-1:0] token_reg;
-  reg  [                CAL_STAGES-1:0] cal_enable_reg;
-  reg  [                CAL_STAGES-1:0] cal_falling_reg;
+  reg  [           SEARCH_STAGES-1:0] live_reg;
+  reg  [           SEARCH_STAGES-2:0] active_reg;
+  wire                                sample_active;
+  reg  [           SEARCH_STAGES-1:0] version_reg;
+  reg  [            TOKEN_STAGES-1:0] token_reg;
+  reg  [              CAL_STAGES-1:0] cal_enable_reg;
+  reg  [              CAL_STAGES-1:0] cal_falling_reg;
 
   // Line results
-  wire [                 `HL_LINES-1:0] line_active;
-  wire [      POLARITIES*`HL_LINES-1:0] line_found;
-  wire [    POLARITIES*CODES_WIDTH-1:0] line_code;
-  wire [      POLARITIES*`HL_LINES-1:0] line_miss;
-  wire [      POLARITIES*`HL_LINES-1:0] line_cal_hit;
-  wire [    POLARITIES*CODES_WIDTH-1:0] line_cal_code;
+  wire [               `HL_LINES-1:0] line_active;
+  wire [    POLARITIES*`HL_LINES-1:0] line_found;
+  wire [  POLARITIES*CODES_WIDTH-1:0] line_code;
+  wire [    POLARITIES*`HL_LINES-1:0] line_miss;
+  wire [    POLARITIES*`HL_LINES-1:0] line_cal_hit;
+  wire [  POLARITIES*CODES_WIDTH-1:0] line_cal_code;
 
   // Acceptance stage
-  reg  [                POLARITIES-1:0] accept_reg;
-  reg  [                POLARITIES-1:0] accept_miss_reg;
-  reg  [      POLARITIES*`HL_LINES-1:0] own_found_reg;
-  reg  [    POLARITIES*CODES_WIDTH-1:0] own_code_reg;
-  reg                                   accept_version_reg;
-  wire [                POLARITIES-1:0] accept_next;
-  wire [                POLARITIES-1:0] accept_miss_next;
+  reg  [              POLARITIES-1:0] accept_reg;
+  reg  [              POLARITIES-1:0] accept_miss_reg;
+  reg  [    POLARITIES*`HL_LINES-1:0] own_found_reg;
+  reg  [  POLARITIES*CODES_WIDTH-1:0] own_code_reg;
+  reg                                 accept_version_reg;
+  wire [              POLARITIES-1:0] accept_next;
+  wire [              POLARITIES-1:0] accept_miss_next;
 
   // Assembly stage
-  reg  [                POLARITIES-1:0] assembled_reg;
-  reg  [                POLARITIES-1:0] assembled_miss_reg;
-  reg  [    POLARITIES*CODES_WIDTH-1:0] assembled_code_reg;
-  reg  [      POLARITIES*`HL_LINES-1:0] assembled_late_reg;
-  reg  [  POLARITIES*SOURCES_WIDTH-1:0] assembled_source_reg;
-  reg  [                POLARITIES-1:0] assembled_missing_reg;
-  reg                                   assembled_version_reg;
-  reg  [                 `HL_LINES-1:0] assembled_cal_hit_reg;
-  reg  [               CODES_WIDTH-1:0] assembled_cal_code_reg;
-  wire [    POLARITIES*CODES_WIDTH-1:0] assembled_code_next;
-  wire [      POLARITIES*`HL_LINES-1:0] assembled_late_next;
-  wire [  POLARITIES*SOURCES_WIDTH-1:0] assembled_source_next;
-  wire [                POLARITIES-1:0] assembled_missing_next;
-  wire [                 `HL_LINES-1:0] cal_hit_next;
-  wire [               CODES_WIDTH-1:0] cal_code_next;
+  reg  [              POLARITIES-1:0] assembled_reg;
+  reg  [              POLARITIES-1:0] assembled_miss_reg;
+  reg  [  POLARITIES*CODES_WIDTH-1:0] assembled_code_reg;
+  reg  [    POLARITIES*`HL_LINES-1:0] assembled_late_reg;
+  reg  [POLARITIES*SOURCES_WIDTH-1:0] assembled_source_reg;
+  reg  [              POLARITIES-1:0] assembled_missing_reg;
+  reg                                 assembled_version_reg;
+  reg  [               `HL_LINES-1:0] assembled_cal_hit_reg;
+  reg  [             CODES_WIDTH-1:0] assembled_cal_code_reg;
+  wire [  POLARITIES*CODES_WIDTH-1:0] assembled_code_next;
+  wire [    POLARITIES*`HL_LINES-1:0] assembled_late_next;
+  wire [POLARITIES*SOURCES_WIDTH-1:0] assembled_source_next;
+  wire [              POLARITIES-1:0] assembled_missing_next;
+  wire [               `HL_LINES-1:0] cal_hit_next;
+  wire [             CODES_WIDTH-1:0] cal_code_next;
 
   // Order keys
   wire [    POLARITIES*KEY_WIDTH-1:0] order_key;
-  wire                                  both_edges;
-  wire                                  rising_first;
-  wire                                  first_falling;
-  wire                                  second_falling;
+  wire                                both_edges;
+  wire                                rising_first;
+  wire                                first_falling;
+  wire                                second_falling;
 
   // Held second edge
-  reg                                   hold_valid_reg;
-  reg                                   hold_falling_reg;
-  reg                                   hold_version_reg;
-  reg  [               CODES_WIDTH-1:0] hold_code_reg;
-  reg  [                 `HL_LINES-1:0] hold_late_reg;
-  reg  [             SOURCES_WIDTH-1:0] hold_source_reg;
-  reg                                   hold_missing_reg;
-  reg                                   token_defer_reg;
+  reg                                 hold_valid_reg;
+  reg                                 hold_falling_reg;
+  reg                                 hold_version_reg;
+  reg  [             CODES_WIDTH-1:0] hold_code_reg;
+  reg  [               `HL_LINES-1:0] hold_late_reg;
+  reg  [           SOURCES_WIDTH-1:0] hold_source_reg;
+  reg                                 hold_missing_reg;
+  reg                                 token_defer_reg;
 
   // Outputs
-  reg                                   edge_valid_reg;
-  reg                                   edge_falling_reg;
-  reg                                   edge_held_reg;
-  reg                                   edge_version_reg;
-  reg  [               CODES_WIDTH-1:0] edge_code_reg;
-  reg  [                 `HL_LINES-1:0] edge_late_reg;
-  reg  [             SOURCES_WIDTH-1:0] edge_source_reg;
-  reg                                   edge_missing_reg;
-  reg                                   token_out_reg;
-  reg  [                           1:0] miss_count_reg;
-  reg  [                 `HL_LINES-1:0] cal_hit_valid_reg;
-  reg  [               CODES_WIDTH-1:0] cal_hit_code_reg;
+  reg                                 edge_valid_reg;
+  reg                                 edge_falling_reg;
+  reg                                 edge_held_reg;
+  reg                                 edge_version_reg;
+  reg  [             CODES_WIDTH-1:0] edge_code_reg;
+  reg  [               `HL_LINES-1:0] edge_late_reg;
+  reg  [           SOURCES_WIDTH-1:0] edge_source_reg;
+  reg                                 edge_missing_reg;
+  reg                                 token_out_reg;
+  reg  [                         1:0] miss_count_reg;
+  reg  [               `HL_LINES-1:0] cal_hit_valid_reg;
+  reg  [             CODES_WIDTH-1:0] cal_hit_code_reg;
 
   genvar line;
   genvar polarity;
@@ -153,10 +153,10 @@ module hl_cap (
   // Carry the side band along the search
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      live_reg <= {SEARCH_STAGES{1'b0}};
+      live_reg   <= {SEARCH_STAGES{1'b0}};
       active_reg <= {(SEARCH_STAGES - 1) {1'b0}};
     end else begin
-      live_reg <= {live_reg[SEARCH_STAGES-2:0], started_reg & sample_enable & table_ready};
+      live_reg   <= {live_reg[SEARCH_STAGES-2:0], started_reg & sample_enable & table_ready};
       active_reg <= {active_reg[SEARCH_STAGES-3:0], sample_active};
     end
   end
@@ -346,10 +346,10 @@ module hl_cap (
   // Send the held edge ahead of new edges and behind it a token of the next sample
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      token_out_reg <= 1'b0;
+      token_out_reg   <= 1'b0;
       token_defer_reg <= 1'b0;
     end else begin
-      token_out_reg <= (token_reg[TOKEN_STAGES-1] & !hold_valid_reg) | token_defer_reg;
+      token_out_reg   <= (token_reg[TOKEN_STAGES-1] & !hold_valid_reg) | token_defer_reg;
       token_defer_reg <= token_reg[TOKEN_STAGES-1] & hold_valid_reg;
     end
   end

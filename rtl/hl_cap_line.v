@@ -3,24 +3,24 @@
 `include "hl_defs.vh"
 
 module hl_cap_line (
-    input                       clk,
-    input                       rst_n,
-    input                       flush,
-    input                       sample_valid,
-    input  [      `HL_TAPS-1:0] tap_data,
-    input  [`HL_CODE_WIDTH-1:0] window,
+    input                        clk,
+    input                        rst_n,
+    input                        flush,
+    input                        sample_valid,
+    input  [       `HL_TAPS-1:0] tap_data,
+    input  [ `HL_CODE_WIDTH-1:0] window,
     input  [`HL_GUARD_WIDTH-1:0] guard,
-    output                      active,
-    output                      rising_found,
-    output [`HL_CODE_WIDTH-1:0] rising_code,
-    output                      rising_miss,
-    output                      rising_cal_hit,
-    output [`HL_CODE_WIDTH-1:0] rising_cal_code,
-    output                      falling_found,
-    output [`HL_CODE_WIDTH-1:0] falling_code,
-    output                      falling_miss,
-    output                      falling_cal_hit,
-    output [`HL_CODE_WIDTH-1:0] falling_cal_code
+    output                       active,
+    output                       rising_found,
+    output [ `HL_CODE_WIDTH-1:0] rising_code,
+    output                       rising_miss,
+    output                       rising_cal_hit,
+    output [ `HL_CODE_WIDTH-1:0] rising_cal_code,
+    output                       falling_found,
+    output [ `HL_CODE_WIDTH-1:0] falling_code,
+    output                       falling_miss,
+    output                       falling_cal_hit,
+    output [ `HL_CODE_WIDTH-1:0] falling_cal_code
 );
 
   localparam integer POLARITIES = 2;
@@ -29,41 +29,41 @@ module hl_cap_line (
   localparam integer GUARD_CODES = (1 << `HL_GUARD_WIDTH) - 1;
 
   // Input stage
-  reg  [             `HL_TAPS-1:0] tap_reg;
-  reg  [       `HL_CODE_WIDTH-1:0] window_reg;
-  reg  [      `HL_GUARD_WIDTH-1:0] guard_reg;
-  reg                              tap_valid_reg;
+  reg  [                 `HL_TAPS-1:0] tap_reg;
+  reg  [           `HL_CODE_WIDTH-1:0] window_reg;
+  reg  [          `HL_GUARD_WIDTH-1:0] guard_reg;
+  reg                                  tap_valid_reg;
 
   // Filter stage
-  reg  [             `HL_TAPS-1:0] filtered_reg;
-  reg  [       `HL_CODE_WIDTH-1:0] full_window_reg;
-  reg  [       `HL_CODE_WIDTH-1:0] effective_window_reg [0:POLARITIES-1];
-  reg                              filtered_valid_reg;
+  reg  [                 `HL_TAPS-1:0] filtered_reg;
+  reg  [           `HL_CODE_WIDTH-1:0] full_window_reg;
+  reg  [           `HL_CODE_WIDTH-1:0] effective_window_reg[0:POLARITIES-1];
+  reg                                  filtered_valid_reg;
 
   // Search stages
-  reg  [           POLARITIES-1:0] above_window_reg;
-  reg                              search_valid_reg;
-  reg  [           POLARITIES-1:0] miss_reg;
-  reg                              found_valid_reg;
+  reg  [               POLARITIES-1:0] above_window_reg;
+  reg                                  search_valid_reg;
+  reg  [               POLARITIES-1:0] miss_reg;
+  reg                                  found_valid_reg;
 
   // Calibration stage
-  reg  [           POLARITIES-1:0] lowest_found_reg;
-  reg  [       `HL_CODE_WIDTH-1:0] lowest_code_reg      [0:POLARITIES-1];
-  reg  [           POLARITIES-1:0] cal_hit_reg;
+  reg  [               POLARITIES-1:0] lowest_found_reg;
+  reg  [           `HL_CODE_WIDTH-1:0] lowest_code_reg     [0:POLARITIES-1];
+  reg  [               POLARITIES-1:0] cal_hit_reg;
 
-  wire [             `HL_TAPS-1:0] filtered_next;
-  wire [          GUARD_CODES-1:0] guard_mask;
-  wire [          GUARD_CODES-1:0] previous_rising;
-  wire [          GUARD_CODES-1:0] previous_falling;
-  wire [       `HL_CODE_WIDTH-1:0] reduced_window;
-  wire [           POLARITIES-1:0] below_guard;
-  wire [           POLARITIES-1:0] candidate_found;
+  wire [                 `HL_TAPS-1:0] filtered_next;
+  wire [              GUARD_CODES-1:0] guard_mask;
+  wire [              GUARD_CODES-1:0] previous_rising;
+  wire [              GUARD_CODES-1:0] previous_falling;
+  wire [           `HL_CODE_WIDTH-1:0] reduced_window;
+  wire [               POLARITIES-1:0] below_guard;
+  wire [               POLARITIES-1:0] candidate_found;
   wire [POLARITIES*`HL_CODE_WIDTH-1:0] candidate_code;
-  wire [           POLARITIES-1:0] lowest_found;
+  wire [               POLARITIES-1:0] lowest_found;
   wire [POLARITIES*`HL_CODE_WIDTH-1:0] lowest_code;
-  wire [           POLARITIES-1:0] above_window_next;
-  wire [           POLARITIES-1:0] miss_next;
-  wire [           POLARITIES-1:0] cal_hit_next;
+  wire [               POLARITIES-1:0] above_window_next;
+  wire [               POLARITIES-1:0] miss_next;
+  wire [               POLARITIES-1:0] cal_hit_next;
 
   genvar tap;
   genvar polarity;
@@ -149,7 +149,7 @@ module hl_cap_line (
       // Decode the windows
       for (tap = 0; tap < `HL_TAPS; tap = tap + 1) begin : g_mask
         assign window_mask[tap] = tap < effective_window_reg[polarity];
-        assign full_mask[tap] = tap < full_window_reg;
+        assign full_mask[tap]   = tap < full_window_reg;
       end
 
       assign above_window_next[polarity] = filtered_valid_reg & |(transitions & ~full_mask);

@@ -19,7 +19,7 @@ module hl_priority_encoder #(
   // Keep only the first set bit in search order
   function [GROUP_WIDTH-1:0] first_onehot;
     input [GROUP_WIDTH-1:0] bits;
-    reg   [GROUP_WIDTH-1:0] beyond;
+    reg [GROUP_WIDTH-1:0] beyond;
     integer i;
     begin
       first_onehot = {GROUP_WIDTH{1'b0}};
@@ -37,7 +37,7 @@ module hl_priority_encoder #(
   // Encode a one-hot vector
   function [INDEX_WIDTH-1:0] onehot_index;
     input [GROUP_WIDTH-1:0] onehot;
-    reg   [GROUP_WIDTH-1:0] select;
+    reg [GROUP_WIDTH-1:0] select;
     integer i;
     integer b;
     begin
@@ -51,18 +51,18 @@ module hl_priority_encoder #(
     end
   endfunction
 
-  reg  [                 GROUPS-1:0] group_found_reg;
-  reg  [     GROUPS*INDEX_WIDTH-1:0] group_index_reg;
-  reg                                found_reg;
-  reg  [         `HL_CODE_WIDTH-1:0] code_reg;
+  reg     [            GROUPS-1:0] group_found_reg;
+  reg     [GROUPS*INDEX_WIDTH-1:0] group_index_reg;
+  reg                              found_reg;
+  reg     [    `HL_CODE_WIDTH-1:0] code_reg;
 
-  wire [                 GROUPS-1:0] group_found_next;
-  wire [     GROUPS*INDEX_WIDTH-1:0] group_index_next;
-  wire [            GROUP_WIDTH-1:0] group_onehot;
-  wire [     GROUP_WIDTH-GROUPS-1:0] group_padding;
-  wire [            INDEX_WIDTH-1:0] group_selected;
-  reg  [            INDEX_WIDTH-1:0] index_selected;
-  integer g;
+  wire    [            GROUPS-1:0] group_found_next;
+  wire    [GROUPS*INDEX_WIDTH-1:0] group_index_next;
+  wire    [       GROUP_WIDTH-1:0] group_onehot;
+  wire    [GROUP_WIDTH-GROUPS-1:0] group_padding;
+  wire    [       INDEX_WIDTH-1:0] group_selected;
+  reg     [       INDEX_WIDTH-1:0] index_selected;
+  integer                          g;
 
   // Encode each group of sixteen
   genvar group;
@@ -81,8 +81,8 @@ module hl_priority_encoder #(
   end
 
   // Pick the first group and its index
-  assign group_padding = {(GROUP_WIDTH - GROUPS) {1'b0}};
-  assign group_onehot  = first_onehot({group_padding, group_found_reg});
+  assign group_padding  = {(GROUP_WIDTH - GROUPS) {1'b0}};
+  assign group_onehot   = first_onehot({group_padding, group_found_reg});
   assign group_selected = onehot_index(group_onehot);
 
   always @(*) begin

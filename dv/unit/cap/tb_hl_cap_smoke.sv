@@ -23,52 +23,52 @@ module tb_hl_cap_smoke;
     bit       missing;
   } edge_t;
 
-  logic                           clk = 1'b0;
-  logic                           rst_n = 1'b0;
-  logic                           flush = 1'b0;
-  logic [        LINES*TAPS-1:0] tap_data = '0;
-  logic                           apply_token = 1'b0;
-  logic                           pending_enable = 1'b0;
-  logic                           table_ready = 1'b1;
-  logic                           active_version = 1'b0;
-  logic [  LINES*CODE_WIDTH-1:0] active_window;
-  logic [ LINES*GUARD_WIDTH-1:0] active_guard;
-  logic                           cal_enable = 1'b0;
-  logic                           cal_falling = 1'b0;
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
+  logic                          flush = 1'b0;
+  logic  [       LINES*TAPS-1:0] tap_data = '0;
+  logic                          apply_token = 1'b0;
+  logic                          pending_enable = 1'b0;
+  logic                          table_ready = 1'b1;
+  logic                          active_version = 1'b0;
+  logic  [ LINES*CODE_WIDTH-1:0] active_window;
+  logic  [LINES*GUARD_WIDTH-1:0] active_guard;
+  logic                          cal_enable = 1'b0;
+  logic                          cal_falling = 1'b0;
 
-  logic                           edge_valid;
-  logic                           edge_falling;
-  logic                           edge_held;
-  logic                           edge_version;
-  logic [  LINES*CODE_WIDTH-1:0] edge_code;
-  logic [             LINES-1:0] edge_late;
-  logic [           LINES*2-1:0] edge_source;
-  logic                           edge_missing;
-  logic                           token_out;
-  logic                           active_enable;
-  logic [                   1:0] miss_count;
-  logic [             LINES-1:0] cal_hit_valid;
-  logic [  LINES*CODE_WIDTH-1:0] cal_hit_code;
-  logic                           busy;
+  logic                          edge_valid;
+  logic                          edge_falling;
+  logic                          edge_held;
+  logic                          edge_version;
+  logic  [ LINES*CODE_WIDTH-1:0] edge_code;
+  logic  [            LINES-1:0] edge_late;
+  logic  [          LINES*2-1:0] edge_source;
+  logic                          edge_missing;
+  logic                          token_out;
+  logic                          active_enable;
+  logic  [                  1:0] miss_count;
+  logic  [            LINES-1:0] cal_hit_valid;
+  logic  [ LINES*CODE_WIDTH-1:0] cal_hit_code;
+  logic                          busy;
 
   // Stimulus and expectations by cycle
-  logic [LINES*TAPS-1:0] samples[int];
-  bit                    tokens[int];
-  bit                    token_enable[int];
-  bit                    flushes[int];
-  int                    windows[int];
-  bit                    versions[int];
-  bit                    cal_enables[int];
-  bit                    cal_fallings[int];
+  logic  [       LINES*TAPS-1:0] samples               [int];
+  bit                            tokens                [int];
+  bit                            token_enable          [int];
+  bit                            flushes               [int];
+  int                            windows               [int];
+  bit                            versions              [int];
+  bit                            cal_enables           [int];
+  bit                            cal_fallings          [int];
 
-  edge_t                 expected_edges[int];
-  bit                    expected_tokens[int];
-  int                    expected_misses[int];
-  int                    expected_cal_codes[int][int];
+  edge_t                         expected_edges        [int];
+  bit                            expected_tokens       [int];
+  int                            expected_misses       [int];
+  int                            expected_cal_codes    [int] [int];
 
-  int                    cycle = -1;
-  int                    errors = 0;
-  int                    checks = 0;
+  int                            cycle = -1;
+  int                            errors = 0;
+  int                            checks = 0;
 
   hl_cap u_dut (
       .clk           (clk),
@@ -163,16 +163,25 @@ module tb_hl_cap_smoke;
         if (edge_falling !== expected.falling) fail($sformatf("edge_falling %b", edge_falling));
         if (edge_held !== expected.held) fail($sformatf("edge_held %b", edge_held));
         if (edge_version !== expected.version) fail($sformatf("edge_version %b", edge_version));
-        if (edge_late !== expected.late) fail($sformatf("edge_late %b, expected %b", edge_late, expected.late));
+        if (edge_late !== expected.late)
+          fail($sformatf("edge_late %b, expected %b", edge_late, expected.late));
         if (edge_missing !== expected.missing) fail($sformatf("edge_missing %b", edge_missing));
         for (int line = 0; line < LINES; line++) begin
           if (edge_code[line*CODE_WIDTH+:CODE_WIDTH] !== expected.code[line]) begin
-            fail($sformatf("line %0d code %0d, expected %0d", line,
-                           edge_code[line*CODE_WIDTH+:CODE_WIDTH], expected.code[line]));
+            fail($sformatf(
+                 "line %0d code %0d, expected %0d",
+                 line,
+                 edge_code[line*CODE_WIDTH+:CODE_WIDTH],
+                 expected.code[line]
+                 ));
           end
           if (edge_source[line*2+:2] !== expected.source[line]) begin
-            fail($sformatf("line %0d source %0d, expected %0d", line, edge_source[line*2+:2],
-                           expected.source[line]));
+            fail($sformatf(
+                 "line %0d source %0d, expected %0d",
+                 line,
+                 edge_source[line*2+:2],
+                 expected.source[line]
+                 ));
           end
         end
       end
@@ -194,8 +203,12 @@ module tb_hl_cap_smoke;
       if (cal_hit_valid[line] !== hit) begin
         fail($sformatf("cal_hit_valid[%0d] %b", line, cal_hit_valid[line]));
       end else if (hit && cal_hit_code[line*CODE_WIDTH+:CODE_WIDTH] !== expected_cal_codes[cycle][line]) begin
-        fail($sformatf("cal_hit_code[%0d] %0d, expected %0d", line,
-                       cal_hit_code[line*CODE_WIDTH+:CODE_WIDTH], expected_cal_codes[cycle][line]));
+        fail($sformatf(
+             "cal_hit_code[%0d] %0d, expected %0d",
+             line,
+             cal_hit_code[line*CODE_WIDTH+:CODE_WIDTH],
+             expected_cal_codes[cycle][line]
+             ));
       end
     end
   endtask
@@ -236,8 +249,10 @@ module tb_hl_cap_smoke;
     // Equal keys, rising first
     set_line(100, 0, steps(10, 20, 1'b1));
     set_line(100, 1, steps(10, 20, 1'b0));
-    expected_edges[100+LATENCY] = make_edge(1'b0, 1'b0, 1'b0, 10, 20, 10, 20, 4'b0000, 0, 1, 0, 1, 1'b1);
-    expected_edges[100+LATENCY+1] = make_edge(1'b1, 1'b1, 1'b0, 20, 10, 20, 10, 4'b0000, 0, 1, 0, 1, 1'b1);
+    expected_edges[100+LATENCY] =
+        make_edge(1'b0, 1'b0, 1'b0, 10, 20, 10, 20, 4'b0000, 0, 1, 0, 1, 1'b1);
+    expected_edges[100+LATENCY+1] =
+        make_edge(1'b1, 1'b1, 1'b0, 20, 10, 20, 10, 4'b0000, 0, 1, 0, 1, 1'b1);
 
     // Guard narrows the window after a transition below it in a dead sample
     for (int at = 115; at < 135; at++) windows[at] = 140;
@@ -319,7 +334,8 @@ module tb_hl_cap_smoke;
       cal_enable = cal_enables.exists(cycle) ? cal_enables[cycle] : 1'b0;
       cal_falling = cal_fallings.exists(cycle) ? cal_fallings[cycle] : 1'b0;
       for (int line = 0; line < LINES; line++) begin
-        active_window[line*CODE_WIDTH+:CODE_WIDTH] = windows.exists(cycle) ? windows[cycle] : `HL_TAPS;
+        active_window[line*CODE_WIDTH+:CODE_WIDTH] = windows.exists(cycle) ? windows[cycle] :
+            `HL_TAPS;
         active_guard[line*GUARD_WIDTH+:GUARD_WIDTH] = `HL_GUARD_DEFAULT;
       end
 
@@ -329,7 +345,8 @@ module tb_hl_cap_smoke;
         $display("tb_hl_cap_smoke: cycle %0d, %0d errors", cycle, errors);
       end
       if (cycle == 6 && active_enable !== 1'b1) fail("active_enable not set by the token");
-      if (cycle > 220 && cycle <= 220 + LATENCY && busy !== 1'b1) fail("busy low with an edge inside");
+      if (cycle > 220 && cycle <= 220 + LATENCY && busy !== 1'b1)
+        fail("busy low with an edge inside");
       if (cycle > 228 && cycle < 235 && busy !== 1'b0) fail("busy on a quiet enabled channel");
       if (cycle == LAST_CYCLE && busy !== 1'b0) fail("busy while disabled and drained");
     end
@@ -344,7 +361,7 @@ module tb_hl_cap_smoke;
 
   initial begin
     active_window = {LINES{`HL_WINDOW_RESET}};
-    active_guard = {LINES{`HL_GUARD_DEFAULT}};
+    active_guard  = {LINES{`HL_GUARD_DEFAULT}};
   end
 
 endmodule
