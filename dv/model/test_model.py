@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from hl_model import capfile, capture, records, timing  # noqa: E402
+from hl_model import capfile, capture, channel, records, stream, timing  # noqa: E402
 
 LINES = capture.LINES
 TAPS = capture.TAPS
@@ -304,6 +304,155 @@ def test_stimulus_file(tmp):
     # Bit (line * 192 + tap) of the vector is tap (line, tap)
     vector = int(capfile.taps_to_hex(taps[0]), 16)
     assert all(((vector >> (l * TAPS + t)) & 1) == taps[0, l, t] for l in range(LINES) for t in range(TAPS))
+
+
+# Channel filters and queue
+
+def tag(cycle, falling=0, time=None, number=0):
+    return channel.Tag(channel=number, falling=falling, time=cycle * 4096 if time is None else time, cycle=cycle)
+
+
+def test_per_channel_order():
+    tags = channel.in_order([tag(10, time=1000), tag(11, time=990), tag(12, time=1200)])
+    assert [item.time for item in tags] == [1000, 1000, 1200]
+    # Order holds across the wrap
+    tags = channel.in_order([tag(1, time=records.TIME_MASK), tag(2, time=3)])
+    assert tags[1].time == 3
+
+
+def run_filters(tags, settings, others=None, changes=None):
+    timeline = channel.Timeline(changes or [(0, settings)])
+    level = channel.gate_levels(others or {})
+    passed, counters = channel.filter_channel(tags, timeline, level)
+    return [item.cycle for item, _ in passed], counters
+
+
+def test_edge_select_and_counters():
+    tags = [tag(10), tag(20, falling=1), tag(30)]
+    tags[1].missing = 1
+    cycles, counters = run_filters(tags, channel.Settings(enable=1, rising=1, falling=0))
+    assert cycles == [10, 30]
+    assert (counters.accepted, counters.filtered, counters.missing) == (3, 1, 1)
+
+
+def test_gate():
+    # Gate channel 2 rises at clock 15 and falls at clock 40; an edge in the same clock does not count yet
+    others = {2: [tag(15, number=2), tag(40, falling=1, number=2)]}
+    settings = channel.Settings(enable=1, gate_enable=1, gate_level=1, gate=2)
+    cycles, counters = run_filters([tag(10), tag(15), tag(16), tag(40), tag(41)], settings, others)
+    assert cycles == [16, 40] and counters.filtered == 3
+
+
+def test_dead_time():
+    settings = channel.Settings(enable=1, dead_time=5)
+    cycles, _ = run_filters([tag(10), tag(15), tag(16), tag(21), tag(22)], settings)
+    # 15 is 5 clocks after 10 (dropped); 16 is 6 after (passes); 21 dropped; 22 passes
+    assert cycles == [10, 16, 22]
+
+
+def test_divider():
+    settings = channel.Settings(enable=1, divider=3)
+    cycles, counters = run_filters([tag(cycle) for cycle in range(10, 80, 10)], settings)
+    assert cycles == [10, 40, 70] and counters.filtered == 4
+
+    # An apply that changes N restarts the count
+    changes = [(0, settings), (35, channel.Settings(enable=1, divider=2))]
+    cycles, _ = run_filters([tag(cycle) for cycle in range(10, 80, 10)], settings, changes=changes)
+    assert cycles == [10, 40, 60]
+
+
+def test_queue_loss_runs():
+    queue = channel.ChannelQueue(depth=4)
+    for cycle in range(4):
+        assert queue.push(tag(cycle))
+    for cycle in range(4, 7):
+        assert not queue.push(tag(cycle))
+    assert queue.lost == 3 and queue.pending()
+
+    # The next tag that enters carries the flag and the run's count
+    queue.pop()
+    queue.settle()
+    assert queue.push(tag(7))
+    entries = [queue.pop() for _ in range(4)]
+    assert [(entry.tag.cycle, entry.loss, entry.count) for entry in entries] == \
+        [(1, 0, 0), (2, 0, 0), (3, 0, 0), (7, 1, 3)]
+    assert not queue.pending()
+
+
+def test_queue_tagless_entry():
+    queue = channel.ChannelQueue(depth=4)
+    for cycle in range(6):
+        queue.push(tag(cycle))
+    queue.pop()
+    queue.settle()
+    assert len(queue.entries) == 3
+    queue.pop()
+    queue.settle()
+    # Two entries left, half the depth: the run is reported by a tagless entry of the last dropped tag
+    last = queue.entries[-1]
+    assert (last.tagless, last.loss, last.tag.cycle) == (1, 1, 5)
+    assert queue.pop().loss == 0 and queue.pop().loss == 0 and queue.pop().count == 2
+
+
+def test_queue_count_fifo_full():
+    queue = channel.ChannelQueue(depth=8)
+    for cycle in range(8):
+        queue.push(tag(cycle))
+    for run in range(5):
+        queue.push(tag(10 + run))
+        queue.pop()
+        queue.push(tag(20 + run))
+    # Four runs take the FIFO; the fifth is added to the newest entry and its tag carries no flag
+    assert list(queue.counts) == [1, 1, 1, 2]
+    assert [entry.loss for entry in queue.entries] == [0, 0, 0, 1, 1, 1, 1, 0]
+    assert queue.lost == 5
+
+
+# Stream
+
+def test_merge_order():
+    reference = 1000
+    sources = {
+        stream.ROLLOVER_SOURCE: [(5000, "rollover")],
+        stream.source_of(0): [(5000, "c0a"), (5000, "c0b")],
+        stream.source_of(3): [(4999, "c3"), (5000, "c3b")],
+        stream.source_of(1): [(5000, "c1")],
+    }
+    assert stream.merge(sources, reference) == ["c3", "rollover", "c0a", "c0b", "c1", "c3b"]
+
+    # Across the wrap the later time is the smaller number
+    sources = {1: [(records.TIME_MASK - 10, "before")], 2: [(4, "after")]}
+    assert stream.merge(sources, reference=records.TIME_MASK - 100) == ["before", "after"]
+
+
+def test_overflow_records():
+    tag_record = records.tag(0, 2, 1234)
+    entries = [{"record": tag_record, "channel": 2, "loss": 1, "count": 7},
+               {"record": records.tag(1, 2, 1300), "channel": 2, "loss": 1, "count": 2, "tagless": 1}]
+    out = stream.stream_records(entries)
+    assert out == [records.overflow(2, 7), tag_record, records.overflow(2, 2)]
+
+
+def test_ring_layout_and_bursts():
+    base, size = 0x10000, 13
+    assert stream.ring_records(size) == 1024
+    assert stream.record_address(base, size, 1025) == base + 8
+
+    # Full bursts cover one block with every strobe set
+    full = stream.bursts(base, size, 64)
+    assert [(burst.address, burst.awlen) for burst in full] == [(base, 15), (base + 256, 15)]
+    assert all(strobe == 0xFFFF for burst in full for strobe in burst.strobes)
+
+    # A flush after record 35 and one after 40, then the block is finished
+    parts = stream.bursts(base, size, 64, cuts=[35, 40])
+    assert [(burst.first, burst.count) for burst in parts] == [(0, 32), (32, 3), (35, 5), (40, 24)]
+    assert parts[1].strobes == [0xFFFF, 0x00FF] and parts[1].address == base + 256
+    assert parts[2].strobes == [0xFF00, 0xFFFF, 0xFFFF] and parts[2].address == base + 256 + 16
+    assert parts[3].address == base + 256 + 64 and parts[3].awlen == 11
+
+    # The tail bounds what may be written
+    assert stream.fits(0, 32, 0, size) and stream.fits(992, 32, 0, size)
+    assert not stream.fits(1024, 1, 0, size) and stream.fits(1024, 32, 32, size)
 
 
 def main():
