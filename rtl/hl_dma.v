@@ -269,6 +269,7 @@ module hl_dma #(
   reg  [      LEVEL_WIDTH-1:0] waiting_next;
   reg  [      LEVEL_WIDTH-1:0] flush_records_reg;
   reg  [      LEVEL_WIDTH-1:0] flush_records_next;
+  reg  [    POINTER_WIDTH-1:0] tail_reg;
   reg  [    POINTER_WIDTH-1:0] distance_reg;
   reg                          distance_fresh_reg;
   reg  [BURST_COUNT_WIDTH-1:0] room_reg;
@@ -298,6 +299,7 @@ module hl_dma #(
   wire [BURST_COUNT_WIDTH-1:0] room_next;
   wire [ BLOCK_INDEX_BITS-1:0] next_block_index;
   wire                         aw_fire;
+  wire                         error_arriving;
 
   // Choose the burst: the rest of the block when it is complete, else every waiting record
   assign issue_offset = issue_pointer_reg[BLOCK_BITS-1:0];
@@ -310,8 +312,9 @@ module hl_dma #(
   assign burst_wanted = block_complete ||
                         ((waiting_reg != {LEVEL_WIDTH{1'b0}}) && ((flush_records_reg != {LEVEL_WIDTH{1'b0}}) || expired_reg));
 
-  // Issue only with the room computed from the current issue pointer
-  assign burst_allowed = enable && !stopped_reg && !resetting_reg && !awvalid_reg && room_fresh_reg &&
+  // Issue only with the room computed from the current issue pointer, and not behind an error response
+  assign burst_allowed = enable && !stopped_reg && !error_arriving && !resetting_reg && !awvalid_reg &&
+                         room_fresh_reg &&
                          (outstanding_reg != OUTSTANDING_MAX) && (burst_count <= room_reg);
   assign issue = burst_wanted && burst_allowed;
 
@@ -341,7 +344,9 @@ module hl_dma #(
     end
   end
 
-  // Room before the tail in records, saturated at a full burst
+  // Room before the tail in records, saturated at a full burst. The tail is registered
+  // before the subtract to keep the port delay off the carry chain, and a stale tail only
+  // lets a burst go later.
   assign distance_inside = (distance_reg & ~ring_mask_reg) == {POINTER_WIDTH{1'b0}};
   assign distance_near_end = &(distance_reg[POINTER_WIDTH-1:BLOCK_BITS] | ~ring_mask_reg[POINTER_WIDTH-1:BLOCK_BITS]);
   assign room_next = !distance_inside ? {BURST_COUNT_WIDTH{1'b0}} :
@@ -356,6 +361,7 @@ module hl_dma #(
       distance_fresh_reg <= 1'b0;
       room_fresh_reg <= 1'b0;
       room_reg <= {BURST_COUNT_WIDTH{1'b0}};
+      tail_reg <= {POINTER_WIDTH{1'b0}};
       distance_reg <= {POINTER_WIDTH{1'b0}};
     end else begin
       if (issue) begin
@@ -364,7 +370,8 @@ module hl_dma #(
       issue_block_after_reg <= issue_pointer_reg[POINTER_WIDTH-1:BLOCK_BITS] + 1'b1;
       waiting_reg <= waiting_next;
       flush_records_reg <= flush_records_next;
-      distance_reg <= issue_pointer_reg - ring_tail;
+      tail_reg <= ring_tail;
+      distance_reg <= issue_pointer_reg - tail_reg;
       distance_fresh_reg <= !issue;
       room_reg <= room_next;
       room_fresh_reg <= distance_fresh_reg && !issue;
@@ -598,6 +605,7 @@ module hl_dma #(
 
   assign response_taken = response_valid_reg;
   assign response_okay = !response_code_reg[1];
+  assign error_arriving = response_valid_reg && !response_okay;
 
   always @(posedge clk) begin
     if (!rst_n) begin
