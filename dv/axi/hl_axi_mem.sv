@@ -136,8 +136,8 @@ module hl_axi_mem #(
     if (s_axi_awlock != 1'b0 || s_axi_awcache != 4'b0011 || s_axi_awprot != 3'b000 || s_axi_awqos != 4'b0000) begin
       fail("unexpected awlock, awcache, awprot or awqos");
     end
-    if ((addr % SLOT_BYTES) != 0) fail($sformatf("address %h is not slot aligned", addr));
-    if ((aligned / BLOCK_BYTES) != ((end_byte - 1) / BLOCK_BYTES)) begin
+    if ((addr % ADDR_WIDTH'(SLOT_BYTES)) != 0) fail($sformatf("address %h is not slot aligned", addr));
+    if ((aligned / ADDR_WIDTH'(BLOCK_BYTES)) != ((end_byte - 1) / ADDR_WIDTH'(BLOCK_BYTES))) begin
       fail($sformatf("burst at %h of %0d beats crosses a %0d-byte block", addr, beats, BLOCK_BYTES));
     end
     if (check_ring && (addr < ring_base || end_byte > ring_base + ADDR_WIDTH'(ring_bytes))) begin
@@ -202,7 +202,7 @@ module hl_axi_mem #(
     beats_taken = 0;
   endfunction
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
       s_axi_awready <= 1'b0;
       s_axi_wready <= 1'b0;
