@@ -1,0 +1,128 @@
+// Stream writer checker
+
+`include "hl_defs.vh"
+
+module hl_dma_checker (
+  input logic                          clk,
+  input logic                          rst_n,
+  input logic                          m_axi_awvalid,
+  input logic                          m_axi_awready,
+  input logic [`HL_AXI_ADDR_WIDTH-1:0] m_axi_awaddr,
+  input logic [7:0]                    m_axi_awlen,
+  input logic                          m_axi_wvalid,
+  input logic                          m_axi_wready,
+  input logic [`HL_AXI_DATA_WIDTH-1:0] m_axi_wdata,
+  input logic [`HL_AXI_STRB_WIDTH-1:0] m_axi_wstrb,
+  input logic                          m_axi_wlast,
+  input logic                          m_axi_bvalid,
+  input logic                          m_axi_bready,
+  input logic                          in_valid,
+  input logic                          in_ready,
+  input logic                          soft_reset,
+  input logic                          soft_reset_done,
+  input logic [`HL_POINTER_WIDTH-1:0]  ring_head,
+  input logic [`HL_POINTER_WIDTH-1:0]  ring_tail,
+  input logic [`HL_POINTER_WIDTH-1:0]  ring_mask,
+  input logic                          issue,
+  input logic [`HL_POINTER_WIDTH-1:0]  issue_pointer,
+  input logic [`HL_POINTER_WIDTH-1:0]  issue_pointer_after,
+  input logic                          stopped,
+  input logic                          in_pair
+);
+
+  localparam int BEATS_PER_BLOCK = `HL_BURST_BEATS;
+  localparam int MAX_BURSTS = `HL_MAX_BURSTS;
+
+  logic [`HL_POINTER_WIDTH-1:0] ring_records;
+  int outstanding;
+  int data_beats;
+  int address_beats[$];
+  int data_bursts[$];
+
+  assign ring_records = ring_mask + 1;
+
+  default clocking checker_clock @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // No valid during reset, once the reset has been clocked in. The flag starts low because
+  // the registers are unknown before the first clock edge of reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
+  property valid_low_in_reset;
+    @(posedge clk) disable iff (1'b0) !rst_n && reset_seen |-> !m_axi_awvalid && !m_axi_wvalid;
+  endproperty
+
+  assert_valid_low_in_reset: assert property (valid_low_in_reset);
+
+  // Handshakes hold until taken
+  assert_aw_stable: assert property (m_axi_awvalid && !m_axi_awready |=>
+                                     m_axi_awvalid && $stable(m_axi_awaddr) && $stable(m_axi_awlen));
+  assert_w_stable: assert property (m_axi_wvalid && !m_axi_wready |=>
+                                    m_axi_wvalid && $stable(m_axi_wdata) && $stable(m_axi_wstrb) &&
+                                    $stable(m_axi_wlast));
+
+  // Bursts stay inside one 256-byte block
+  assert_burst_in_block: assert property (m_axi_awvalid |->
+                                          (int'(m_axi_awlen) < BEATS_PER_BLOCK) &&
+                                          (int'(m_axi_awaddr[7:4]) + int'(m_axi_awlen) < BEATS_PER_BLOCK));
+
+  // Strobes cover whole records
+  assert_record_strobes: assert property (m_axi_wvalid |->
+                                          m_axi_wstrb inside {16'h00ff, 16'hff00, 16'hffff});
+
+  // Burst lengths match the beats up to wlast
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+      data_beats = 0;
+      address_beats.delete();
+      data_bursts.delete();
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) address_beats.push_back(int'(m_axi_awlen) + 1);
+      if (m_axi_wvalid && m_axi_wready) begin
+        data_beats++;
+        if (m_axi_wlast) begin
+          data_bursts.push_back(data_beats);
+          data_beats = 0;
+        end
+      end
+      while (address_beats.size() > 0 && data_bursts.size() > 0) begin
+        assert_wlast_matches_awlen: assert (address_beats[0] == data_bursts[0])
+        else $error("burst of %0d beats by awlen ended after %0d beats", address_beats[0], data_bursts[0]);
+        void'(address_beats.pop_front());
+        void'(data_bursts.pop_front());
+      end
+      outstanding <= outstanding + int'(m_axi_awvalid && m_axi_awready) - int'(m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  // At most sixteen bursts outstanding
+  assert_outstanding: assert property (outstanding <= MAX_BURSTS);
+
+  // Head moves forward by at most one block, or to zero at a soft reset
+  assert_head_monotone: assert property (!soft_reset_done |-> ring_head - $past(ring_head) <= `HL_BURST_RECORDS);
+
+  // The writer never passes the tail
+  assert_issue_behind_tail: assert property (issue |-> issue_pointer_after - ring_tail <= ring_records);
+  assert_head_behind_issue: assert property (issue_pointer - ring_head <= MAX_BURSTS * `HL_BURST_RECORDS);
+
+  // No burst once stopped
+  assert_no_issue_stopped: assert property (stopped |-> !issue);
+
+  // Input ready falls in the clock after a soft reset
+  assert_ready_after_soft_reset: assert property (soft_reset |=> !in_ready);
+
+  // Coverage
+  cover_pair: cover property (in_valid && in_ready && in_pair);
+  cover_full_outstanding: cover property (outstanding == MAX_BURSTS - 1 && m_axi_awvalid);
+  cover_soft_reset_busy: cover property (soft_reset && outstanding > 4);
+  cover_short_beat: cover property (m_axi_wvalid && m_axi_wready && m_axi_wstrb != 16'hffff);
+  cover_stopped: cover property (stopped && outstanding > 0);
+
+endmodule
