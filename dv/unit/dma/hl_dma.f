@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/hl_ram_1r1w.v
+rtl/hl_dma.v
