@@ -1,0 +1,980 @@
+// Register block
+
+`include "hl_defs.vh"
+
+module hl_reg #(
+    parameter integer CHANNELS  = 16,
+    parameter integer HAS_HST   = 1,
+    parameter integer HAS_WND   = 1,
+    parameter integer HST_BANKS = 4,
+    parameter integer QUEUE_LEVEL_WIDTH = $clog2(`HL_QUEUE_DEPTH) + 1
+) (
+    input clk,
+    input rst_n,
+
+    // AXI4-Lite subordinate
+    input                              s_axil_awvalid,
+    output                             s_axil_awready,
+    input  [  `HL_AXIL_ADDR_WIDTH-1:0] s_axil_awaddr,
+    input  [                      2:0] s_axil_awprot,
+    input                              s_axil_wvalid,
+    output                             s_axil_wready,
+    input  [  `HL_AXIL_DATA_WIDTH-1:0] s_axil_wdata,
+    input  [`HL_AXIL_DATA_WIDTH/8-1:0] s_axil_wstrb,
+    output                             s_axil_bvalid,
+    input                              s_axil_bready,
+    output [                      1:0] s_axil_bresp,
+    input                              s_axil_arvalid,
+    output                             s_axil_arready,
+    input  [  `HL_AXIL_ADDR_WIDTH-1:0] s_axil_araddr,
+    input  [                      2:0] s_axil_arprot,
+    output                             s_axil_rvalid,
+    input                              s_axil_rready,
+    output [  `HL_AXIL_DATA_WIDTH-1:0] s_axil_rdata,
+    output [                      1:0] s_axil_rresp,
+
+    output irq,
+
+    // Channel settings and apply
+    output                              apply_token,
+    output [             CHANNELS*16-1:0] pending_ctrl,
+    output [CHANNELS*`HL_OFFSET_WIDTH-1:0] pending_offset,
+    output [CHANNELS*`HL_DEAD_TIME_WIDTH-1:0] pending_dead_time,
+    output [CHANNELS*`HL_DIVIDER_WIDTH-1:0] pending_divider,
+    input  [                CHANNELS-1:0] token_out,
+    input  [                CHANNELS-1:0] offset_error,
+    output                              flush,
+    output [                CHANNELS-1:0] cal_select,
+
+    // Channel status
+    input [                     CHANNELS-1:0] channel_idle,
+    input [                     CHANNELS-1:0] active_version,
+    input [                     CHANNELS-1:0] table_ready,
+    input [                     CHANNELS-1:0] queue_empty,
+    input [                     CHANNELS-1:0] loss_pending,
+    input [CHANNELS*QUEUE_LEVEL_WIDTH-1:0] queue_level,
+    input [                     CHANNELS-1:0] loss_event,
+    input [                     CHANNELS-1:0] miss_event,
+
+    // Counter read bus
+    output [     `HL_COUNTER_SELECT_WIDTH-1:0] counter_select,
+    input  [CHANNELS*`HL_COUNTER_WIDTH-1:0] counter_value,
+
+    // Table write port
+    output                           table_reset,
+    output [             CHANNELS-1:0] table_write_valid,
+    output [             CHANNELS-1:0] window_write_valid,
+    input  [             CHANNELS-1:0] table_write_ready,
+    output [                     1:0] table_write_line,
+    output [     `HL_CODE_WIDTH-1:0]  table_write_code,
+    output [    `HL_TABLE_WIDTH-1:0]  table_write_value,
+    output [     `HL_CODE_WIDTH-1:0]  window_write_window,
+    output [    `HL_GUARD_WIDTH-1:0]  window_write_guard,
+    output [             CHANNELS-1:0] table_swap,
+    input  [             CHANNELS-1:0] table_busy,
+
+    // Coarse counter
+    output                        load_valid,
+    output [`HL_COARSE_WIDTH-1:0] load_value,
+    input  [`HL_COARSE_WIDTH-1:0] coarse_count,
+    input  [ `HL_EPOCH_WIDTH-1:0] epoch,
+    input                         rollover_event,
+
+    // Merge
+    input merge_empty,
+
+    // Stream writer
+    output                           dma_enable,
+    output                           dma_flush,
+    output [ `HL_AXI_ADDR_WIDTH-1:0] ring_base,
+    output [                    4:0] ring_size,
+    output [`HL_POINTER_WIDTH-1:0]   ring_tail,
+    output [                   31:0] irq_threshold,
+    output [                   31:0] irq_timer,
+    output [                   31:0] flush_timeout,
+    output                           dma_soft_reset,
+    input                            dma_soft_reset_done,
+    input  [`HL_POINTER_WIDTH-1:0]   ring_head,
+    input                            dma_running,
+    input                            dma_stopped,
+    input  [                    1:0] dma_error_response,
+    input                            dma_outstanding_none,
+    input                            dma_empty,
+    input  [ `HL_AXI_ADDR_WIDTH-1:0] dma_error_address,
+    input                            dma_threshold_event,
+    input                            dma_timer_event,
+    input                            dma_error_event
+);
+
+  localparam integer ADDR_WIDTH = `HL_AXIL_ADDR_WIDTH;
+  localparam integer DATA_WIDTH = `HL_AXIL_DATA_WIDTH;
+  localparam integer STROBE_WIDTH = DATA_WIDTH / 8;
+  localparam integer CTRL_WIDTH = 16;
+  localparam integer CHANNEL_WIDTH = `HL_CHANNEL_WIDTH;
+  localparam integer CHANNEL_SHIFT = $clog2(`HL_REG_CHANNEL_STRIDE);
+  localparam integer CAUSES = `HL_IRQ_CAUSES;
+  localparam integer COUNTER_WIDTH = `HL_COUNTER_WIDTH;
+  localparam integer SNAPSHOT_WIDTH = COUNTER_WIDTH - DATA_WIDTH;
+  localparam integer COARSE_HIGH_WIDTH = `HL_COARSE_WIDTH - DATA_WIDTH;
+  localparam integer RING_BASE_LSB = `HL_RING_LOG2_MIN;
+  localparam integer RING_SIZE_WIDTH = 5;
+  localparam integer ERROR_BITS = 2;
+  localparam integer RESET_BITS = `HL_RESET_ANALYSIS + 1;
+  localparam integer READ_STAGES = 4;
+  localparam [1:0] RESET_SETTLE = 2'd2;
+  localparam integer COUNTER_SHIFT = 3;
+  localparam [CHANNEL_SHIFT-1:0] COUNTER_FIRST = `HL_CH_ACCEPTED_LO;
+  localparam [ADDR_WIDTH-1:0] CHANNEL_BASE = `HL_REG_CHANNEL_BASE;
+
+  // Field positions not in the common header
+  localparam integer TABLE_SELECT_LINE_LSB = 4;
+  localparam integer TABLE_SELECT_CODE_LSB = 8;
+  localparam integer WINDOW_GUARD_LSB = 8;
+  localparam integer DMA_CTRL_ENABLE = 0;
+  localparam integer DMA_CTRL_FLUSH = 1;
+  localparam integer STATUS_TABLE_BUSY = 0;
+  localparam integer STATUS_CHANNEL_RESET = 1;
+  localparam integer STATUS_DMA_RESET = 2;
+  localparam integer STATUS_ALL_IDLE = 3;
+
+  localparam [`HL_CODE_WIDTH-1:0] LAST_TABLE_CODE = `HL_CODES - 1;
+  localparam [`HL_CODE_WIDTH-1:0] WINDOW_MAX = `HL_TAPS;
+  localparam [ADDR_WIDTH-CHANNEL_SHIFT-1:0] CHANNEL_LIMIT = CHANNELS[ADDR_WIDTH-CHANNEL_SHIFT-1:0];
+  localparam [CHANNEL_WIDTH:0] TABLE_CHANNEL_LIMIT = CHANNELS[CHANNEL_WIDTH:0];
+  localparam [RING_SIZE_WIDTH-1:0] RING_SIZE_RESET = `HL_RING_LOG2_MIN;
+
+  // Build identification
+  localparam [4:0] BUILD_CHANNELS = CHANNELS[4:0];
+  localparam [0:0] BUILD_HAS_HST = HAS_HST[0];
+  localparam [0:0] BUILD_HAS_WND = HAS_WND[0];
+  localparam [2:0] BUILD_HST_BANKS = HST_BANKS[2:0];
+  localparam [DATA_WIDTH-1:0] BUILD_ID = {
+    `HL_BUILD_MAGIC, `HL_VERSION, BUILD_CHANNELS, BUILD_HAS_HST, BUILD_HAS_WND, BUILD_HST_BANKS, 6'd0
+  };
+
+  localparam [2:0] WRITE_IDLE = 3'd0;
+  localparam [2:0] WRITE_EXECUTE = 3'd1;
+  localparam [2:0] WRITE_APPLY = 3'd2;
+  localparam [2:0] WRITE_TABLE = 3'd3;
+  localparam [2:0] WRITE_RESET = 3'd4;
+  localparam [2:0] WRITE_RESPOND = 3'd5;
+
+  localparam [1:0] READ_DATA = 2'd0;
+  localparam [1:0] READ_COUNTER = 2'd1;
+  localparam [1:0] READ_SNAPSHOT = 2'd2;
+  localparam [1:0] READ_ERROR = 2'd3;
+
+  integer index;
+  genvar channel;
+
+  // Write channel state
+  reg  [                  2:0] write_state_reg;
+  reg  [                  2:0] write_state_next;
+  reg                          aw_ready_reg;
+  reg                          w_ready_reg;
+  reg                          aw_full_reg;
+  reg                          w_full_reg;
+  reg  [       ADDR_WIDTH-1:0] write_address_reg;
+  reg  [       DATA_WIDTH-1:0] write_data_reg;
+  reg  [     STROBE_WIDTH-1:0] write_strobe_reg;
+  reg                          bvalid_reg;
+  reg  [                  1:0] bresp_reg;
+
+  // Read channel state
+  reg                          ar_ready_reg;
+  reg                          read_busy_reg;
+  reg  [       ADDR_WIDTH-1:0] read_address_reg;
+  reg  [      READ_STAGES-1:0] read_stage_reg;
+  reg  [                  1:0] read_kind_reg;
+  reg                          read_coarse_reg;
+  reg  [       DATA_WIDTH-1:0] read_data_reg;
+  reg  [COARSE_HIGH_WIDTH-1:0] read_coarse_high_reg;
+  reg  [    CHANNEL_WIDTH-1:0] read_channel_reg;
+  reg  [`HL_COUNTER_SELECT_WIDTH-1:0] counter_select_reg;
+  reg  [    COUNTER_WIDTH-1:0] counter_mux_reg;
+  reg  [   SNAPSHOT_WIDTH-1:0] snapshot_reg;
+  reg                          rvalid_reg;
+  reg  [                  1:0] rresp_reg;
+  reg  [       DATA_WIDTH-1:0] rdata_reg;
+
+  // Global registers
+  reg  [       DATA_WIDTH-1:0] scratch_reg;
+  reg  [           CAUSES-1:0] irq_status_reg;
+  reg  [           CAUSES-1:0] irq_enable_reg;
+  reg                          irq_reg;
+  reg  [       DATA_WIDTH-1:0] load_low_reg;
+  reg  [COARSE_HIGH_WIDTH-1:0] load_high_reg;
+  reg                          load_valid_reg;
+  reg  [         CHANNELS-1:0] cal_select_reg;
+  reg  [       ERROR_BITS-1:0] error_reg;
+  reg                          dma_enable_reg;
+  reg                          dma_flush_reg;
+  reg  [DATA_WIDTH-1:RING_BASE_LSB] ring_base_low_reg;
+  reg  [       DATA_WIDTH-1:0] ring_base_high_reg;
+  reg  [  RING_SIZE_WIDTH-1:0] ring_size_reg;
+  reg  [`HL_POINTER_WIDTH-1:0] ring_tail_reg;
+  reg  [       DATA_WIDTH-1:0] irq_threshold_reg;
+  reg  [       DATA_WIDTH-1:0] irq_timer_reg;
+  reg  [       DATA_WIDTH-1:0] flush_timeout_reg;
+
+  // Table port
+  reg  [    CHANNEL_WIDTH-1:0] table_channel_reg;
+  reg  [                  1:0] table_line_reg;
+  reg  [   `HL_CODE_WIDTH-1:0] table_code_reg;
+  reg  [  `HL_TABLE_WIDTH-1:0] table_value_reg;
+  reg  [   `HL_CODE_WIDTH-1:0] window_reg;
+  reg  [  `HL_GUARD_WIDTH-1:0] guard_reg;
+  reg  [         CHANNELS-1:0] table_write_valid_reg;
+  reg  [         CHANNELS-1:0] window_write_valid_reg;
+  reg  [         CHANNELS-1:0] table_swap_reg;
+
+  // Apply and soft reset
+  reg                          apply_token_reg;
+  reg  [         CHANNELS-1:0] token_seen_reg;
+  reg                          flush_reg;
+  reg                          dma_soft_reset_reg;
+  reg                          table_reset_reg;
+  reg                          dma_reset_wait_reg;
+  reg                          table_reset_wait_reg;
+  reg  [                  1:0] reset_settle_reg;
+
+  // Write decode
+  reg                          write_mapped;
+  reg                          write_scratch;
+  reg                          write_apply;
+  reg                          write_soft_reset;
+  reg                          write_irq_status;
+  reg                          write_irq_enable;
+  reg                          write_load_low;
+  reg                          write_load_high;
+  reg                          write_load;
+  reg                          write_cal_select;
+  reg                          write_error;
+  reg                          write_dma_ctrl;
+  reg                          write_ring_base_low;
+  reg                          write_ring_base_high;
+  reg                          write_ring_size;
+  reg                          write_ring_tail;
+  reg                          write_irq_threshold;
+  reg                          write_irq_timer;
+  reg                          write_flush_timeout;
+  reg                          write_table_select;
+  reg                          write_table_data;
+  reg                          write_window_data;
+  reg                          write_table_swap;
+
+  // Read decode
+  reg                          read_global;
+  reg  [                  1:0] read_kind;
+  reg                          read_coarse;
+  reg  [       DATA_WIDTH-1:0] global_read_data;
+  reg  [       DATA_WIDTH-1:0] channel_read_data;
+  reg  [`HL_COUNTER_SELECT_WIDTH-1:0] counter_select_next;
+
+  wire                         aw_handshake;
+  wire                         w_handshake;
+  wire                         b_handshake;
+  wire                         ar_handshake;
+  wire                         r_handshake;
+  wire                         aw_full_next;
+  wire                         w_full_next;
+  wire                         read_busy_next;
+  wire                         write_execute;
+  wire [       ADDR_WIDTH-1:0] write_word;
+  wire [ADDR_WIDTH-1:CHANNEL_SHIFT] write_relative;
+  wire                         write_channel_hit;
+  wire [    CHANNEL_WIDTH-1:0] write_channel;
+  wire [       DATA_WIDTH-1:0] write_mask;
+  wire [       DATA_WIDTH-1:0] write_bits;
+  wire [       ADDR_WIDTH-1:0] read_word;
+  wire [ADDR_WIDTH-1:CHANNEL_SHIFT] read_relative;
+  wire                         read_channel_hit;
+  wire [    CHANNEL_WIDTH-1:0] read_channel;
+  wire                         table_target_valid;
+  wire                         table_request;
+  wire                         table_refused;
+  wire                         table_taken;
+  wire                         apply_request;
+  wire                         reset_request;
+  wire                         reset_finished;
+  wire                         load_request;
+  wire                         load_allowed;
+  wire                         load_refused;
+  wire [         CHANNELS-1:0] token_seen_next;
+  wire [           CAUSES-1:0] irq_set;
+  wire [           CAUSES-1:0] irq_clear;
+  wire [       DATA_WIDTH-1:0] status_word;
+  wire [       DATA_WIDTH-1:0] dma_status_word;
+  wire [         CHANNELS-1:0] channel_write_enable;
+  wire [         CHANNELS-1:0] table_channel_select;
+  wire [CHANNEL_SHIFT-1:COUNTER_SHIFT] counter_offset;
+  wire [       DATA_WIDTH-1:0] channel_word             [0:CHANNELS-1];
+  wire [       CTRL_WIDTH-1:0] shadow_ctrl              [0:CHANNELS-1];
+  wire [ `HL_OFFSET_WIDTH-1:0] shadow_offset            [0:CHANNELS-1];
+  wire [`HL_DEAD_TIME_WIDTH-1:0] shadow_dead_time       [0:CHANNELS-1];
+  wire [`HL_DIVIDER_WIDTH-1:0] shadow_divider           [0:CHANNELS-1];
+
+  // Handshakes
+  assign aw_handshake = s_axil_awvalid & aw_ready_reg;
+  assign w_handshake = s_axil_wvalid & w_ready_reg;
+  assign b_handshake = bvalid_reg & s_axil_bready;
+  assign ar_handshake = s_axil_arvalid & ar_ready_reg;
+  assign r_handshake = rvalid_reg & s_axil_rready;
+
+  // Write channel
+
+  // Capture address and data in either order
+  assign aw_full_next = aw_full_reg | aw_handshake;
+  assign w_full_next = w_full_reg | w_handshake;
+
+  always @(posedge clk) begin
+    if (aw_handshake) begin
+      write_address_reg <= s_axil_awaddr;
+    end
+    if (w_handshake) begin
+      write_data_reg <= s_axil_wdata;
+      write_strobe_reg <= s_axil_wstrb;
+    end
+  end
+
+  // Decode the write address
+  assign write_execute = (write_state_reg == WRITE_EXECUTE);
+  assign write_word = {write_address_reg[ADDR_WIDTH-1:2], 2'b00};
+  assign write_relative = write_word[ADDR_WIDTH-1:CHANNEL_SHIFT] - CHANNEL_BASE[ADDR_WIDTH-1:CHANNEL_SHIFT];
+  assign write_channel_hit = (write_word >= CHANNEL_BASE) &&
+                             (write_relative < CHANNEL_LIMIT);
+  assign write_channel = write_relative[CHANNEL_SHIFT+:CHANNEL_WIDTH];
+
+  always @* begin
+    write_mapped = 1'b1;
+    write_scratch = 1'b0;
+    write_apply = 1'b0;
+    write_soft_reset = 1'b0;
+    write_irq_status = 1'b0;
+    write_irq_enable = 1'b0;
+    write_load_low = 1'b0;
+    write_load_high = 1'b0;
+    write_load = 1'b0;
+    write_cal_select = 1'b0;
+    write_error = 1'b0;
+    write_dma_ctrl = 1'b0;
+    write_ring_base_low = 1'b0;
+    write_ring_base_high = 1'b0;
+    write_ring_size = 1'b0;
+    write_ring_tail = 1'b0;
+    write_irq_threshold = 1'b0;
+    write_irq_timer = 1'b0;
+    write_flush_timeout = 1'b0;
+    write_table_select = 1'b0;
+    write_table_data = 1'b0;
+    write_window_data = 1'b0;
+    write_table_swap = 1'b0;
+    case (write_word)
+      `HL_REG_BUILD_ID, `HL_REG_STATUS, `HL_REG_COARSE_LO, `HL_REG_COARSE_HI, `HL_REG_EPOCH,
+      `HL_REG_DMA_STATUS, `HL_REG_RING_HEAD, `HL_REG_DMA_ERROR_LO, `HL_REG_DMA_ERROR_HI,
+      `HL_REG_TABLE_STATUS:
+      ;
+      `HL_REG_SCRATCH: write_scratch = 1'b1;
+      `HL_REG_APPLY: write_apply = 1'b1;
+      `HL_REG_SOFT_RESET: write_soft_reset = 1'b1;
+      `HL_REG_IRQ_STATUS: write_irq_status = 1'b1;
+      `HL_REG_IRQ_ENABLE: write_irq_enable = 1'b1;
+      `HL_REG_LOAD_LO: write_load_low = 1'b1;
+      `HL_REG_LOAD_HI: write_load_high = 1'b1;
+      `HL_REG_LOAD: write_load = 1'b1;
+      `HL_REG_CAL_SELECT: write_cal_select = 1'b1;
+      `HL_REG_ERROR: write_error = 1'b1;
+      `HL_REG_DMA_CTRL: write_dma_ctrl = 1'b1;
+      `HL_REG_RING_BASE_LO: write_ring_base_low = 1'b1;
+      `HL_REG_RING_BASE_HI: write_ring_base_high = 1'b1;
+      `HL_REG_RING_SIZE: write_ring_size = 1'b1;
+      `HL_REG_RING_TAIL: write_ring_tail = 1'b1;
+      `HL_REG_IRQ_THRESHOLD: write_irq_threshold = 1'b1;
+      `HL_REG_IRQ_TIMER: write_irq_timer = 1'b1;
+      `HL_REG_FLUSH_TIMEOUT: write_flush_timeout = 1'b1;
+      `HL_REG_TABLE_SELECT: write_table_select = 1'b1;
+      `HL_REG_TABLE_DATA: write_table_data = 1'b1;
+      `HL_REG_WINDOW_DATA: write_window_data = 1'b1;
+      `HL_REG_TABLE_SWAP: write_table_swap = 1'b1;
+      default: write_mapped = write_channel_hit;
+    endcase
+  end
+
+  // Expand byte strobes to a bit mask
+  assign write_mask = {
+    {8{write_strobe_reg[3]}}, {8{write_strobe_reg[2]}}, {8{write_strobe_reg[1]}}, {8{write_strobe_reg[0]}}
+  };
+  assign write_bits = write_data_reg & write_mask;
+
+  // Classify commands
+  assign apply_request = write_execute & write_apply & write_bits[0];
+  assign reset_request = write_execute & write_soft_reset & (|write_bits[RESET_BITS-1:0]);
+  assign load_request = write_execute & write_load & write_bits[0];
+  assign load_allowed = (&channel_idle) & merge_empty & dma_empty;
+  assign load_refused = load_request & ~load_allowed;
+  assign table_target_valid = ({1'b0, table_channel_reg} < TABLE_CHANNEL_LIMIT) &&
+                              (write_window_data || (table_code_reg <= LAST_TABLE_CODE));
+  assign table_request = write_execute & (write_table_data | write_window_data) &
+                         (|write_strobe_reg[1:0]) & table_target_valid;
+  assign table_refused = write_execute & (write_table_data | write_window_data) &
+                         (|write_strobe_reg[1:0]) & ~table_target_valid;
+  assign table_taken = |((table_write_valid_reg | window_write_valid_reg) & table_write_ready);
+  assign token_seen_next = token_seen_reg | token_out;
+  assign reset_finished = ~flush_reg & ~dma_reset_wait_reg & ~table_reset_wait_reg;
+
+  // Sequence the write
+  always @* begin
+    write_state_next = write_state_reg;
+    case (write_state_reg)
+      WRITE_IDLE: begin
+        if (aw_full_next && w_full_next) begin
+          write_state_next = WRITE_EXECUTE;
+        end
+      end
+      WRITE_EXECUTE: begin
+        if (apply_request) begin
+          write_state_next = WRITE_APPLY;
+        end else if (reset_request) begin
+          write_state_next = WRITE_RESET;
+        end else if (table_request) begin
+          write_state_next = WRITE_TABLE;
+        end else begin
+          write_state_next = WRITE_RESPOND;
+        end
+      end
+      WRITE_APPLY: begin
+        if (&token_seen_next) begin
+          write_state_next = WRITE_RESPOND;
+        end
+      end
+      WRITE_TABLE: begin
+        if (table_taken) begin
+          write_state_next = WRITE_RESPOND;
+        end
+      end
+      WRITE_RESET: begin
+        if (reset_finished) begin
+          write_state_next = WRITE_RESPOND;
+        end
+      end
+      WRITE_RESPOND: begin
+        if (b_handshake) begin
+          write_state_next = WRITE_IDLE;
+        end
+      end
+      default: write_state_next = WRITE_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_state_reg <= WRITE_IDLE;
+      aw_full_reg <= 1'b0;
+      w_full_reg <= 1'b0;
+      aw_ready_reg <= 1'b0;
+      w_ready_reg <= 1'b0;
+      bvalid_reg <= 1'b0;
+      bresp_reg <= `HL_RESP_OKAY;
+    end else begin
+      write_state_reg <= write_state_next;
+      aw_full_reg <= aw_full_next & (write_state_next == WRITE_IDLE);
+      w_full_reg <= w_full_next & (write_state_next == WRITE_IDLE);
+      aw_ready_reg <= (write_state_next == WRITE_IDLE) & ~aw_full_next;
+      w_ready_reg <= (write_state_next == WRITE_IDLE) & ~w_full_next;
+      if (write_execute) begin
+        bresp_reg <= (!write_mapped || table_refused) ? `HL_RESP_SLVERR : `HL_RESP_OKAY;
+      end
+      if (b_handshake) begin
+        bvalid_reg <= 1'b0;
+      end else if (write_state_next == WRITE_RESPOND && write_state_reg != WRITE_RESPOND) begin
+        bvalid_reg <= 1'b1;
+      end
+    end
+  end
+
+  // Global registers
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scratch_reg <= {DATA_WIDTH{1'b0}};
+      irq_enable_reg <= {CAUSES{1'b0}};
+      load_low_reg <= {DATA_WIDTH{1'b0}};
+      load_high_reg <= {COARSE_HIGH_WIDTH{1'b0}};
+      cal_select_reg <= {CHANNELS{1'b0}};
+      dma_enable_reg <= 1'b0;
+      ring_base_low_reg <= {(DATA_WIDTH - RING_BASE_LSB) {1'b0}};
+      ring_base_high_reg <= {DATA_WIDTH{1'b0}};
+      ring_size_reg <= RING_SIZE_RESET;
+      ring_tail_reg <= {`HL_POINTER_WIDTH{1'b0}};
+      irq_threshold_reg <= {DATA_WIDTH{1'b0}};
+      irq_timer_reg <= {DATA_WIDTH{1'b0}};
+      flush_timeout_reg <= {DATA_WIDTH{1'b0}};
+    end else if (write_execute) begin
+      if (write_scratch) begin
+        scratch_reg <= (scratch_reg & ~write_mask) | write_bits;
+      end
+      if (write_irq_enable) begin
+        irq_enable_reg <= (irq_enable_reg & ~write_mask[CAUSES-1:0]) | write_bits[CAUSES-1:0];
+      end
+      if (write_load_low) begin
+        load_low_reg <= (load_low_reg & ~write_mask) | write_bits;
+      end
+      if (write_load_high) begin
+        load_high_reg <= (load_high_reg & ~write_mask[COARSE_HIGH_WIDTH-1:0]) |
+                         write_bits[COARSE_HIGH_WIDTH-1:0];
+      end
+      if (write_cal_select) begin
+        cal_select_reg <= (cal_select_reg & ~write_mask[CHANNELS-1:0]) | write_bits[CHANNELS-1:0];
+      end
+      if (write_dma_ctrl && write_strobe_reg[0]) begin
+        dma_enable_reg <= write_data_reg[DMA_CTRL_ENABLE];
+      end
+      if (write_ring_base_low) begin
+        ring_base_low_reg <= (ring_base_low_reg & ~write_mask[DATA_WIDTH-1:RING_BASE_LSB]) |
+                             write_bits[DATA_WIDTH-1:RING_BASE_LSB];
+      end
+      if (write_ring_base_high) begin
+        ring_base_high_reg <= (ring_base_high_reg & ~write_mask) | write_bits;
+      end
+      if (write_ring_size) begin
+        ring_size_reg <= (ring_size_reg & ~write_mask[RING_SIZE_WIDTH-1:0]) |
+                         write_bits[RING_SIZE_WIDTH-1:0];
+      end
+      // A DMA soft reset clears the head, so the tail restarts from zero with it
+      if (reset_request && write_bits[`HL_RESET_DMA]) begin
+        ring_tail_reg <= {`HL_POINTER_WIDTH{1'b0}};
+      end else if (write_ring_tail) begin
+        ring_tail_reg <= (ring_tail_reg & ~write_mask) | write_bits;
+      end
+      if (write_irq_threshold) begin
+        irq_threshold_reg <= (irq_threshold_reg & ~write_mask) | write_bits;
+      end
+      if (write_irq_timer) begin
+        irq_timer_reg <= (irq_timer_reg & ~write_mask) | write_bits;
+      end
+      if (write_flush_timeout) begin
+        flush_timeout_reg <= (flush_timeout_reg & ~write_mask) | write_bits;
+      end
+    end
+  end
+
+  // Pulse commands
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_flush_reg <= 1'b0;
+      table_swap_reg <= {CHANNELS{1'b0}};
+      load_valid_reg <= 1'b0;
+      apply_token_reg <= 1'b0;
+    end else begin
+      dma_flush_reg <= write_execute & write_dma_ctrl & write_bits[DMA_CTRL_FLUSH];
+      table_swap_reg <= (write_execute & write_table_swap) ? write_bits[CHANNELS-1:0] : {CHANNELS{1'b0}};
+      load_valid_reg <= load_request & load_allowed;
+      apply_token_reg <= apply_request;
+    end
+  end
+
+  // Collect tokens from every channel
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      token_seen_reg <= {CHANNELS{1'b0}};
+    end else if (apply_request) begin
+      token_seen_reg <= {CHANNELS{1'b0}};
+    end else if (write_state_reg == WRITE_APPLY) begin
+      token_seen_reg <= token_seen_next;
+    end
+  end
+
+  // Soft reset
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_reg <= 1'b0;
+      dma_soft_reset_reg <= 1'b0;
+      table_reset_reg <= 1'b0;
+      dma_reset_wait_reg <= 1'b0;
+      table_reset_wait_reg <= 1'b0;
+      reset_settle_reg <= 2'd0;
+    end else begin
+      flush_reg <= reset_request & write_bits[`HL_RESET_CHANNELS];
+      dma_soft_reset_reg <= reset_request & write_bits[`HL_RESET_DMA];
+      table_reset_reg <= reset_request & write_bits[`HL_RESET_TABLES];
+
+      if (reset_request && write_bits[`HL_RESET_DMA]) begin
+        dma_reset_wait_reg <= 1'b1;
+      end else if (dma_soft_reset_done) begin
+        dma_reset_wait_reg <= 1'b0;
+      end
+
+      // Ignore table_ready for a few clocks, until the channels have seen the pulse
+      if (reset_request && write_bits[`HL_RESET_TABLES]) begin
+        table_reset_wait_reg <= 1'b1;
+        reset_settle_reg <= RESET_SETTLE;
+      end else if (reset_settle_reg != 2'd0) begin
+        reset_settle_reg <= reset_settle_reg - 2'd1;
+      end else if (&table_ready) begin
+        table_reset_wait_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Table port
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_channel_reg <= {CHANNEL_WIDTH{1'b0}};
+      table_line_reg <= 2'd0;
+      table_code_reg <= {`HL_CODE_WIDTH{1'b0}};
+    end else if (write_execute && write_table_select) begin
+      if (write_strobe_reg[0]) begin
+        table_channel_reg <= write_data_reg[CHANNEL_WIDTH-1:0];
+        table_line_reg <= write_data_reg[TABLE_SELECT_LINE_LSB+:2];
+      end
+      if (write_strobe_reg[1]) begin
+        table_code_reg <= write_data_reg[TABLE_SELECT_CODE_LSB+:`HL_CODE_WIDTH];
+      end
+    end else if (write_state_reg == WRITE_TABLE && table_taken && (|table_write_valid_reg)) begin
+      table_code_reg <= (table_code_reg == LAST_TABLE_CODE) ? {`HL_CODE_WIDTH{1'b0}} : table_code_reg + 1'b1;
+    end
+  end
+
+  assign table_channel_select = {{(CHANNELS - 1) {1'b0}}, 1'b1} << table_channel_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_write_valid_reg <= {CHANNELS{1'b0}};
+      window_write_valid_reg <= {CHANNELS{1'b0}};
+    end else if (table_request) begin
+      table_write_valid_reg <= write_table_data ? table_channel_select : {CHANNELS{1'b0}};
+      window_write_valid_reg <= write_window_data ? table_channel_select : {CHANNELS{1'b0}};
+    end else if (table_taken) begin
+      table_write_valid_reg <= {CHANNELS{1'b0}};
+      window_write_valid_reg <= {CHANNELS{1'b0}};
+    end
+  end
+
+  // Hold the entry or window pair while the channel takes it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_value_reg <= {`HL_TABLE_WIDTH{1'b0}};
+      window_reg <= WINDOW_MAX;
+      guard_reg <= {`HL_GUARD_WIDTH{1'b0}};
+    end else if (table_request) begin
+      table_value_reg <= write_bits[`HL_TABLE_WIDTH-1:0];
+      if (write_bits[`HL_CODE_WIDTH-1:0] == {`HL_CODE_WIDTH{1'b0}} ||
+          write_bits[`HL_CODE_WIDTH-1:0] > WINDOW_MAX) begin
+        window_reg <= WINDOW_MAX;
+      end else begin
+        window_reg <= write_bits[`HL_CODE_WIDTH-1:0];
+      end
+      guard_reg <= write_bits[WINDOW_GUARD_LSB+:`HL_GUARD_WIDTH];
+    end
+  end
+
+  // Interrupts and errors
+
+  assign irq_set[`HL_IRQ_THRESHOLD] = dma_threshold_event;
+  assign irq_set[`HL_IRQ_TIMER] = dma_timer_event;
+  assign irq_set[`HL_IRQ_DMA_ERROR] = dma_error_event;
+  assign irq_set[`HL_IRQ_LOSS] = |loss_event;
+  assign irq_set[`HL_IRQ_APPLY_ERROR] = |offset_error;
+  assign irq_set[`HL_IRQ_LOAD_ERROR] = load_refused;
+  assign irq_set[`HL_IRQ_WINDOW_MISS] = |miss_event;
+  assign irq_set[`HL_IRQ_ROLLOVER] = rollover_event;
+  assign irq_set[`HL_IRQ_RESET_DONE] = (write_state_reg == WRITE_RESET) & reset_finished;
+  assign irq_set[`HL_IRQ_CAL_DONE] = 1'b0;
+  assign irq_set[`HL_IRQ_CAL_TIMEOUT] = 1'b0;
+
+  assign irq_clear = (write_execute && write_irq_status) ? write_bits[CAUSES-1:0] : {CAUSES{1'b0}};
+
+  // Clear first, so a cause set in the same clock stays set
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_reg <= {CAUSES{1'b0}};
+      irq_reg <= 1'b0;
+      error_reg <= {ERROR_BITS{1'b0}};
+    end else begin
+      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
+      irq_reg <= |(irq_status_reg & irq_enable_reg);
+      error_reg[`HL_ERROR_OFFSET] <= (error_reg[`HL_ERROR_OFFSET] &
+                                      ~(write_execute & write_error & write_bits[`HL_ERROR_OFFSET])) |
+                                     (|offset_error);
+      error_reg[`HL_ERROR_LOAD] <= (error_reg[`HL_ERROR_LOAD] &
+                                    ~(write_execute & write_error & write_bits[`HL_ERROR_LOAD])) |
+                                   load_refused;
+    end
+  end
+
+  // Channel registers
+
+  assign channel_write_enable = (write_execute && write_channel_hit && write_mapped) ?
+                                ({{(CHANNELS - 1) {1'b0}}, 1'b1} << write_channel) : {CHANNELS{1'b0}};
+
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_channel
+
+      hl_reg_channel u_channel (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .write_enable     (channel_write_enable[channel]),
+          .write_offset     (write_word[CHANNEL_SHIFT-1:0]),
+          .write_data       (write_data_reg),
+          .write_strobe     (write_strobe_reg),
+          .apply            (apply_request),
+          .shadow_ctrl      (shadow_ctrl[channel]),
+          .shadow_offset    (shadow_offset[channel]),
+          .shadow_dead_time (shadow_dead_time[channel]),
+          .shadow_divider   (shadow_divider[channel]),
+          .pending_ctrl     (pending_ctrl[channel*CTRL_WIDTH+:CTRL_WIDTH]),
+          .pending_offset   (pending_offset[channel*`HL_OFFSET_WIDTH+:`HL_OFFSET_WIDTH]),
+          .pending_dead_time(pending_dead_time[channel*`HL_DEAD_TIME_WIDTH+:`HL_DEAD_TIME_WIDTH]),
+          .pending_divider  (pending_divider[channel*`HL_DIVIDER_WIDTH+:`HL_DIVIDER_WIDTH])
+      );
+
+      // Select the plain channel word by offset
+      reg [DATA_WIDTH-1:0] word;
+
+      always @* begin
+        word = {DATA_WIDTH{1'b0}};
+        case (read_word[CHANNEL_SHIFT-1:0])
+          `HL_CH_CTRL: word[CTRL_WIDTH-1:0] = shadow_ctrl[channel];
+          `HL_CH_OFFSET: word[`HL_OFFSET_WIDTH-1:0] = shadow_offset[channel];
+          `HL_CH_DEAD_TIME: word[`HL_DEAD_TIME_WIDTH-1:0] = shadow_dead_time[channel];
+          `HL_CH_DIVIDER: word[`HL_DIVIDER_WIDTH-1:0] = shadow_divider[channel];
+          `HL_CH_STATUS: begin
+            word[`HL_CH_STATUS_IDLE] = channel_idle[channel];
+            word[`HL_CH_STATUS_VERSION] = active_version[channel];
+            word[`HL_CH_STATUS_READY] = table_ready[channel];
+            word[`HL_CH_STATUS_EMPTY] = queue_empty[channel];
+            word[`HL_CH_STATUS_LOSS] = loss_pending[channel];
+          end
+          `HL_CH_QUEUE_LEVEL: word[QUEUE_LEVEL_WIDTH-1:0] = queue_level[channel*QUEUE_LEVEL_WIDTH+:QUEUE_LEVEL_WIDTH];
+          default: ;
+        endcase
+      end
+
+      assign channel_word[channel] = word;
+
+    end
+  endgenerate
+
+  // Read channel
+
+  assign read_busy_next = (read_busy_reg | ar_handshake) & ~r_handshake;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_busy_reg <= 1'b0;
+      ar_ready_reg <= 1'b0;
+      read_stage_reg <= {READ_STAGES{1'b0}};
+    end else begin
+      read_busy_reg <= read_busy_next;
+      ar_ready_reg <= ~read_busy_next;
+      read_stage_reg <= {read_stage_reg[READ_STAGES-2:0], ar_handshake};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_handshake) begin
+      read_address_reg <= s_axil_araddr;
+    end
+  end
+
+  // Decode the read address
+  assign read_word = {read_address_reg[ADDR_WIDTH-1:2], 2'b00};
+  assign read_relative = read_word[ADDR_WIDTH-1:CHANNEL_SHIFT] - CHANNEL_BASE[ADDR_WIDTH-1:CHANNEL_SHIFT];
+  assign read_channel_hit = (read_word >= CHANNEL_BASE) &&
+                            (read_relative < CHANNEL_LIMIT);
+  assign read_channel = read_relative[CHANNEL_SHIFT+:CHANNEL_WIDTH];
+
+  assign status_word[STATUS_TABLE_BUSY] = ~(&table_ready) | table_reset_wait_reg;
+  assign status_word[STATUS_CHANNEL_RESET] = flush_reg;
+  assign status_word[STATUS_DMA_RESET] = dma_reset_wait_reg;
+  assign status_word[STATUS_ALL_IDLE] = &channel_idle;
+  assign status_word[DATA_WIDTH-1:STATUS_ALL_IDLE+1] = {(DATA_WIDTH - STATUS_ALL_IDLE - 1) {1'b0}};
+
+  assign dma_status_word = {
+    {(DATA_WIDTH - 5) {1'b0}}, dma_outstanding_none, dma_error_response, dma_stopped, dma_running
+  };
+
+  always @* begin
+    global_read_data = {DATA_WIDTH{1'b0}};
+    read_global = 1'b1;
+    read_coarse = 1'b0;
+    case (read_word)
+      `HL_REG_BUILD_ID: global_read_data = BUILD_ID;
+      `HL_REG_SCRATCH: global_read_data = scratch_reg;
+      `HL_REG_STATUS: global_read_data = status_word;
+      `HL_REG_IRQ_STATUS: global_read_data[CAUSES-1:0] = irq_status_reg;
+      `HL_REG_IRQ_ENABLE: global_read_data[CAUSES-1:0] = irq_enable_reg;
+      `HL_REG_COARSE_LO: begin
+        global_read_data = coarse_count[DATA_WIDTH-1:0];
+        read_coarse = 1'b1;
+      end
+      `HL_REG_LOAD_LO: global_read_data = load_low_reg;
+      `HL_REG_LOAD_HI: global_read_data[COARSE_HIGH_WIDTH-1:0] = load_high_reg;
+      `HL_REG_EPOCH: global_read_data = epoch;
+      `HL_REG_CAL_SELECT: global_read_data[CHANNELS-1:0] = cal_select_reg;
+      `HL_REG_ERROR: global_read_data[ERROR_BITS-1:0] = error_reg;
+      `HL_REG_DMA_CTRL: global_read_data[DMA_CTRL_ENABLE] = dma_enable_reg;
+      `HL_REG_DMA_STATUS: global_read_data = dma_status_word;
+      `HL_REG_RING_BASE_LO: global_read_data[DATA_WIDTH-1:RING_BASE_LSB] = ring_base_low_reg;
+      `HL_REG_RING_BASE_HI: global_read_data = ring_base_high_reg;
+      `HL_REG_RING_SIZE: global_read_data[RING_SIZE_WIDTH-1:0] = ring_size_reg;
+      `HL_REG_RING_HEAD: global_read_data = ring_head;
+      `HL_REG_RING_TAIL: global_read_data = ring_tail_reg;
+      `HL_REG_IRQ_THRESHOLD: global_read_data = irq_threshold_reg;
+      `HL_REG_IRQ_TIMER: global_read_data = irq_timer_reg;
+      `HL_REG_FLUSH_TIMEOUT: global_read_data = flush_timeout_reg;
+      `HL_REG_DMA_ERROR_LO: global_read_data = dma_error_address[DATA_WIDTH-1:0];
+      `HL_REG_DMA_ERROR_HI: global_read_data = dma_error_address[2*DATA_WIDTH-1:DATA_WIDTH];
+      `HL_REG_TABLE_SELECT: begin
+        global_read_data[CHANNEL_WIDTH-1:0] = table_channel_reg;
+        global_read_data[TABLE_SELECT_LINE_LSB+:2] = table_line_reg;
+        global_read_data[TABLE_SELECT_CODE_LSB+:`HL_CODE_WIDTH] = table_code_reg;
+      end
+      `HL_REG_TABLE_STATUS: global_read_data[CHANNELS-1:0] = table_busy;
+      `HL_REG_COARSE_HI, `HL_REG_APPLY, `HL_REG_SOFT_RESET, `HL_REG_LOAD, `HL_REG_TABLE_DATA,
+      `HL_REG_WINDOW_DATA, `HL_REG_TABLE_SWAP:
+      ;
+      default: read_global = 1'b0;
+    endcase
+  end
+
+  // Pick the addressed channel
+  always @* begin
+    channel_read_data = {DATA_WIDTH{1'b0}};
+    for (index = 0; index < CHANNELS; index = index + 1) begin
+      if (read_channel == index[CHANNEL_WIDTH-1:0]) begin
+        channel_read_data = channel_word[index];
+      end
+    end
+  end
+
+  // Classify the read
+  assign counter_offset = read_word[CHANNEL_SHIFT-1:COUNTER_SHIFT] - COUNTER_FIRST[CHANNEL_SHIFT-1:COUNTER_SHIFT];
+
+  always @* begin
+    read_kind = READ_DATA;
+    counter_select_next = counter_select_reg;
+    if (read_global) begin
+      if (read_word == `HL_REG_COARSE_HI) begin
+        read_kind = READ_SNAPSHOT;
+      end
+    end else if (read_channel_hit) begin
+      case (read_word[CHANNEL_SHIFT-1:0])
+        `HL_CH_ACCEPTED_LO, `HL_CH_FILTERED_LO, `HL_CH_LOST_LO, `HL_CH_MISS_LO, `HL_CH_MISSING_LO: begin
+          read_kind = READ_COUNTER;
+          counter_select_next = counter_offset;
+        end
+        `HL_CH_ACCEPTED_HI, `HL_CH_FILTERED_HI, `HL_CH_LOST_HI, `HL_CH_MISS_HI, `HL_CH_MISSING_HI:
+        read_kind = READ_SNAPSHOT;
+        default: read_kind = READ_DATA;
+      endcase
+    end else begin
+      read_kind = READ_ERROR;
+    end
+  end
+
+  // Stage 1: register the decode, the plain read data and the counter select
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      counter_select_reg <= `HL_COUNTER_ACCEPTED;
+      read_kind_reg <= READ_DATA;
+      read_coarse_reg <= 1'b0;
+      read_channel_reg <= {CHANNEL_WIDTH{1'b0}};
+    end else if (read_stage_reg[0]) begin
+      counter_select_reg <= counter_select_next;
+      read_kind_reg <= read_kind;
+      read_coarse_reg <= read_coarse;
+      read_channel_reg <= read_channel;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_stage_reg[0]) begin
+      read_data_reg <= read_global ? global_read_data : channel_read_data;
+      read_coarse_high_reg <= coarse_count[`HL_COARSE_WIDTH-1:DATA_WIDTH];
+    end
+  end
+
+  // Stage 3: take the addressed channel's counter, one clock after the select
+  always @(posedge clk) begin
+    if (read_stage_reg[2]) begin
+      counter_mux_reg <= counter_value[read_channel_reg*COUNTER_WIDTH+:COUNTER_WIDTH];
+    end
+  end
+
+  // Stage 4: respond and update the snapshot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid_reg <= 1'b0;
+      rresp_reg <= `HL_RESP_OKAY;
+      rdata_reg <= {DATA_WIDTH{1'b0}};
+      snapshot_reg <= {SNAPSHOT_WIDTH{1'b0}};
+    end else begin
+      if (r_handshake) begin
+        rvalid_reg <= 1'b0;
+      end else if (read_stage_reg[READ_STAGES-1]) begin
+        rvalid_reg <= 1'b1;
+      end
+
+      if (read_stage_reg[READ_STAGES-1]) begin
+        rresp_reg <= (read_kind_reg == READ_ERROR) ? `HL_RESP_SLVERR : `HL_RESP_OKAY;
+        case (read_kind_reg)
+          READ_DATA: rdata_reg <= read_data_reg;
+          READ_COUNTER: rdata_reg <= counter_mux_reg[DATA_WIDTH-1:0];
+          READ_SNAPSHOT: rdata_reg <= {{(DATA_WIDTH - SNAPSHOT_WIDTH) {1'b0}}, snapshot_reg};
+          default: rdata_reg <= {DATA_WIDTH{1'b0}};
+        endcase
+        if (read_kind_reg == READ_COUNTER) begin
+          snapshot_reg <= counter_mux_reg[COUNTER_WIDTH-1:DATA_WIDTH];
+        end else if (read_kind_reg == READ_DATA && read_coarse_reg) begin
+          snapshot_reg <= {{(SNAPSHOT_WIDTH - COARSE_HIGH_WIDTH) {1'b0}}, read_coarse_high_reg};
+        end
+      end
+    end
+  end
+
+  // Outputs
+
+  assign s_axil_awready = aw_ready_reg;
+  assign s_axil_wready = w_ready_reg;
+  assign s_axil_bvalid = bvalid_reg;
+  assign s_axil_bresp = bresp_reg;
+  assign s_axil_arready = ar_ready_reg;
+  assign s_axil_rvalid = rvalid_reg;
+  assign s_axil_rdata = rdata_reg;
+  assign s_axil_rresp = rresp_reg;
+  assign irq = irq_reg;
+
+  assign apply_token = apply_token_reg;
+  assign flush = flush_reg;
+  assign cal_select = cal_select_reg;
+  assign counter_select = counter_select_reg;
+
+  assign table_reset = table_reset_reg;
+  assign table_write_valid = table_write_valid_reg;
+  assign window_write_valid = window_write_valid_reg;
+  assign table_write_line = table_line_reg;
+  assign table_write_code = table_code_reg;
+  assign table_write_value = table_value_reg;
+  assign window_write_window = window_reg;
+  assign window_write_guard = guard_reg;
+  assign table_swap = table_swap_reg;
+
+  assign load_valid = load_valid_reg;
+  assign load_value = {load_high_reg, load_low_reg};
+
+  assign dma_enable = dma_enable_reg;
+  assign dma_flush = dma_flush_reg;
+  assign ring_base = {ring_base_high_reg, ring_base_low_reg, {RING_BASE_LSB{1'b0}}};
+  assign ring_size = ring_size_reg;
+  assign ring_tail = ring_tail_reg;
+  assign irq_threshold = irq_threshold_reg;
+  assign irq_timer = irq_timer_reg;
+  assign flush_timeout = flush_timeout_reg;
+  assign dma_soft_reset = dma_soft_reset_reg;
+
+  wire unused_inputs = ^{s_axil_awprot, s_axil_arprot, write_address_reg[1:0], read_address_reg[1:0]};
+
+endmodule
