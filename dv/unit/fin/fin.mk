@@ -1,0 +1,27 @@
+# Fine-time correction and coarse counter unit test
+
+FIN_TB := dv/unit/fin/tb_hl_fin.f
+FIN_BUILD := $(BUILD)/test/fin
+FIN_SEEDS := 1 2 3
+
+.PHONY: test-fin test-fin-sim test-fin-random-start test-fin-verilator
+
+test-fin: test-fin-sim test-fin-random-start test-fin-verilator
+
+test-fin-sim:
+	@for seed in $(FIN_SEEDS); do \
+	  echo "test-fin: simulator, seed $$seed"; \
+	  $(call SIM_RUN,$(FIN_TB),tb_hl_fin,$$seed) || exit 1; \
+	done
+
+# Start each unit from random register contents, so nothing relies on an initial value
+test-fin-random-start:
+	@for module in hl_fin hl_crs; do \
+	  echo "test-fin: simulator, $$module from a random start, seed $(SEED)"; \
+	  $(call SIM_RUN,$(FIN_TB),tb_hl_fin,$(SEED),$(call SIM_TWO_STATE,$(SEED),$$module)) || exit 1; \
+	done
+
+test-fin-verilator:
+	@echo "test-fin: Verilator, seed $(SEED)"
+	mkdir -p $(FIN_BUILD)
+	$(call VERILATOR_RUN,$(FIN_TB),tb_hl_fin,$(FIN_BUILD)/verilator,--assert)
