@@ -56,9 +56,13 @@ def main():
         lines = path.read_text().splitlines()
         number = int(row["line"])
         if number > len(lines) or lines[number - 1].strip() != row["old"]:
-            print(f"ERROR {identifier}: {row['file']}:{number} no longer reads '{row['old']}'")
-            errors.append(identifier)
-            continue
+            # Follow the line if edits above it moved it
+            matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+            if len(matches) != 1:
+                print(f"ERROR {identifier}: {row['file']} no longer has the line '{row['old']}'")
+                errors.append(identifier)
+                continue
+            number = matches[0]
 
         # Apply the fault to a copy
         work = pathlib.Path(args.work) / identifier
