@@ -14,4 +14,4 @@ test-cap-smoke-sim:
 test-cap-smoke-verilator:
 	@echo "test-cap-smoke: Verilator, seed $(SEED)"
 	mkdir -p $(CAP_SMOKE_BUILD)
-	$(call VERILATOR_RUN,$(CAP_SMOKE_TB),tb_hl_cap_smoke,$(CAP_SMOKE_BUILD)/verilator)
+	$(call VERILATOR_RUN,$(CAP_SMOKE_TB),tb_hl_cap_smoke,$(CAP_SMOKE_BUILD)/verilator,--assert)

@@ -167,7 +167,7 @@ module tb_hl_cap_smoke;
           fail($sformatf("edge_late %b, expected %b", edge_late, expected.late));
         if (edge_missing !== expected.missing) fail($sformatf("edge_missing %b", edge_missing));
         for (int line = 0; line < LINES; line++) begin
-          if (edge_code[line*CODE_WIDTH+:CODE_WIDTH] !== expected.code[line]) begin
+          if (int'(edge_code[line*CODE_WIDTH+:CODE_WIDTH]) !== expected.code[line]) begin
             fail($sformatf(
                  "line %0d code %0d, expected %0d",
                  line,
@@ -175,7 +175,7 @@ module tb_hl_cap_smoke;
                  expected.code[line]
                  ));
           end
-          if (edge_source[line*2+:2] !== expected.source[line]) begin
+          if (int'(edge_source[line*2+:2]) !== expected.source[line]) begin
             fail($sformatf(
                  "line %0d source %0d, expected %0d",
                  line,
@@ -194,7 +194,7 @@ module tb_hl_cap_smoke;
     end
 
     expected_miss = expected_misses.exists(cycle) ? expected_misses[cycle] : 0;
-    if (miss_count !== expected_miss) begin
+    if (int'(miss_count) !== expected_miss) begin
       fail($sformatf("miss_count %0d, expected %0d", miss_count, expected_miss));
     end
 
@@ -202,7 +202,7 @@ module tb_hl_cap_smoke;
       bit hit = expected_cal_codes.exists(cycle) && expected_cal_codes[cycle].exists(line);
       if (cal_hit_valid[line] !== hit) begin
         fail($sformatf("cal_hit_valid[%0d] %b", line, cal_hit_valid[line]));
-      end else if (hit && cal_hit_code[line*CODE_WIDTH+:CODE_WIDTH] !== expected_cal_codes[cycle][line]) begin
+      end else if (hit && int'(cal_hit_code[line*CODE_WIDTH+:CODE_WIDTH]) !== expected_cal_codes[cycle][line]) begin
         fail($sformatf(
              "cal_hit_code[%0d] %0d, expected %0d",
              line,
@@ -334,8 +334,8 @@ module tb_hl_cap_smoke;
       cal_enable = cal_enables.exists(cycle) ? cal_enables[cycle] : 1'b0;
       cal_falling = cal_fallings.exists(cycle) ? cal_fallings[cycle] : 1'b0;
       for (int line = 0; line < LINES; line++) begin
-        active_window[line*CODE_WIDTH+:CODE_WIDTH] = windows.exists(cycle) ? windows[cycle] :
-            `HL_TAPS;
+        active_window[line*CODE_WIDTH+:CODE_WIDTH] =
+            CODE_WIDTH'(windows.exists(cycle) ? windows[cycle] : `HL_TAPS);
         active_guard[line*GUARD_WIDTH+:GUARD_WIDTH] = `HL_GUARD_DEFAULT;
       end
 
