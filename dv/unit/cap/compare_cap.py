@@ -143,6 +143,31 @@ def cover(stimulus, out, counts):
     counts["tap changed by the bubble filter"] += int((filtered != stimulus.taps).sum())
 
 
+def busy_check(out, changes):
+    """Busy must be high from the clock after a sample enters until its edge or token has left."""
+    low = set()
+    level, since = 0, 0
+    for text in changes:
+        cycle, value = (int(field) for field in text.split()[1:])
+        if not level:
+            low.update(range(since, cycle))
+        level, since = value, cycle
+    end = max([edge.cycle for edge in out.edges] + out.tokens + [0]) + 1
+    if not level:
+        low.update(range(since, end))
+
+    problems = []
+    for edge in out.edges:
+        inside = low.intersection(range(edge.sample + 1, edge.cycle + 1))
+        if inside:
+            problems.append(f"busy low in cycles {sorted(inside)[:4]} with the edge of sample {edge.sample} inside")
+    for cycle in out.tokens:
+        inside = low.intersection(range(cycle - capture.LATENCY + 1, cycle + 1))
+        if inside:
+            problems.append(f"busy low in cycles {sorted(inside)[:4]} with the token of cycle {cycle} inside")
+    return problems[:SHOWN]
+
+
 def compare_run(name, stimulus_path, events_path, counts):
     stimulus = capfile.read_stimulus(stimulus_path)
     out = capture.run(stimulus)
@@ -163,8 +188,9 @@ def compare_run(name, stimulus_path, events_path, counts):
     unknown = [text for text in actual if text.startswith("X")]
     problems += [f"unknown output: {text}" for text in unknown[:SHOWN]]
 
+    problems += busy_check(out, [text for text in actual if text.startswith("B")])
     expected_cycles = by_cycle(expected)
-    actual_cycles = by_cycle([text for text in actual if not text.startswith("X")])
+    actual_cycles = by_cycle([text for text in actual if text[0] not in "XB"])
     mismatches = [cycle for cycle in sorted(set(expected_cycles) | set(actual_cycles))
                   if expected_cycles.get(cycle, []) != actual_cycles.get(cycle, [])]
     for cycle in mismatches[:SHOWN]:

@@ -115,9 +115,9 @@ module tb_hl_cap;
   endtask
 
   // Write this cycle's outputs in the model's event format
-  task automatic record(input int events, input int cycle);
+  task automatic record(input int events, input int cycle, inout logic last_busy);
     logic [31:0] hit_code;
-    if ($isunknown({edge_valid, token_out, miss_count, cal_hit_valid})) begin
+    if ($isunknown({edge_valid, token_out, miss_count, cal_hit_valid, busy})) begin
       $fwrite(events, "X %0d control outputs unknown\n", cycle);
       $error("cycle %0d: unknown control output", cycle);
       errors++;
@@ -134,6 +134,8 @@ module tb_hl_cap;
               edge_version, edge_code, edge_late, edge_source, edge_missing);
     end
     if (token_out) $fwrite(events, "T %0d\n", cycle);
+    if (busy != last_busy) $fwrite(events, "B %0d %0d\n", cycle, busy);
+    last_busy = busy;
     if (miss_count != 2'd0) $fwrite(events, "M %0d %0d\n", cycle, miss_count);
     if (cal_hit_valid != 4'd0) begin
       for (int line = 0; line < LINES; line++) begin
@@ -153,6 +155,7 @@ module tb_hl_cap;
     int events;
     int cycle;
     int fields;
+    logic last_busy;
     logic [63:0] control;
     logic [TAP_WIDTH-1:0] taps;
 
@@ -171,9 +174,10 @@ module tb_hl_cap;
     rst_n = 1'b1;
 
     cycle = 0;
+    last_busy = 1'b0;
     forever begin
       @(negedge clk);
-      record(events, cycle);
+      record(events, cycle, last_busy);
       fields = $fscanf(stimulus, "%h %h\n", control, taps);
       if (fields != 2) break;
       drive(control, taps);
