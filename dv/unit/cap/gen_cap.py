@@ -402,6 +402,65 @@ def scenario_version(rng, samples=5000):
     return run
 
 
+def swapping_tables(run, rng, swaps, window_choices, guard_choices):
+    """Swap at the given cycles, each time to a newly written inactive version."""
+    version = 0
+    window = rng.choice(window_choices, size=LINES)
+    guard = rng.choice(guard_choices, size=LINES)
+    for cycle in range(run.samples):
+        if cycle in swaps:
+            version ^= 1
+            window = rng.choice(window_choices, size=LINES)
+            guard = rng.choice(guard_choices, size=LINES)
+        run.version[cycle] = version
+        run.window[cycle] = window
+        run.guard[cycle] = guard
+
+
+def scenario_window_extremes(rng, samples=5000):
+    """Windows of 1, 2 and 192 codes and guards up to 31, above the window."""
+    run = Run("window_extremes", samples, rng)
+    start, stop = usable(samples)
+    edges = pulse_train(rng, start, stop, lambda: rng.uniform(200, 9000), lambda: rng.uniform(200, 6000))
+    run.signal(DelayLine(rng), edges, scale=rng.uniform(0.75, 1.5))
+    swaps = set(range(READY_AFTER, samples, 97))
+    swapping_tables(run, rng, swaps, [1, 2, 3, 8, 31, 32, 33, 100, 130, 190, 191, 192], [0, 1, 2, 8, 30, 31])
+    return run
+
+
+def scenario_raw_random(rng, samples=4000):
+    """Random tap vectors: dense noise, sparse flips and random runs, for the encoders."""
+    run = Run("raw_random", samples, rng)
+    for cycle in range(READY_AFTER, samples):
+        kind = rng.integers(4)
+        if kind == 0:
+            taps = rng.integers(0, 2, size=(LINES, TAPS))
+        elif kind == 1:
+            taps = np.full((LINES, TAPS), rng.integers(0, 2))
+            taps[rng.random((LINES, TAPS)) < 0.03] ^= 1
+        else:
+            lengths = rng.integers(2, 40 if kind == 2 else 120, size=(LINES, TAPS))
+            taps = np.zeros((LINES, TAPS), dtype=np.uint8)
+            for line in range(LINES):
+                level, tap = rng.integers(0, 2), 0
+                for length in lengths[line]:
+                    taps[line, tap:tap + length] = level
+                    tap += length
+                    level ^= 1
+                    if tap >= TAPS:
+                        break
+        run.taps[cycle] = taps
+    swaps = set(int(cycle) for cycle in rng.integers(READY_AFTER, samples, size=300))
+    swapping_tables(run, rng, swaps, list(range(1, 193)), list(range(32)))
+    for cycle in range(READY_AFTER, samples - 40, 53):
+        run.apply(cycle + int(rng.integers(0, 20)), int(rng.random() < 0.8))
+    run.apply(samples - 30, 1)
+    run.cal_enable[READY_AFTER:samples] = rng.random(samples - READY_AFTER) < 0.7
+    run.cal_falling[:] = rng.integers(0, 2, size=run.samples)
+    run.ready[READY_AFTER:samples] = rng.random(samples - READY_AFTER) < 0.95
+    return run
+
+
 def scenario_random(rng, index, samples=6000):
     run = Run(f"random_{index}", samples, rng)
     start, stop = usable(samples)
@@ -446,6 +505,8 @@ DIRECTED = {
     "flush": scenario_flush,
     "table_ready": scenario_table_ready,
     "version": scenario_version,
+    "window_extremes": scenario_window_extremes,
+    "raw_random": scenario_raw_random,
 }
 
 
