@@ -115,6 +115,27 @@ def test_records():
     assert overflow["channel"] == 3 and overflow["count"] == (1 << 48) - 1
 
 
+def test_offset_rule_and_lane_delay():
+    assert timing.apply_offset(100, 100, idle=False) == (100, False)
+    assert timing.apply_offset(100, 200, idle=False) == (100, True)
+    assert timing.apply_offset(100, 200, idle=True) == (200, False)
+    assert timing.lane_delay(0x8000) == 0 and timing.lane_delay(0) == 8 and timing.lane_delay(0x7FFF) == 15
+    assert timing.lane_delay(0xFFFF) == 7
+
+
+def test_coarse_counter():
+    counter = timing.CoarseCounter()
+    assert counter.count(1000) == 1000
+    last = (1 << 46) - 1
+    counter.load(100, last - 2)
+    assert counter.count(103) == 103 and counter.count(104) == last - 2
+    assert counter.count(106) == last and counter.count(107) == 0
+    assert counter.rollovers(0, 200) == [(107, 1)]
+    # A load to 0 is not a wrap
+    counter.load(300, 0)
+    assert counter.rollovers(0, 400) == [(107, 1)]
+
+
 # Capture rules
 
 def test_bubble_filter():

@@ -54,3 +54,50 @@ def edge_values(edge, tables):
 
 def tag_time(edge, count, tables, offset=0):
     return edge_time(count, average(edge_values(edge, tables), edge.late), offset)
+
+
+def apply_offset(current, requested, idle):
+    """Offset after an apply, and whether the apply refused a change on a live channel."""
+    if requested == current or idle:
+        return requested, False
+    return current, True
+
+
+def lane_delay(offset):
+    """Analysis lane delay in clocks: the whole-clock part of the offset above the lowest one."""
+    return (signed_offset(offset) + 32768) >> 12
+
+
+class CoarseCounter:
+    """Coarse count of each sample, with loads and wraps."""
+
+    COUNT_MASK = (1 << 46) - 1
+    LOAD_SAMPLE = 4
+
+    def __init__(self):
+        self.loads = []
+
+    def load(self, edge, value):
+        """A load accepted at edge n gives sample n + 4 the count value."""
+        self.loads.append((edge + self.LOAD_SAMPLE, value & self.COUNT_MASK))
+        self.loads.sort()
+
+    def count(self, sample):
+        start, value = 0, 0
+        for first, loaded in self.loads:
+            if first > sample:
+                break
+            start, value = first, loaded
+        return (value + sample - start) & self.COUNT_MASK
+
+    def rollovers(self, first, last):
+        """Samples in first .. last at which the count wraps to 0, with the epoch after each."""
+        loaded = {start for start, _ in self.loads}
+        epoch = 0
+        out = []
+        for sample in range(1, last + 1):
+            if sample not in loaded and self.count(sample) == 0:
+                epoch += 1
+                if sample >= first:
+                    out.append((sample, epoch))
+        return out
