@@ -327,6 +327,19 @@ def test_stimulus_file(tmp):
     assert all(((vector >> (l * TAPS + t)) & 1) == taps[0, l, t] for l in range(LINES) for t in range(TAPS))
 
 
+def test_channel_tags_straddling():
+    # Lines 0 and 1 at code 0 in sample 5, lines 2 and 3 only in sample 6 at code 1
+    samples = [quiet()] * 5 + [rising(0, 0, None, None), rising(128, 128, 1, 1)] + [quiet(1)] * 4
+    out = capture.run(stimulus(samples))
+    edge = out.edges[0]
+    assert (edge.sample, edge.code, edge.late) == (5, [0, 0, 1, 1], [0, 0, 1, 1])
+    table = [[16] * 192, [15] * 192, [4081] * 192, [4080] * 192]
+    counter = timing.CoarseCounter()
+    counter.load(0, 1000)
+    tags = timing.channel_tags(out.edges, [table, table], counter, offset=0xFFFE, channel=3)
+    assert tags[0].time == (1000 + 1) * 4096 - 2 and tags[0].cycle == 5 + 15
+
+
 # Channel filters and queue
 
 def tag(cycle, falling=0, time=None, number=0):

@@ -1,5 +1,6 @@
 """Table lookups and the time equation."""
 
+from .channel import Tag, in_order
 from .records import TIME_MASK
 
 PERIOD = 4096
@@ -101,3 +102,18 @@ class CoarseCounter:
                 if sample >= first:
                     out.append((sample, epoch))
         return out
+
+
+def channel_tags(edges, tables, counter, offset=0, channel=0, latency=15):
+    """Tags of one channel's capture edges, in filter-stage order and clamped to per-channel order.
+
+    tables is either tables[version][line][code] or a function of the edge that returns it.
+    latency is the clock count from a non-held edge's sample to the filter stage.
+    """
+    tags = []
+    for edge in edges:
+        table_set = tables(edge) if callable(tables) else tables
+        time = tag_time(edge, counter.count(edge.sample), table_set, signed_offset(offset))
+        tags.append(Tag(channel=channel, falling=edge.falling, time=time,
+                        cycle=edge.sample + latency + edge.held, missing=edge.missing))
+    return in_order(tags)
