@@ -25,3 +25,17 @@ test-fin-verilator:
 	@echo "test-fin: Verilator, seed $(SEED)"
 	mkdir -p $(FIN_BUILD)
 	$(call VERILATOR_RUN,$(FIN_TB),tb_hl_fin,$(FIN_BUILD)/verilator,--assert)
+
+# Coarse assignment proof, bounded at the depth set in the .sby file
+COARSE_SBY := dv/formal/coarse/coarse.sby
+COARSE_BUILD := $(BUILD)/formal/coarse
+
+.PHONY: formal-coarse
+
+formal-coarse:
+	@echo "formal-coarse: SymbiYosys on $(COARSE_SBY)"
+	rm -rf $(COARSE_BUILD)
+	mkdir -p $(dir $(COARSE_BUILD))
+	sby -f $(COARSE_SBY) -d $(COARSE_BUILD)
+	@grep -q '^PASS' $(COARSE_BUILD)/status || { echo "formal-coarse: FAIL, proof not passed"; exit 1; }
+	@echo "formal-coarse: PASS"

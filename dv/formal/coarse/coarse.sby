@@ -1,0 +1,29 @@
+# Coarse assignment proof. Every tag must equal the time equation.
+# The proof is bounded at depth 30. With a load of any value in the first
+# cycle, the edges of samples 4 to 12 reach the output within that depth, so
+# the count of each checked edge can lie anywhere around the wrap at 2^46.
+# The register-file model is replaced by one that returns a free word on every
+# read, so every table value is covered without holding any table state.
+
+[options]
+mode bmc
+depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . --top coarse_harness hl_ram_1r1w.v free_regfile.v hl_crs_counter.v hl_crs.v hl_fin_table.v hl_fin_linear.v hl_fin_time.v hl_fin.v coarse_harness.sv
+prep -top coarse_harness
+
+[files]
+rtl/include/hl_defs.vh
+rtl/hl_ram_1r1w.v
+dv/formal/coarse/free_regfile.v
+rtl/hl_crs_counter.v
+rtl/hl_crs.v
+rtl/hl_fin_table.v
+rtl/hl_fin_linear.v
+rtl/hl_fin_time.v
+rtl/hl_fin.v
+dv/formal/coarse/coarse_harness.sv
