@@ -1,0 +1,6 @@
+-f
+dv/unit/chq/hl_chq.f
+-f
+dv/sim_models.f
+dv/bind/hl_chq_checker.sv
+dv/unit/chq/tb_hl_chq.sv
