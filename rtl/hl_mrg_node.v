@@ -1,0 +1,138 @@
+// Merge tree node
+
+`include "hl_defs.vh"
+
+module hl_mrg_node (
+    input                         clk,
+    input                         rst_n,
+    input                         flush,
+    input                         s_a_valid,
+    output                        s_a_ready,
+    input  [  `HL_MREC_WIDTH-1:0] s_a_record,
+    input  [`HL_SOURCE_WIDTH-1:0] s_a_source,
+    input  [  `HL_TIME_WIDTH-1:0] s_a_time,
+    input                         s_b_valid,
+    output                        s_b_ready,
+    input  [  `HL_MREC_WIDTH-1:0] s_b_record,
+    input  [`HL_SOURCE_WIDTH-1:0] s_b_source,
+    input  [  `HL_TIME_WIDTH-1:0] s_b_time,
+    output                        m_valid,
+    input                         m_ready,
+    output [  `HL_MREC_WIDTH-1:0] m_record,
+    output [`HL_SOURCE_WIDTH-1:0] m_source,
+    output [  `HL_TIME_WIDTH-1:0] m_time
+);
+
+  localparam integer MREC_WIDTH = `HL_MREC_WIDTH;
+  localparam integer SOURCE_WIDTH = `HL_SOURCE_WIDTH;
+  localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
+  localparam integer LOW_WIDTH = TIME_WIDTH / 2;
+  localparam integer HIGH_WIDTH = TIME_WIDTH - LOW_WIDTH;
+  localparam [1:0] COUNT_EMPTY = 2'd0;
+  localparam [1:0] COUNT_ONE = 2'd1;
+  localparam [1:0] COUNT_FULL = 2'd2;
+
+  // Output FIFO: the head is always in head_record_reg, and the key registers
+  // hold the head's key, or the watermark while the FIFO is empty.
+  reg  [             1:0] count_reg;
+  reg  [             1:0] count_next;
+  reg  [  MREC_WIDTH-1:0] head_record_reg;
+  reg  [  MREC_WIDTH-1:0] tail_record_reg;
+  reg  [SOURCE_WIDTH-1:0] tail_source_reg;
+  reg  [  TIME_WIDTH-1:0] key_time_reg;
+  reg  [SOURCE_WIDTH-1:0] key_source_reg;
+
+  wire [     LOW_WIDTH:0] low_difference;
+  wire                    low_borrow;
+  wire [  HIGH_WIDTH-1:0] high_difference;
+  wire [  HIGH_WIDTH-1:0] high_difference_borrowed;
+  wire                    time_before;
+  wire                    time_equal;
+  wire                    a_first;
+
+  wire                    space;
+  wire                    pop_a;
+  wire                    pop_b;
+  wire                    push;
+  wire                    take;
+  wire                    hold;
+  wire                    shift;
+  wire [  MREC_WIDTH-1:0] select_record;
+  wire [SOURCE_WIDTH-1:0] select_source;
+  wire [  TIME_WIDTH-1:0] select_time;
+  wire [  TIME_WIDTH-1:0] tail_time;
+
+  // Compare the keys as two 29-bit halves in parallel. The upper difference is
+  // formed with and without the lower borrow, and the borrow picks one.
+  assign low_difference = {1'b0, s_a_time[LOW_WIDTH-1:0]} - {1'b0, s_b_time[LOW_WIDTH-1:0]};
+  assign low_borrow = low_difference[LOW_WIDTH];
+  assign high_difference = s_a_time[TIME_WIDTH-1:LOW_WIDTH] - s_b_time[TIME_WIDTH-1:LOW_WIDTH];
+  assign high_difference_borrowed = s_a_time[TIME_WIDTH-1:LOW_WIDTH] + ~s_b_time[TIME_WIDTH-1:LOW_WIDTH];
+  assign time_before = low_borrow ? high_difference_borrowed[HIGH_WIDTH-1] : high_difference[HIGH_WIDTH-1];
+  assign time_equal = (s_a_time == s_b_time);
+  assign a_first = time_before || (time_equal && (s_a_source <= s_b_source));
+
+  // Pop the first input when its head is valid and the FIFO has room
+  assign space = (count_reg != COUNT_FULL);
+  assign pop_a = s_a_valid && a_first && space;
+  assign pop_b = s_b_valid && !a_first && space;
+  assign push = pop_a || pop_b;
+
+  assign select_record = a_first ? s_a_record : s_b_record;
+  assign select_source = a_first ? s_a_source : s_b_source;
+  assign select_time = a_first ? s_a_time : s_b_time;
+
+  // Update the FIFO
+  assign take = m_valid && m_ready;
+  assign hold = (count_reg != COUNT_EMPTY) && !take;
+  assign shift = (count_reg == COUNT_FULL) && take;
+  assign tail_time = tail_record_reg[`HL_REC_SPECIAL_BIT] ? {TIME_WIDTH{1'b0}} : tail_record_reg[`HL_REC_TIME_MSB:0];
+
+  always @(*) begin
+    count_next = count_reg;
+    if (flush) begin
+      count_next = COUNT_EMPTY;
+    end else if (push && !take) begin
+      count_next = count_reg + COUNT_ONE;
+    end else if (take && !push) begin
+      count_next = count_reg - COUNT_ONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_reg <= COUNT_EMPTY;
+    end else begin
+      count_reg <= count_next;
+    end
+  end
+
+  // Load the head from the tail or the chosen input. An empty FIFO loads the
+  // smaller key as its watermark, which is why the selection ignores push.
+  always @(posedge clk) begin
+    if (shift) begin
+      head_record_reg <= tail_record_reg;
+      key_time_reg <= tail_time;
+      key_source_reg <= tail_source_reg;
+    end else if (!hold) begin
+      head_record_reg <= select_record;
+      key_time_reg <= select_time;
+      key_source_reg <= select_source;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (space) begin
+      tail_record_reg <= select_record;
+      tail_source_reg <= select_source;
+    end
+  end
+
+  assign s_a_ready = pop_a;
+  assign s_b_ready = pop_b;
+  assign m_valid = (count_reg != COUNT_EMPTY);
+  assign m_record = head_record_reg;
+  assign m_source = key_source_reg;
+  assign m_time = key_time_reg;
+
+endmodule
