@@ -70,17 +70,20 @@ module hl_chq_count_fifo (
   // while the FIFO is full and the older entries leave one per clock at most.
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      merge_valid_reg <= 1'b0;
+      merge_valid_reg   <= 1'b0;
+      merge_pointer_reg <= {POINTER_WIDTH{1'b0}};
     end else begin
       merge_valid_reg <= merge;
+      if (merge) begin
+        merge_pointer_reg <= newest_pointer;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (merge) begin
-      merge_pointer_reg <= newest_pointer;
-      merge_low_reg      <= {1'b0, count_reg[newest_pointer][LOW_WIDTH-1:0]}
-                            + {1'b0, run_count[LOW_WIDTH-1:0]};
+      merge_low_reg <= {1'b0, count_reg[newest_pointer][LOW_WIDTH-1:0]}
+                       + {1'b0, run_count[LOW_WIDTH-1:0]};
       merge_high_reg <= count_reg[newest_pointer][WIDTH-1:LOW_WIDTH];
       merge_run_high_reg <= run_count[WIDTH-1:LOW_WIDTH];
     end
