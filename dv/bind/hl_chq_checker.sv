@@ -24,6 +24,9 @@ module hl_chq_checker #(
   input logic                                fifo_pop,
   input logic                                fifo_full,
   input logic                                fifo_empty,
+  input logic                                fifo_merging,
+  input logic [$clog2(`HL_COUNT_FIFO_DEPTH)-1:0] fifo_merge_pointer,
+  input logic [$clog2(`HL_COUNT_FIFO_DEPTH)-1:0] fifo_read_pointer,
   input logic                                ram_read,
   input logic                                ram_empty,
   input logic                                head_valid,
@@ -48,6 +51,12 @@ module hl_chq_checker #(
   endfunction
 
   assign pop = queue_valid && queue_ready;
+
+  // Pointers wrap at the depth
+  initial begin
+    a_depth_power_of_two: assert ((QUEUE_DEPTH > 1) && ((QUEUE_DEPTH & (QUEUE_DEPTH - 1)) == 0))
+    else $error("hl_chq: queue depth %0d is not a power of two", QUEUE_DEPTH);
+  end
 
   // Remember the last time popped and the last time on the lane
   always_ff @(posedge clk) begin
@@ -122,6 +131,15 @@ module hl_chq_checker #(
     fifo_merge |-> fifo_full)
     else $error("hl_chq: count merged below a full FIFO");
 
+  // The two-clock merge needs its entry left alone until it is written
+  a_merge_apart: assert property (@(posedge clk) disable iff (!rst_n)
+    fifo_merge |=> !fifo_merge)
+    else $error("hl_chq: merges in back-to-back clocks");
+
+  a_merge_not_popped: assert property (@(posedge clk) disable iff (!rst_n)
+    fifo_merging && fifo_pop |-> (fifo_merge_pointer != fifo_read_pointer))
+    else $error("hl_chq: count popped while a merge into it is in flight");
+
   a_fifo_pop: assert property (@(posedge clk) disable iff (!rst_n)
     fifo_pop |-> !fifo_empty)
     else $error("hl_chq: count popped from an empty FIFO");
@@ -173,6 +191,9 @@ bind hl_chq hl_chq_checker #(
   .fifo_pop    (u_queue.pop && u_queue.head_loss),
   .fifo_full   (u_queue.fifo_full),
   .fifo_empty  (u_queue.fifo_empty),
+  .fifo_merging(u_queue.u_count_fifo.merge_valid_reg),
+  .fifo_merge_pointer(u_queue.u_count_fifo.merge_pointer_reg),
+  .fifo_read_pointer(u_queue.u_count_fifo.read_pointer_reg),
   .ram_read    (u_queue.read),
   .ram_empty   (u_queue.ram_empty),
   .head_valid  (u_queue.head_valid_reg),

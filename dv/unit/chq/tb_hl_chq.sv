@@ -417,7 +417,7 @@ module tb_hl_chq_bench #(
   task automatic queue_stage(output logic written, output logic pushed, output logic dropped);
     int slot;
     logic tag_here;
-    logic report;
+    logic reported;
     logic tagless_due;
     entry_t entry;
 
@@ -426,7 +426,7 @@ module tb_hl_chq_bench #(
     written = 1'b0;
     pushed = 1'b0;
     dropped = 1'b0;
-    report = 1'b0;
+    reported = 1'b0;
     tagless_due = !tag_here && run_pending && (level <= QUEUE_DEPTH / 2);
 
     if (tag_here && (level == QUEUE_DEPTH)) begin
@@ -438,16 +438,16 @@ module tb_hl_chq_bench #(
       run_time = arrival[slot].time_value;
       run_falling = arrival[slot].falling;
     end else if (tag_here || tagless_due) begin
-      report = run_pending;
+      reported = run_pending;
       entry = '0;
       entry.tagless = !tag_here;
       entry.falling = tag_here ? arrival[slot].falling : run_falling;
       entry.time_value = tag_here ? arrival[slot].time_value : run_time;
       entry.decided = cycle;
-      if (report && (fifo_model.size() < FIFO_DEPTH)) begin
+      if (reported && (fifo_model.size() < FIFO_DEPTH)) begin
         entry.loss = 1'b1;
         pushed = 1'b1;
-      end else if (report) begin
+      end else if (reported) begin
         fifo_model[fifo_model.size()-1] = add_saturating(fifo_model[fifo_model.size()-1], run_count);
         merges++;
       end
@@ -458,7 +458,7 @@ module tb_hl_chq_bench #(
       if (pushed) begin
         fifo_model.push_back(run_count);
       end
-      if (report) begin
+      if (reported) begin
         run_pending = 1'b0;
         run_count = '0;
       end
@@ -1209,7 +1209,7 @@ module tb_hl_chq_bench #(
         default: active_offset = 16'($urandom);
       endcase
       if (offset_case == 4) begin
-        wm_base = '1 - TIME_WIDTH'(10 * PERIOD);
+        wm_base = '1 - 10 * PERIOD;
       end
       traffic(40, 30);
     end
