@@ -1,2 +1,22 @@
 +incdir+rtl/include
 rtl/hl_ram_1r1w.v
+rtl/hl_priority_encoder.v
+rtl/hl_cap_line.v
+rtl/hl_cap.v
+rtl/hl_crs_counter.v
+rtl/hl_crs.v
+rtl/hl_fin_linear.v
+rtl/hl_fin_table.v
+rtl/hl_fin_time.v
+rtl/hl_fin.v
+rtl/hl_chq_counter.v
+rtl/hl_chq_count_fifo.v
+rtl/hl_chq_queue.v
+rtl/hl_chq.v
+rtl/hl_channel.v
+rtl/hl_mrg_node.v
+rtl/hl_mrg.v
+rtl/hl_dma.v
+rtl/hl_reg_channel.v
+rtl/hl_reg.v
+rtl/hl_tdc.v
