@@ -60,87 +60,70 @@ module hl_cap_checker (
     previous_held <= edge_held;
   end
 
-  default clocking @(posedge clk);
-  endclocking
+  default clocking @(posedge clk); endclocking
   default disable iff (!rst_n);
 
   // Known outputs
-  a_control_known :
-  assert property (!$isunknown(
-      {edge_valid, token_out, active_enable, miss_count, cal_hit_valid, busy}
-  ))
-  else $error("hl_cap_checker: control output unknown");
+  a_control_known: assert property (
+    !$isunknown({edge_valid, token_out, active_enable, miss_count, cal_hit_valid, busy}))
+    else $error("hl_cap_checker: control output unknown");
 
-  a_edge_known :
-  assert property (edge_valid |-> !$isunknown(
-      {edge_falling, edge_held, edge_version, edge_code, edge_late, edge_source, edge_missing}
-  ))
-  else $error("hl_cap_checker: edge field unknown");
+  a_edge_known: assert property (
+    edge_valid |-> !$isunknown({edge_falling, edge_held, edge_version, edge_code, edge_late,
+                                edge_source, edge_missing}))
+    else $error("hl_cap_checker: edge field unknown");
 
   // Codes and substitution
-  a_code_range :
-  assert property (edge_valid |-> &code_in_range)
-  else $error("hl_cap_checker: edge code above the last code");
+  a_code_range: assert property (edge_valid |-> &code_in_range)
+    else $error("hl_cap_checker: edge code above the last code");
 
-  a_cal_range :
-  assert property (&cal_in_range)
-  else $error("hl_cap_checker: calibration code above the last code");
+  a_cal_range: assert property (&cal_in_range)
+    else $error("hl_cap_checker: calibration code above the last code");
 
-  a_missing :
-  assert property (edge_valid |-> edge_missing == !(&self_served))
-  else $error("hl_cap_checker: missing flag disagrees with the sources");
+  a_missing: assert property (edge_valid |-> edge_missing == !(&self_served))
+    else $error("hl_cap_checker: missing flag disagrees with the sources");
 
-  a_source_present :
-  assert property (edge_valid |-> &source_present)
-  else $error("hl_cap_checker: a serving line is itself missing");
+  a_source_present: assert property (edge_valid |-> &source_present)
+    else $error("hl_cap_checker: a serving line is itself missing");
 
-  a_miss_count :
-  assert property (miss_count <= 2)
-  else $error("hl_cap_checker: more than two misses in one cycle");
+  a_miss_count: assert property (miss_count <= 2)
+    else $error("hl_cap_checker: more than two misses in one cycle");
 
   // Two edges of one sample
-  a_held_follows :
-  assert property (
+  a_held_follows: assert property (
     edge_valid && edge_held |-> previous_valid && !previous_held && previous_falling != edge_falling)
-  else $error("hl_cap_checker: held edge without its first edge");
+    else $error("hl_cap_checker: held edge without its first edge");
 
-  a_held_order :
-  assert property (
+  a_held_order: assert property (
     edge_valid && edge_held |->
       previous_key > edge_key || (previous_key == edge_key && !previous_falling))
-  else $error("hl_cap_checker: edges of one sample out of key order");
+    else $error("hl_cap_checker: edges of one sample out of key order");
 
-  a_hold_alone :
-  assert property (hold_valid |-> !(|assembled))
-  else $error("hl_cap_checker: held edge meets a new edge");
+  a_hold_alone: assert property (hold_valid |-> !(|assembled))
+    else $error("hl_cap_checker: held edge meets a new edge");
 
   // Tokens
-  a_token_spacing :
-  assert property (apply_token |=> !apply_token)
-  else $error("hl_cap_checker: apply tokens in consecutive clocks");
+  a_token_spacing: assert property (apply_token |=> !apply_token)
+    else $error("hl_cap_checker: apply tokens in consecutive clocks");
 
-  a_token_after_held :
-  assert property (!(token_out && edge_valid && edge_held))
-  else $error("hl_cap_checker: token beside a held edge of the old settings");
+  a_token_after_held: assert property (!(token_out && edge_valid && edge_held))
+    else $error("hl_cap_checker: token beside a held edge of the old settings");
 
-  a_token_latency :
-  assert property (
+  a_token_latency: assert property (
     apply_token && !flush ##1 !flush [* LATENCY - 1] |=> token_out == !(edge_valid && edge_held))
-  else $error("hl_cap_checker: token not on the outputs after the latency");
+    else $error("hl_cap_checker: token not on the outputs after the latency");
 
-  a_token_deferred :
-  assert property (
-    apply_token && !flush ##1 !flush [* LATENCY - 1] ##1 edge_valid && edge_held && !flush |=> token_out)
-  else $error("hl_cap_checker: token not behind the held edge");
+  a_token_deferred: assert property (
+    apply_token && !flush ##1 !flush [* LATENCY - 1] ##1 edge_valid && edge_held && !flush
+      |=> token_out)
+    else $error("hl_cap_checker: token not behind the held edge");
 
-  a_enable :
-  assert property (##1 active_enable == $past(apply_token ? pending_enable : active_enable))
-  else $error("hl_cap_checker: enable not taken from the token");
+  a_enable: assert property (##1 active_enable == $past(apply_token ? pending_enable : active_enable))
+    else $error("hl_cap_checker: enable not taken from the token");
 
-  // Busy status
-  a_busy_ahead :
-  assert property (!busy |=> !edge_valid && !token_out)
-  else $error("hl_cap_checker: output without busy the clock before");
+  // Nothing leaves within the latency of busy being low
+  a_busy_ahead: assert property (!busy |=> (!edge_valid && !token_out) [* LATENCY - 1])
+    else $error("hl_cap_checker: output without busy before it");
 
 endmodule
 

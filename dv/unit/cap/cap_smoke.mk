@@ -15,3 +15,11 @@ test-cap-smoke-verilator:
 	@echo "test-cap-smoke: Verilator, seed $(SEED)"
 	mkdir -p $(CAP_SMOKE_BUILD)
 	$(call VERILATOR_RUN,$(CAP_SMOKE_TB),tb_hl_cap_smoke,$(CAP_SMOKE_BUILD)/verilator,--assert)
+
+# Output order proof
+.PHONY: formal-cap
+
+formal-cap:
+	@echo "formal-cap: capture output order proof"
+	mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/cap dv/formal/cap/cap.sby

@@ -1,0 +1,20 @@
+# Capture output order: the held edge never meets a new edge and follows the
+# first edge of its sample, a token never sits beside a held edge, and no edge
+# or token leaves within six clocks of busy being low. Unbounded proof by PDR.
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . --top cap_harness hl_priority_encoder.v hl_cap_line.v hl_cap.v cap_harness.sv
+prep -top cap_harness
+
+[files]
+rtl/include/hl_defs.vh
+rtl/hl_priority_encoder.v
+rtl/hl_cap_line.v
+rtl/hl_cap.v
+dv/formal/cap/cap_harness.sv

@@ -1,0 +1,113 @@
+// Capture proof harness
+
+`include "hl_defs.vh"
+
+module cap_harness (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 flush,
+    input logic [       `HL_LINES*`HL_TAPS-1:0] tap_data,
+    input logic                                 apply_token,
+    input logic                                 pending_enable,
+    input logic                                 table_ready,
+    input logic                                 active_version,
+    input logic [ `HL_LINES*`HL_CODE_WIDTH-1:0] active_window,
+    input logic [`HL_LINES*`HL_GUARD_WIDTH-1:0] active_guard,
+    input logic                                 cal_enable,
+    input logic                                 cal_falling
+);
+
+  localparam int LINES = `HL_LINES;
+  localparam int CODE_WIDTH = `HL_CODE_WIDTH;
+
+  logic                        edge_valid;
+  logic                        edge_falling;
+  logic                        edge_held;
+  logic                        edge_version;
+  logic [LINES*CODE_WIDTH-1:0] edge_code;
+  logic [           LINES-1:0] edge_late;
+  logic [         2*LINES-1:0] edge_source;
+  logic                        edge_missing;
+  logic                        token_out;
+  logic                        active_enable;
+  logic [                 1:0] miss_count;
+  logic [           LINES-1:0] cal_hit_valid;
+  logic [LINES*CODE_WIDTH-1:0] cal_hit_code;
+  logic                        busy;
+
+  hl_cap u_cap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .tap_data      (tap_data),
+      .apply_token   (apply_token),
+      .pending_enable(pending_enable),
+      .table_ready   (table_ready),
+      .active_version(active_version),
+      .active_window (active_window),
+      .active_guard  (active_guard),
+      .cal_enable    (cal_enable),
+      .cal_falling   (cal_falling),
+      .edge_valid    (edge_valid),
+      .edge_falling  (edge_falling),
+      .edge_held     (edge_held),
+      .edge_version  (edge_version),
+      .edge_code     (edge_code),
+      .edge_late     (edge_late),
+      .edge_source   (edge_source),
+      .edge_missing  (edge_missing),
+      .token_out     (token_out),
+      .active_enable (active_enable),
+      .miss_count    (miss_count),
+      .cal_hit_valid (cal_hit_valid),
+      .cal_hit_code  (cal_hit_code),
+      .busy          (busy)
+  );
+
+  // Reset in the first step only
+  logic first_step = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_step <= 1'b0;
+  end
+
+  // Keep apply tokens apart, as the register block sends one per apply
+  logic previous_token;
+
+  always_ff @(posedge clk) begin
+    previous_token <= apply_token;
+  end
+
+  always_comb begin
+    assume (rst_n == !first_step);
+    if (previous_token) begin
+      assume (!apply_token);
+    end
+  end
+
+  // Remember the outputs of the clock before, and six clocks of busy
+  logic       previous_valid;
+  logic       previous_held;
+  logic       previous_falling;
+  logic [5:0] quiet;
+
+  always_ff @(posedge clk) begin
+    previous_valid <= rst_n && edge_valid;
+    previous_held <= edge_held;
+    previous_falling <= edge_falling;
+    quiet <= {quiet[4:0], !rst_n || !busy};
+  end
+
+  // The held edge never meets a new one and follows its first edge
+  always_ff @(posedge clk) begin
+    if (!first_step) begin
+      assert (!(u_cap.hold_valid_reg && |u_cap.assembled_reg));
+      assert (!(edge_valid && edge_held) || (previous_valid && !previous_held));
+      assert (!(edge_valid && edge_held) || previous_falling != edge_falling);
+      assert (!(token_out && edge_valid && edge_held));
+      assert (miss_count != 2'd3);
+      assert (!(|quiet) || (!edge_valid && !token_out));
+    end
+  end
+
+endmodule
