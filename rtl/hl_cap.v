@@ -40,7 +40,8 @@ module hl_cap (
   localparam integer TERM_WIDTH = `HL_CODE_WIDTH + 1;
   localparam integer KEY_WIDTH = TERM_WIDTH + LINE_WIDTH;
 
-  // Line search results reach the acceptance stage four clocks after the sample
+  // Line results reach acceptance at stage 4 and calibration hits at stage 5, and the
+  // output register is stage 7, so these counts set the latency together with the lines.
   localparam integer SEARCH_STAGES = 4;
   localparam integer CAL_STAGES = 5;
   localparam integer TOKEN_STAGES = 6;
@@ -150,7 +151,7 @@ module hl_cap (
 
   assign sample_valid = started_reg & !flush;
 
-  // Carry the side band along the search
+  // Carry the sample side band along the search
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       live_reg   <= {SEARCH_STAGES{1'b0}};
@@ -164,6 +165,7 @@ module hl_cap (
   // Track live samples that show a transition, since only they can become edges
   assign sample_active = live_reg[0] & |line_active;
 
+  // Carry tokens and calibration settings to the output
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       token_reg <= {TOKEN_STAGES{1'b0}};
@@ -343,7 +345,7 @@ module hl_cap (
     hold_missing_reg <= assembled_missing_reg[second_falling];
   end
 
-  // Send the held edge ahead of new edges and behind it a token of the next sample
+  // Let a token wait one clock behind a held edge, which belongs to the old settings
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       token_out_reg   <= 1'b0;
@@ -354,6 +356,7 @@ module hl_cap (
     end
   end
 
+  // Register the outputs, the held edge first
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       edge_valid_reg <= 1'b0;
