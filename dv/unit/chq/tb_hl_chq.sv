@@ -317,8 +317,8 @@ module tb_hl_chq_bench #(
   endtask
 
   function automatic logic model_busy();
-    return arrival[ring(cycle - 1)].valid || arrival[ring(cycle - 2)].valid
-           || filter_pass[ring(cycle - 3)] || queue_in[ring(cycle - 4)]
+    return arrival[ring(cycle - COUNT_STAGE)].valid || arrival[ring(cycle - FILTER_STAGE)].valid
+           || filter_pass[ring(cycle - DIVIDER_STAGE)] || queue_in[ring(cycle - QUEUE_STAGE)]
            || (level != 0) || run_pending || (fifo_model.size() != 0);
   endfunction
 
