@@ -24,10 +24,12 @@ test-chq-sim:
 	  $(call SIM_RUN,$(CHQ_TB),tb_hl_chq,$$seed) || exit 1; \
 	done
 
-# Start the unit from random register contents, so nothing relies on an initial value
+# Start each module from random register contents, so nothing relies on an initial value
 test-chq-random-start:
-	@echo "test-chq: simulator, hl_chq from a random start, seed $(SEED)"
-	$(call SIM_RUN,$(CHQ_TB),tb_hl_chq,$(SEED),$(call SIM_TWO_STATE,$(SEED),hl_chq))
+	@for module in hl_chq hl_chq_queue hl_chq_count_fifo hl_chq_counter; do \
+	  echo "test-chq: simulator, $$module from a random start, seed $(SEED)"; \
+	  $(call SIM_RUN,$(CHQ_TB),tb_hl_chq,$(SEED),$(call SIM_TWO_STATE,$(SEED),$$module)) || exit 1; \
+	done
 
 test-chq-verilator:
 	@echo "test-chq: Verilator, seed $(SEED)"
