@@ -53,6 +53,7 @@ module hl_cap_line (
 
   wire [                 `HL_TAPS-1:0] filtered_next;
   wire [              GUARD_CODES-1:0] guard_mask;
+  wire [                 `HL_TAPS-1:0] full_mask;
   wire [              GUARD_CODES-1:0] previous_rising;
   wire [              GUARD_CODES-1:0] previous_falling;
   wire [           `HL_CODE_WIDTH-1:0] reduced_window;
@@ -130,11 +131,17 @@ module hl_cap_line (
     end
   end
 
+  // Decode the full window for misses
+  generate
+    for (tap = 0; tap < `HL_TAPS; tap = tap + 1) begin : g_full_mask
+      assign full_mask[tap] = tap < full_window_reg;
+    end
+  endgenerate
+
   generate
     for (polarity = 0; polarity < POLARITIES; polarity = polarity + 1) begin : g_polarity
       wire [`HL_TAPS-1:0] transitions;
       wire [`HL_TAPS-1:0] window_mask;
-      wire [`HL_TAPS-1:0] full_mask;
 
       // Mark transitions of this polarity
       for (tap = 0; tap < `HL_TAPS - 1; tap = tap + 1) begin : g_transition
@@ -146,10 +153,9 @@ module hl_cap_line (
       end
       assign transitions[`HL_TAPS-1] = 1'b0;
 
-      // Decode the windows
+      // Decode the effective window
       for (tap = 0; tap < `HL_TAPS; tap = tap + 1) begin : g_mask
         assign window_mask[tap] = tap < effective_window_reg[polarity];
-        assign full_mask[tap]   = tap < full_window_reg;
       end
 
       assign above_window_next[polarity] = filtered_valid_reg & |(transitions & ~full_mask);
