@@ -1,12 +1,13 @@
 # Coarse assignment proof. Every tag must equal the time equation.
-# The proof is bounded at depth 30. With a load of any value in the first
-# cycle, the edges of samples 4 to 12 reach the output within that depth, so
-# the count of each checked edge can lie anywhere around the wrap at 2^46.
+# The proof is unbounded, by k-induction to depth 30. The base case covers
+# 30 steps, in which a load of any value in the first cycle is followed by
+# edges of samples 4 to 12, so the count of each checked edge can lie anywhere
+# around the wrap at 2^46. The induction step closes at a length of 21.
 # The register-file model is replaced by one that returns a free word on every
 # read, so every table value is covered without holding any table state.
 
 [options]
-mode bmc
+mode prove
 depth 30
 
 [engines]

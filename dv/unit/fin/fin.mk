@@ -26,7 +26,7 @@ test-fin-verilator:
 	mkdir -p $(FIN_BUILD)
 	$(call VERILATOR_RUN,$(FIN_TB),tb_hl_fin,$(FIN_BUILD)/verilator,--assert)
 
-# Coarse assignment proof, bounded at the depth set in the .sby file
+# Coarse assignment proof by k-induction, at the depth set in the .sby file
 COARSE_SBY := dv/formal/coarse/coarse.sby
 COARSE_BUILD := $(BUILD)/formal/coarse
 
