@@ -3,19 +3,19 @@
 `include "hl_defs.vh"
 
 module hl_crs (
-    input                            clk,
-    input                            rst_n,
-    input                            load_valid,
-    input      [`HL_COARSE_WIDTH-1:0] load_value,
+    input                                           clk,
+    input                                           rst_n,
+    input                                           load_valid,
+    input  [                  `HL_COARSE_WIDTH-1:0] load_value,
     output [`HL_CHOICE_COPIES*`HL_COARSE_WIDTH-1:0] choice_count,
-    output     [  `HL_TIME_WIDTH-1:0] wm_base,
-    output     [`HL_COARSE_WIDTH-1:0] coarse_count,
-    output     [ `HL_EPOCH_WIDTH-1:0] epoch,
-    output                           rollover_valid,
-    input                            rollover_ready,
-    output     [  `HL_MREC_WIDTH-1:0] rollover_record,
-    output     [  `HL_TIME_WIDTH-1:0] rollover_watermark,
-    output                           rollover_event
+    output [                    `HL_TIME_WIDTH-1:0] wm_base,
+    output [                  `HL_COARSE_WIDTH-1:0] coarse_count,
+    output [                   `HL_EPOCH_WIDTH-1:0] epoch,
+    output                                          rollover_valid,
+    input                                           rollover_ready,
+    output [                    `HL_MREC_WIDTH-1:0] rollover_record,
+    output [                    `HL_TIME_WIDTH-1:0] rollover_watermark,
+    output                                          rollover_event
 );
 
   localparam integer COUNT_WIDTH = `HL_COARSE_WIDTH;
@@ -32,14 +32,14 @@ module hl_crs (
   localparam integer MARKER_PAD = `HL_RECORD_WIDTH - 4 - EPOCH_WIDTH;
   localparam integer MREC_HIGH = `HL_MREC_WIDTH - `HL_RECORD_WIDTH;
 
-  reg running_reg;
+  reg                    running_reg;
 
-  reg                   load1_valid_reg;
-  reg [COUNT_WIDTH-1:0] load1_value_reg;
-  reg [  LOW_WIDTH:0]   load1_watermark_low_reg;
-  reg                   load2_valid_reg;
-  reg [COUNT_WIDTH-1:0] load2_value_reg;
-  reg [COUNT_WIDTH-1:0] load2_watermark_reg;
+  reg                    load1_valid_reg;
+  reg  [COUNT_WIDTH-1:0] load1_value_reg;
+  reg  [    LOW_WIDTH:0] load1_watermark_low_reg;
+  reg                    load2_valid_reg;
+  reg  [COUNT_WIDTH-1:0] load2_value_reg;
+  reg  [COUNT_WIDTH-1:0] load2_watermark_reg;
 
   wire [COUNT_WIDTH-1:0] count;
   wire                   count_last;
@@ -47,15 +47,15 @@ module hl_crs (
   wire                   unused_watermark_last;
   wire                   wrap;
 
-  reg [EPOCH_WIDTH-1:0] epoch_reg;
+  reg  [EPOCH_WIDTH-1:0] epoch_reg;
   wire [EPOCH_WIDTH-1:0] epoch_next;
-  reg rollover_event_reg;
+  reg                    rollover_event_reg;
 
-  reg                   marker_head_valid_reg;
-  reg [EPOCH_WIDTH-1:0] marker_head_epoch_reg;
-  reg                   marker_tail_valid_reg;
-  reg [EPOCH_WIDTH-1:0] marker_tail_epoch_reg;
-  wire                  marker_pop;
+  reg                    marker_head_valid_reg;
+  reg  [EPOCH_WIDTH-1:0] marker_head_epoch_reg;
+  reg                    marker_tail_valid_reg;
+  reg  [EPOCH_WIDTH-1:0] marker_tail_epoch_reg;
+  wire                   marker_pop;
 
   // Start counting at edge 0
   always @(posedge clk) begin
@@ -131,7 +131,7 @@ module hl_crs (
     for (stage = 1; stage <= HISTORY; stage = stage + 1) begin : g_history
       localparam [COUNT_WIDTH-1:0] STAGE_RESET = {COUNT_WIDTH{1'b0}} - stage;
 
-      reg [COUNT_WIDTH-1:0] count_reg;
+      reg  [COUNT_WIDTH-1:0] count_reg;
       wire [COUNT_WIDTH-1:0] previous;
 
       if (stage == 1) begin : g_first
@@ -208,11 +208,7 @@ module hl_crs (
 
   assign rollover_valid = marker_head_valid_reg;
   assign rollover_record = {
-    {MREC_HIGH{1'b0}},
-    1'b1,
-    `HL_KIND_ROLLOVER,
-    {MARKER_PAD{1'b0}},
-    marker_head_epoch_reg
+    {MREC_HIGH{1'b0}}, 1'b1, `HL_KIND_ROLLOVER, {MARKER_PAD{1'b0}}, marker_head_epoch_reg
   };
 
 endmodule

@@ -7,13 +7,13 @@ module hl_crs_counter #(
     parameter integer LOW_WIDTH = `HL_COARSE_WIDTH / 2,
     parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
 ) (
-    input                  clk,
-    input                  rst_n,
-    input                  advance,
-    input                  load,
-    input      [WIDTH-1:0] load_value,
-    output     [WIDTH-1:0] value,
-    output                 last
+    input              clk,
+    input              rst_n,
+    input              advance,
+    input              load,
+    input  [WIDTH-1:0] load_value,
+    output [WIDTH-1:0] value,
+    output             last
 );
 
   localparam integer HIGH_WIDTH = WIDTH - LOW_WIDTH;
@@ -71,6 +71,6 @@ module hl_crs_counter #(
   end
 
   assign value = {high_reg, low_reg};
-  assign last = low_last_reg && high_last_reg;
+  assign last  = low_last_reg && high_last_reg;
 
 endmodule

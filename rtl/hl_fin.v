@@ -3,44 +3,44 @@
 `include "hl_defs.vh"
 
 module hl_fin (
-    input                                               clk,
-    input                                               rst_n,
-    input                                               flush,
-    input                                               table_reset,
-    input                                               edge_valid,
-    input                                               edge_falling,
-    input                                               edge_held,
-    input                                               edge_version,
-    input  [             `HL_LINES*`HL_CODE_WIDTH-1:0] edge_code,
-    input  [                          `HL_LINES-1:0] edge_late,
-    input  [                        2*`HL_LINES-1:0] edge_source,
-    input                                               edge_missing,
-    input                                               token_in,
+    input                                           clk,
+    input                                           rst_n,
+    input                                           flush,
+    input                                           table_reset,
+    input                                           edge_valid,
+    input                                           edge_falling,
+    input                                           edge_held,
+    input                                           edge_version,
+    input  [          `HL_LINES*`HL_CODE_WIDTH-1:0] edge_code,
+    input  [                         `HL_LINES-1:0] edge_late,
+    input  [                       2*`HL_LINES-1:0] edge_source,
+    input                                           edge_missing,
+    input                                           token_in,
     input  [`HL_CHOICE_COPIES*`HL_COARSE_WIDTH-1:0] choice_count,
-    input  [                   `HL_OFFSET_WIDTH-1:0] pending_offset,
-    input                                               channel_idle,
-    input                                               table_write_valid,
-    input                                               window_write_valid,
-    output                                              table_write_ready,
-    input  [                                      1:0] table_write_line,
-    input  [                     `HL_CODE_WIDTH-1:0] table_write_code,
-    input  [                    `HL_TABLE_WIDTH-1:0] table_write_value,
-    input  [                     `HL_CODE_WIDTH-1:0] window_write_window,
-    input  [                    `HL_GUARD_WIDTH-1:0] window_write_guard,
-    input                                               table_swap,
-    output                                              tag_valid,
-    output                                              tag_falling,
-    output [                     `HL_TIME_WIDTH-1:0] tag_time,
-    output                                              tag_missing,
-    output                                              token_out,
-    output                                              offset_error,
-    output [                   `HL_OFFSET_WIDTH-1:0] active_offset,
-    output                                              active_version,
-    output [             `HL_LINES*`HL_CODE_WIDTH-1:0] active_window,
-    output [            `HL_LINES*`HL_GUARD_WIDTH-1:0] active_guard,
-    output                                              table_ready,
-    output                                              table_busy,
-    output                                              busy
+    input  [                  `HL_OFFSET_WIDTH-1:0] pending_offset,
+    input                                           channel_idle,
+    input                                           table_write_valid,
+    input                                           window_write_valid,
+    output                                          table_write_ready,
+    input  [                                   1:0] table_write_line,
+    input  [                    `HL_CODE_WIDTH-1:0] table_write_code,
+    input  [                   `HL_TABLE_WIDTH-1:0] table_write_value,
+    input  [                    `HL_CODE_WIDTH-1:0] window_write_window,
+    input  [                   `HL_GUARD_WIDTH-1:0] window_write_guard,
+    input                                           table_swap,
+    output                                          tag_valid,
+    output                                          tag_falling,
+    output [                    `HL_TIME_WIDTH-1:0] tag_time,
+    output                                          tag_missing,
+    output                                          token_out,
+    output                                          offset_error,
+    output [                  `HL_OFFSET_WIDTH-1:0] active_offset,
+    output                                          active_version,
+    output [          `HL_LINES*`HL_CODE_WIDTH-1:0] active_window,
+    output [         `HL_LINES*`HL_GUARD_WIDTH-1:0] active_guard,
+    output                                          table_ready,
+    output                                          table_busy,
+    output                                          busy
 );
 
   localparam integer LINES = `HL_LINES;
@@ -60,35 +60,35 @@ module hl_fin (
   localparam [DRAIN_WIDTH-1:0] CAP_DRAIN = `HL_CAP_LATENCY + 1;
   localparam [DRAIN_WIDTH-1:0] DRAIN_ONE = {{(DRAIN_WIDTH - 1) {1'b0}}, 1'b1};
 
-  reg [OFFSET_WIDTH-1:0] active_offset_reg;
-  reg                    offset_error_reg;
-  wire                   offset_allowed;
-  wire [OFFSET_WIDTH-1:0] edge_offset;
+  reg  [     OFFSET_WIDTH-1:0] active_offset_reg;
+  reg                          offset_error_reg;
+  wire                         offset_allowed;
+  wire [     OFFSET_WIDTH-1:0] edge_offset;
 
-  wire                   sequence_active;
-  wire                   sequence_version;
-  wire [ WORD_WIDTH-1:0] sequence_word;
+  wire                         sequence_active;
+  wire                         sequence_version;
+  wire [       WORD_WIDTH-1:0] sequence_word;
   wire [LANES*VALUE_WIDTH-1:0] sequence_values;
 
-  reg                    active_version_reg;
-  reg [ DRAIN_WIDTH-1:0] drain_count_reg;
-  wire [             1:0] version_busy;
-  wire                   freed_busy;
-  wire                   write_ready;
-  wire                   table_write;
-  wire                   window_write;
-  wire [ CODE_WIDTH-1:0] window_value;
+  reg                          active_version_reg;
+  reg  [      DRAIN_WIDTH-1:0] drain_count_reg;
+  wire [                  1:0] version_busy;
+  wire                         freed_busy;
+  wire                         write_ready;
+  wire                         table_write;
+  wire                         window_write;
+  wire [       CODE_WIDTH-1:0] window_value;
 
-  wire                   write_version;
-  wire [ WORD_WIDTH-1:0] write_word;
-  wire [      LANES-1:0] write_lanes;
+  wire                         write_version;
+  wire [       WORD_WIDTH-1:0] write_word;
+  wire [            LANES-1:0] write_lanes;
   wire [LANES*VALUE_WIDTH-1:0] write_values;
   wire [LINES*VALUE_WIDTH-1:0] table_value;
 
-  reg [ LINES*CODE_WIDTH-1:0] window0_reg;
-  reg [ LINES*CODE_WIDTH-1:0] window1_reg;
-  reg [LINES*GUARD_WIDTH-1:0] guard0_reg;
-  reg [LINES*GUARD_WIDTH-1:0] guard1_reg;
+  reg  [ LINES*CODE_WIDTH-1:0] window0_reg;
+  reg  [ LINES*CODE_WIDTH-1:0] window1_reg;
+  reg  [LINES*GUARD_WIDTH-1:0] guard0_reg;
+  reg  [LINES*GUARD_WIDTH-1:0] guard1_reg;
 
   // Apply the pending offset only to an idle channel or when it is unchanged
   assign offset_allowed = channel_idle || (pending_offset == active_offset_reg);
@@ -97,7 +97,7 @@ module hl_fin (
   always @(posedge clk) begin
     if (!rst_n) begin
       active_offset_reg <= {OFFSET_WIDTH{1'b0}};
-      offset_error_reg <= 1'b0;
+      offset_error_reg  <= 1'b0;
     end else begin
       offset_error_reg <= token_in && !offset_allowed;
       if (token_in && offset_allowed) begin
@@ -149,16 +149,16 @@ module hl_fin (
 
       always @(posedge clk) begin
         if (!rst_n || table_reset) begin
-          window0_reg[line*CODE_WIDTH+:CODE_WIDTH] <= `HL_WINDOW_RESET;
-          window1_reg[line*CODE_WIDTH+:CODE_WIDTH] <= `HL_WINDOW_RESET;
+          window0_reg[line*CODE_WIDTH+:CODE_WIDTH]  <= `HL_WINDOW_RESET;
+          window1_reg[line*CODE_WIDTH+:CODE_WIDTH]  <= `HL_WINDOW_RESET;
           guard0_reg[line*GUARD_WIDTH+:GUARD_WIDTH] <= `HL_GUARD_DEFAULT;
           guard1_reg[line*GUARD_WIDTH+:GUARD_WIDTH] <= `HL_GUARD_DEFAULT;
         end else if (line_window_write) begin
           if (active_version_reg) begin
-            window0_reg[line*CODE_WIDTH+:CODE_WIDTH] <= window_value;
+            window0_reg[line*CODE_WIDTH+:CODE_WIDTH]  <= window_value;
             guard0_reg[line*GUARD_WIDTH+:GUARD_WIDTH] <= window_write_guard;
           end else begin
-            window1_reg[line*CODE_WIDTH+:CODE_WIDTH] <= window_value;
+            window1_reg[line*CODE_WIDTH+:CODE_WIDTH]  <= window_value;
             guard1_reg[line*GUARD_WIDTH+:GUARD_WIDTH] <= window_write_guard;
           end
         end

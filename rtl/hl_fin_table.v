@@ -3,16 +3,16 @@
 `include "hl_defs.vh"
 
 module hl_fin_table (
-    input                                    clk,
-    input                                    read_enable,
-    input                                    read_version,
-    input      [        `HL_CODE_WIDTH-1:0] read_code,
-    output     [       `HL_TABLE_WIDTH-1:0] read_value,
-    input                                    write_enable,
-    input                                    write_version,
-    input      [  `HL_TABLE_ADDR_WIDTH-2:0] write_word,
-    input      [`HL_TABLE_ENTRIES_PER_WORD-1:0] write_lanes,
-    input [`HL_TABLE_ENTRIES_PER_WORD*`HL_TABLE_WIDTH-1:0] write_values
+    input                                                   clk,
+    input                                                   read_enable,
+    input                                                   read_version,
+    input  [                            `HL_CODE_WIDTH-1:0] read_code,
+    output [                           `HL_TABLE_WIDTH-1:0] read_value,
+    input                                                   write_enable,
+    input                                                   write_version,
+    input  [                      `HL_TABLE_ADDR_WIDTH-2:0] write_word,
+    input  [                `HL_TABLE_ENTRIES_PER_WORD-1:0] write_lanes,
+    input  [`HL_TABLE_ENTRIES_PER_WORD*`HL_TABLE_WIDTH-1:0] write_values
 );
 
   localparam integer LANES = `HL_TABLE_ENTRIES_PER_WORD;

@@ -3,27 +3,27 @@
 `include "hl_defs.vh"
 
 module hl_fin_time (
-    input                                                       clk,
-    input                                                       rst_n,
-    input                                                       flush,
-    input                                                       edge_valid,
-    input                                                       edge_falling,
-    input                                                       edge_held,
-    input                                                       edge_version,
-    input      [                             `HL_LINES-1:0] edge_late,
-    input      [                           2*`HL_LINES-1:0] edge_source,
-    input                                                       edge_missing,
-    input      [                      `HL_OFFSET_WIDTH-1:0] edge_offset,
-    input                                                       token_in,
-    input      [             `HL_LINES*`HL_TABLE_WIDTH-1:0] table_value,
-    input      [`HL_CHOICE_COPIES*`HL_COARSE_WIDTH-1:0] choice_count,
-    output                                                      tag_valid,
-    output                                                      tag_falling,
-    output     [                        `HL_TIME_WIDTH-1:0] tag_time,
-    output                                                      tag_missing,
-    output                                                      token_out,
-    output     [                                         1:0] version_busy,
-    output                                                      busy
+    input                                           clk,
+    input                                           rst_n,
+    input                                           flush,
+    input                                           edge_valid,
+    input                                           edge_falling,
+    input                                           edge_held,
+    input                                           edge_version,
+    input  [                         `HL_LINES-1:0] edge_late,
+    input  [                       2*`HL_LINES-1:0] edge_source,
+    input                                           edge_missing,
+    input  [                  `HL_OFFSET_WIDTH-1:0] edge_offset,
+    input                                           token_in,
+    input  [         `HL_LINES*`HL_TABLE_WIDTH-1:0] table_value,
+    input  [`HL_CHOICE_COPIES*`HL_COARSE_WIDTH-1:0] choice_count,
+    output                                          tag_valid,
+    output                                          tag_falling,
+    output [                    `HL_TIME_WIDTH-1:0] tag_time,
+    output                                          tag_missing,
+    output                                          token_out,
+    output [                                   1:0] version_busy,
+    output                                          busy
 );
 
   localparam integer LINES = `HL_LINES;
@@ -46,39 +46,39 @@ module hl_fin_time (
   localparam [1:0] PERIOD_TWO_BEFORE = 2'd2;
 
   // Per-stage flags, bit s for the register stage loaded in cycle x + s + 1
-  reg [STAGES-1:0] valid_reg;
-  reg [STAGES-1:0] token_reg;
-  reg [STAGES-1:0] version_reg;
-  reg [STAGES-1:0] falling_reg;
-  reg [STAGES-1:0] missing_reg;
-  reg [CHOICE_STAGE-1:0] held_reg;
-  reg [OFFSET_STAGE*OFFSET_WIDTH-1:0] offset_reg;
+  reg  [                   STAGES-1:0] valid_reg;
+  reg  [                   STAGES-1:0] token_reg;
+  reg  [                   STAGES-1:0] version_reg;
+  reg  [                   STAGES-1:0] falling_reg;
+  reg  [                   STAGES-1:0] missing_reg;
+  reg  [             CHOICE_STAGE-1:0] held_reg;
+  reg  [OFFSET_STAGE*OFFSET_WIDTH-1:0] offset_reg;
 
-  reg [      LINES-1:0] lookup_late_reg;
-  reg [    2*LINES-1:0] lookup_source_reg;
-  wire [LINES*TERM_WIDTH-1:0] line_term;
-  reg [LINES*TERM_WIDTH-1:0] term_reg;
-  reg [      SUM_WIDTH-1:0] pair0_reg;
-  reg [      SUM_WIDTH-1:0] pair1_reg;
-  wire [     SUM_WIDTH-1:0] sum;
-  wire [               1:0] unused_sum_remainder;
-  reg [  AVERAGE_WIDTH-1:0] average_reg;
-  wire                      average_after;
-  wire                      average_two_before;
-  wire [               1:0] period;
-  wire [               1:0] copy;
-  wire [     FRAC_WIDTH-1:0] fraction;
-  wire [     COUNT_WIDTH-1:0] count;
-  reg [      TIME_WIDTH-1:0] base_time_reg;
-  wire [    OFFSET_WIDTH-1:0] base_offset;
-  wire [       LOW_WIDTH-1:0] offset_extended;
-  wire [       LOW_WIDTH:0] low_sum;
-  reg [      LOW_WIDTH-1:0] low_reg;
-  reg                       carry_reg;
-  reg [     HIGH_WIDTH-1:0] high_reg;
-  reg                       negative_reg;
-  reg [      TIME_WIDTH-1:0] sum_time_reg;
-  reg [      TIME_WIDTH-1:0] tag_time_reg;
+  reg  [                    LINES-1:0] lookup_late_reg;
+  reg  [                  2*LINES-1:0] lookup_source_reg;
+  wire [         LINES*TERM_WIDTH-1:0] line_term;
+  reg  [         LINES*TERM_WIDTH-1:0] term_reg;
+  reg  [                SUM_WIDTH-1:0] pair0_reg;
+  reg  [                SUM_WIDTH-1:0] pair1_reg;
+  wire [                SUM_WIDTH-1:0] sum;
+  wire [                          1:0] unused_sum_remainder;
+  reg  [            AVERAGE_WIDTH-1:0] average_reg;
+  wire                                 average_after;
+  wire                                 average_two_before;
+  wire [                          1:0] period;
+  wire [                          1:0] copy;
+  wire [               FRAC_WIDTH-1:0] fraction;
+  wire [              COUNT_WIDTH-1:0] count;
+  reg  [               TIME_WIDTH-1:0] base_time_reg;
+  wire [             OFFSET_WIDTH-1:0] base_offset;
+  wire [                LOW_WIDTH-1:0] offset_extended;
+  wire [                  LOW_WIDTH:0] low_sum;
+  reg  [                LOW_WIDTH-1:0] low_reg;
+  reg                                  carry_reg;
+  reg  [               HIGH_WIDTH-1:0] high_reg;
+  reg                                  negative_reg;
+  reg  [               TIME_WIDTH-1:0] sum_time_reg;
+  reg  [               TIME_WIDTH-1:0] tag_time_reg;
 
   // Move the flags along the pipeline
   always @(posedge clk) begin
@@ -150,7 +150,9 @@ module hl_fin_time (
 
   // Add the offset, lower half first
   assign base_offset = offset_reg[(OFFSET_STAGE-1)*OFFSET_WIDTH+:OFFSET_WIDTH];
-  assign offset_extended = {{(LOW_WIDTH - OFFSET_WIDTH) {base_offset[OFFSET_WIDTH-1]}}, base_offset};
+  assign offset_extended = {
+    {(LOW_WIDTH - OFFSET_WIDTH) {base_offset[OFFSET_WIDTH-1]}}, base_offset
+  };
   assign low_sum = {1'b0, base_time_reg[LOW_WIDTH-1:0]} + {1'b0, offset_extended};
 
   always @(posedge clk) begin
@@ -162,7 +164,9 @@ module hl_fin_time (
 
   // Add the sign extension and carry to the upper half
   always @(posedge clk) begin
-    sum_time_reg <= {high_reg + {HIGH_WIDTH{negative_reg}} + {{(HIGH_WIDTH - 1) {1'b0}}, carry_reg}, low_reg};
+    sum_time_reg <= {
+      high_reg + {HIGH_WIDTH{negative_reg}} + {{(HIGH_WIDTH - 1) {1'b0}}, carry_reg}, low_reg
+    };
   end
 
   // Register the tag, which also meets the fixed latency
