@@ -28,6 +28,8 @@ module hl_delay_line #(
   real delay [CHANNELS][LINES][TAPS];
   real cumulative [CHANNELS][LINES][TAPS];
   real skew [CHANNELS][LINES];
+  real saved_delay [CHANNELS][LINES][TAPS];
+  real saved_skew [CHANNELS][LINES];
   real scale = 1.0;
 
   // Input waveforms, level before the oldest kept edge
@@ -61,29 +63,75 @@ module hl_delay_line #(
     return real'(index) * PERIOD;
   endfunction
 
-  // Draw delays and skews for the seed
-  initial begin
-    random_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(SEED) * 64'h0000_0100_0000_01B3;
+  // Draw delays and skews for a seed
+  function automatic void draw(int seed);
+    random_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) * 64'h0000_0100_0000_01B3);
     repeat (8) void'(next_random());
     for (int channel = 0; channel < CHANNELS; channel++) begin
       for (int line = 0; line < LINES; line++) begin
-        automatic real total = 0.0;
-        automatic real sum = 0.0;
+        real total;
+        total = 0.0;
         for (int tap = 0; tap < TAPS; tap++) begin
           delay[channel][line][tap] = TAP_NOMINAL * (1.0 + MISMATCH * (2.0 * uniform() - 1.0));
           total += delay[channel][line][tap];
         end
-        for (int tap = 0; tap < TAPS; tap++) begin
+        for (int tap = 0; tap < TAPS; tap++)
           delay[channel][line][tap] = delay[channel][line][tap] * TAP_NOMINAL * TAPS / total;
-          sum += delay[channel][line][tap];
-          cumulative[channel][line][tap] = sum;
-        end
         skew[channel][line] = SKEW_MAX * uniform();
       end
       input_base[channel] = 0;
       cal_base[channel] = next_random() & 1;
     end
-  end
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      for (int line = 0; line < LINES; line++) begin
+        saved_skew[channel][line] = skew[channel][line];
+        for (int tap = 0; tap < TAPS; tap++) saved_delay[channel][line][tap] = delay[channel][line][tap];
+      end
+    end
+    accumulate();
+  endfunction
+
+  function automatic void accumulate();
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      for (int line = 0; line < LINES; line++) begin
+        real sum;
+        sum = 0.0;
+        for (int tap = 0; tap < TAPS; tap++) begin
+          sum += delay[channel][line][tap];
+          cumulative[channel][line][tap] = sum;
+        end
+      end
+    end
+  endfunction
+
+  initial draw(SEED);
+
+  // Give every channel the lines of channel 0, or restore the drawn lines
+  function automatic void mirror(bit enable);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      for (int line = 0; line < LINES; line++) begin
+        int from = enable ? 0 : channel;
+        skew[channel][line] = saved_skew[from][line];
+        for (int tap = 0; tap < TAPS; tap++) delay[channel][line][tap] = saved_delay[from][line][tap];
+      end
+    end
+    accumulate();
+    log_delays();
+  endfunction
+
+  // True when no tap of any line samples within the bubble window of a time
+  function automatic bit clear_of_taps(int channel, real time_ps);
+    real absolute = time_ps + sample_time(origin);
+    for (longint index = longint'($floor(absolute / PERIOD)); index < longint'($floor(absolute / PERIOD)) + 4; index++) begin
+      for (int line = 0; line < LINES; line++) begin
+        for (int tap = 0; tap < TAPS; tap++) begin
+          real at = sample_time(index) - skew[channel][line] - scale * cumulative[channel][line][tap];
+          if (at - absolute < BUBBLE_WINDOW + 0.01 && absolute - at < BUBBLE_WINDOW + 0.01) return 0;
+        end
+      end
+    end
+    return 1;
+  endfunction
 
   // Run-time controls
   function automatic void set_scale(real value);
@@ -94,17 +142,23 @@ module hl_delay_line #(
 
   function automatic void set_skew(int channel, int line, real value);
     skew[channel][line] = value;
-    if (log_file != 0) $fdisplay(log_file, "K %0d %0d %.6f", channel, line, value);
+    log_delays();
   endfunction
 
   function automatic void open_log(string path);
     log_file = $fopen(path, "w");
     if (log_file == 0) $fatal(1, "delay line: cannot write %s", path);
-    $fdisplay(log_file, "P %.9f %0d", PERIOD, SEED);
+    $fdisplay(log_file, "P %.9f %0d", PERIOD, CHANNELS);
     $fdisplay(log_file, "S 0 %.6f", scale);
+    log_delays();
+  endfunction
+
+  function automatic void log_delays();
+    if (log_file == 0) return;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       for (int line = 0; line < LINES; line++) begin
-        string text = $sformatf("D %0d %0d %.6f", channel, line, skew[channel][line]);
+        string text;
+        text = $sformatf("D %0d %0d %0d %.6f", sample - origin, channel, line, skew[channel][line]);
         for (int tap = 0; tap < TAPS; tap++) text = {text, $sformatf(" %.6f", delay[channel][line][tap])};
         $fdisplay(log_file, "%s", text);
       end
