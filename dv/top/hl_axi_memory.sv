@@ -72,6 +72,10 @@ module hl_axi_memory (
   int           errors = 0;
   int           dump_file = 0;
   longint       last_response_due = 0;
+  longint       origin = 0;
+  longint       first_write_cycle = -1;
+  longint       last_write_cycle = -1;
+  logic [63:0]  failed_address = '1;
   bit           reset_before = 0;
 
   function automatic void open_dump(string path);
@@ -125,6 +129,7 @@ module hl_axi_memory (
     if (data.data.size() != burst.beats)
       fail($sformatf("burst %0d: %0d beats for awlen %0d", burst.number, data.data.size(), burst.beats - 1));
     response.response = (burst.number == error_burst) ? error_response : `HL_RESP_OKAY;
+    if (burst.number == error_burst) failed_address = burst.address;
     response.address = burst.address;
     for (int beat = 0; beat < data.data.size(); beat++) begin
       for (int half = 0; half < 2; half++) begin
@@ -136,8 +141,10 @@ module hl_axi_memory (
         if (strobe == 8'hFF && response.response == `HL_RESP_OKAY) begin
           records[longint'(address >> 3)] = value;
           record_writes++;
+          if (first_write_cycle < 0) first_write_cycle = cycle;
+          last_write_cycle = cycle;
           if (dump_file != 0)
-            $fdisplay(dump_file, "%0d %016h %0d %0d", (address - ring_base) >> 3, value, burst.number, cycle);
+            $fdisplay(dump_file, "%0d %016h %0d %0d", (address - ring_base) >> 3, value, burst.number, cycle - origin);
         end
       end
       if (data.strobe[beat] == 16'h0000) fail($sformatf("burst %0d beat %0d has no strobe", burst.number, beat));

@@ -71,15 +71,53 @@ module hl_axil_host (
     endcase
   endfunction
 
-  task automatic acquire();
-    if (clk !== 1'b0) @(negedge clk);
-    while (busy) @(negedge clk);
+  // Requests go through one server process, so the bus tasks are elaborated once
+  typedef struct {
+    bit          write;
+    logic [19:0] address;
+    logic [31:0] data;
+    logic [3:0]  strobe;
+  } request_t;
+
+  request_t    requests [$];
+  longint      issued = 0;
+  longint      completed = 0;
+  logic [31:0] result_data;
+  logic [1:0]  result_response;
+  event        request_posted;
+  event        request_done;
+
+  task automatic transfer(input bit write, input logic [19:0] address, input logic [31:0] data,
+                          input logic [3:0] strobe, output logic [31:0] read_data, output logic [1:0] response);
+    request_t request;
+    longint   ticket;
+    request.write = write;
+    request.address = address;
+    request.data = data;
+    request.strobe = strobe;
+    while (busy) @(request_done);
     busy = 1;
+    ticket = issued++;
+    requests.push_back(request);
+    ->request_posted;
+    while (completed <= ticket) @(request_done);
+    read_data = result_data;
+    response = result_response;
+    busy = 0;
+    ->request_done;
   endtask
 
-  task automatic release_bus();
-    busy = 0;
-  endtask
+  initial begin
+    forever begin
+      request_t request;
+      while (requests.size() == 0) @(request_posted);
+      request = requests.pop_front();
+      if (request.write) write_bus(request.address, request.data, request.strobe, result_response);
+      else read_bus(request.address, result_data, result_response);
+      completed++;
+      ->request_done;
+    end
+  end
 
   // Write with response check
   task automatic write(input logic [19:0] address, input logic [31:0] data,
@@ -93,6 +131,30 @@ module hl_axil_host (
     end
   endtask
 
+  task automatic write_raw(input logic [19:0] address, input logic [31:0] data, input logic [3:0] strobe,
+                           output logic [1:0] response);
+    logic [31:0] unused;
+    transfer(1, address, data, strobe, unused, response);
+    writes++;
+  endtask
+
+  // Read with response check
+  task automatic read(input logic [19:0] address, output logic [31:0] data,
+                      input logic [1:0] expected = `HL_RESP_OKAY);
+    logic [1:0] response;
+    read_raw(address, data, response);
+    if (response !== expected) begin
+      errors++;
+      $error("axil: read 0x%05h answered %s, expected %s", address, response_name(response),
+             response_name(expected));
+    end
+  endtask
+
+  task automatic read_raw(input logic [19:0] address, output logic [31:0] data, output logic [1:0] response);
+    transfer(0, address, '0, '0, data, response);
+    reads++;
+  endtask
+
   // Drive at the falling edge and sample just after it, because every ready and valid of the
   // subordinate changes at the rising edge only. A process woken at the rising edge sees the
   // values after that edge in one simulator and before it in the other.
@@ -101,13 +163,13 @@ module hl_axil_host (
     #1;
   endtask
 
-  task automatic write_raw(input logic [19:0] address, input logic [31:0] data, input logic [3:0] strobe,
+  task automatic write_bus(input logic [19:0] address, input logic [31:0] data, input logic [3:0] strobe,
                            output logic [1:0] response);
     int address_pause = pause();
     int data_pause = pause();
     int response_pause = pause();
     int waited = 0;
-    acquire();
+    if (clk !== 1'b0) @(negedge clk);
     fork
       begin
         repeat (address_pause) @(negedge clk);
@@ -144,27 +206,13 @@ module hl_axil_host (
     @(negedge clk);
     s_axil_bready = 0;
     last_accept_clocks = waited;
-    writes++;
-    release_bus();
   endtask
 
-  // Read with response check
-  task automatic read(input logic [19:0] address, output logic [31:0] data,
-                      input logic [1:0] expected = `HL_RESP_OKAY);
-    logic [1:0] response;
-    read_raw(address, data, response);
-    if (response !== expected) begin
-      errors++;
-      $error("axil: read 0x%05h answered %s, expected %s", address, response_name(response),
-             response_name(expected));
-    end
-  endtask
-
-  task automatic read_raw(input logic [19:0] address, output logic [31:0] data, output logic [1:0] response);
+  task automatic read_bus(input logic [19:0] address, output logic [31:0] data, output logic [1:0] response);
     int address_pause = pause();
     int response_pause = pause();
     int waited = 0;
-    acquire();
+    if (clk !== 1'b0) @(negedge clk);
     repeat (address_pause) @(negedge clk);
     s_axil_arvalid = 1;
     s_axil_araddr = address;
@@ -185,8 +233,6 @@ module hl_axil_host (
     @(negedge clk);
     s_axil_rready = 0;
     last_accept_clocks = waited;
-    reads++;
-    release_bus();
   endtask
 
   // Read a 48-bit counter, low word first
