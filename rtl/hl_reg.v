@@ -875,7 +875,7 @@ module hl_reg #(
     end
   end
 
-  // Stage 1: register the decode, the plain read data and the counter select
+  // Register the decode, the plain read data and the counter select
   always @(posedge clk) begin
     if (!rst_n) begin
       counter_select_reg <= `HL_COUNTER_ACCEPTED;
@@ -897,14 +897,14 @@ module hl_reg #(
     end
   end
 
-  // Stage 3: take the addressed channel's counter, one clock after the select
+  // Take the addressed counter one clock after the select
   always @(posedge clk) begin
     if (read_stage_reg[2]) begin
       counter_mux_reg <= counter_value[read_channel_reg*COUNTER_WIDTH+:COUNTER_WIDTH];
     end
   end
 
-  // Stage 4: respond and update the snapshot
+  // Respond and update the snapshot
   always @(posedge clk) begin
     if (!rst_n) begin
       rvalid_reg <= 1'b0;
