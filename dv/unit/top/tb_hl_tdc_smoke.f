@@ -1,0 +1,11 @@
+-f rtl/hl_tdc.f
+-f dv/sim_models.f
+dv/bind/hl_cap_checker.sv
+dv/bind/hl_fin_checker.sv
+dv/bind/hl_crs_checker.sv
+dv/bind/hl_chq_checker.sv
+dv/bind/hl_dma_checker.sv
+dv/bind/hl_dma_bind.sv
+dv/bind/hl_reg_checker.sv
+dv/bind/hl_reg_bind.sv
+dv/unit/top/tb_hl_tdc_smoke.sv

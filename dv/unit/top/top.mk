@@ -1,0 +1,23 @@
+# Top-level smoke test
+
+TOP_SMOKE_TB := dv/unit/top/tb_hl_tdc_smoke.f
+TOP_BUILD := $(BUILD)/test/top
+
+.PHONY: test-top-smoke test-top-smoke-sim test-top-smoke-random-start test-top-smoke-verilator
+
+test-top-smoke: test-top-smoke-sim test-top-smoke-random-start test-top-smoke-verilator
+
+test-top-smoke-sim:
+	@echo "test-top-smoke: simulator, 16 channels, seed $(SEED)"
+	$(call SIM_RUN,$(TOP_SMOKE_TB),tb_hl_tdc_smoke,$(SEED))
+
+test-top-smoke-random-start:
+	@echo "test-top-smoke: simulator, random start state, seed $(SEED)"
+	$(call SIM_RUN,$(TOP_SMOKE_TB),tb_hl_tdc_smoke,$(SEED),$(call SIM_TWO_STATE,$(SEED),hl_tdc))
+
+# Build the two-channel layout size, because the sixteen-channel C++ takes
+# far longer to compile than the CI budget allows
+test-top-smoke-verilator:
+	@echo "test-top-smoke: Verilator, 2 channels, seed $(SEED)"
+	mkdir -p $(TOP_BUILD)
+	$(call VERILATOR_RUN,$(TOP_SMOKE_TB),tb_hl_tdc_smoke,$(TOP_BUILD)/verilator,--assert -GCHANNELS=2)
