@@ -65,6 +65,7 @@ module hl_delay_line #(
 
   // Draw delays and skews for a seed
   function automatic void draw(int seed);
+    drawn = 1;
     random_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) * 64'h0000_0100_0000_01B3);
     repeat (8) void'(next_random());
     for (int channel = 0; channel < CHANNELS; channel++) begin
@@ -104,7 +105,10 @@ module hl_delay_line #(
     end
   endfunction
 
-  initial draw(SEED);
+  // Draw for the parameter unless the testbench has drawn first
+  bit drawn = 0;
+
+  initial if (!drawn) draw(SEED);
 
   // Give every channel the lines of channel 0, or restore the drawn lines
   function automatic void mirror(bit enable);
