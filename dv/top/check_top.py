@@ -1,0 +1,824 @@
+#!/usr/bin/env python3
+"""Top-level checker: the reference model on the logged taps against the ring, counters and true edges."""
+
+import argparse
+import bisect
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from hl_model import capture, records, timing  # noqa: E402
+
+LINES = capture.LINES
+TAPS = capture.TAPS
+PERIOD_LSB = timing.PERIOD
+COARSE_TOP = 1 << 46
+TIME_MASK = records.TIME_MASK
+
+REG_APPLY = 0x00008
+REG_SOFT_RESET = 0x0000C
+REG_LOAD_LO = 0x00028
+REG_LOAD_HI = 0x0002C
+REG_LOAD = 0x00030
+REG_CHANNEL_BASE = 0x00100
+REG_CHANNEL_STRIDE = 0x40
+CH_CTRL = 0x00
+CH_OFFSET = 0x04
+CH_DEAD_TIME = 0x08
+CH_DIVIDER = 0x0C
+CTRL_RESET = 0x0C
+CTRL_ENABLE = 1 << 0
+CTRL_STREAM = 1 << 1
+CTRL_RISING = 1 << 2
+CTRL_FALLING = 1 << 3
+CTRL_GATE_ENABLE = 1 << 4
+
+# Samples a register change may take to reach every stage
+SETTLE = 64
+# Samples between traffic and a clear for counters to be comparable
+COUNTER_MARGIN = 32
+# Bubble window of the delay line and rounding of the average, in ps
+BUBBLE_PS = 2.0
+
+
+class Report:
+    def __init__(self, limit=12):
+        self.errors = 0
+        self.limit = limit
+        self.shown = defaultdict(int)
+
+    def error(self, kind, text):
+        self.errors += 1
+        self.shown[kind] += 1
+        if self.shown[kind] <= self.limit:
+            print(f"ERROR {kind}: {text}")
+        elif self.shown[kind] == self.limit + 1:
+            print(f"ERROR {kind}: further errors of this kind not shown")
+
+    def note(self, text):
+        print(f"check: {text}")
+
+
+# Input files
+
+def decode_line(text):
+    """Tap levels of one line from its run-length form: level of tap 0, then taps after which it toggles."""
+    fields = text.split(":")
+    taps = np.empty(TAPS, dtype=np.uint8)
+    level = int(fields[0])
+    start = 0
+    for flip in [int(field) for field in fields[1:]] + [TAPS - 1]:
+        taps[start:flip + 1] = level
+        start = flip + 1
+        level ^= 1
+    return taps
+
+
+class LineLog:
+    def __init__(self, path, channels):
+        self.period_ps = None
+        self.scales = []
+        self.delays = defaultdict(list)
+        self.edges = defaultdict(list)
+        self.taps = defaultdict(dict)
+        with open(path) as stream:
+            for text in stream:
+                fields = text.split()
+                if not fields:
+                    continue
+                kind = fields[0]
+                if kind == "T":
+                    sample, channel = int(fields[1]), int(fields[2])
+                    self.taps[channel][sample] = fields[3:3 + LINES]
+                elif kind == "E":
+                    channel, falling, time_ps = int(fields[1]), int(fields[2]), float(fields[3])
+                    self.edges[(channel, falling)].append(time_ps)
+                elif kind == "D":
+                    sample, channel, line = int(fields[1]), int(fields[2]), int(fields[3])
+                    skew = float(fields[4])
+                    delay = np.array([float(field) for field in fields[5:5 + TAPS]])
+                    self.delays[(channel, line)].append((sample, skew, np.cumsum(delay)))
+                elif kind == "S":
+                    self.scales.append((int(fields[1]), float(fields[2])))
+                elif kind == "P":
+                    self.period_ps = float(fields[1])
+        for key in self.edges:
+            self.edges[key].sort()
+
+    def scale_at(self, sample):
+        value = 1.0
+        for start, scale in self.scales:
+            if start <= sample:
+                value = scale
+        return value
+
+    def line_at(self, channel, line, sample):
+        chosen = self.delays[(channel, line)][0]
+        for entry in self.delays[(channel, line)]:
+            if entry[0] <= sample:
+                chosen = entry
+        return chosen[1], chosen[2]
+
+
+class EventLog:
+    def __init__(self, path):
+        self.test = None
+        self.writes = []
+        self.notes = []
+        self.counters = []
+        self.globals = []
+        self.segments = []
+        self.end = None
+        self.clocks = None
+        with open(path) as stream:
+            for text in stream:
+                fields = text.split()
+                if not fields:
+                    continue
+                kind = fields[0]
+                if kind == "W":
+                    self.writes.append((int(fields[1]), int(fields[2], 16), int(fields[3], 16), int(fields[4], 16)))
+                elif kind == "X":
+                    self.notes.append((int(fields[1]), fields[2], fields[3:]))
+                elif kind == "C":
+                    self.counters.append((int(fields[1]), fields[2], int(fields[3]), fields[4], int(fields[5])))
+                elif kind == "G":
+                    self.globals.append((int(fields[1]), fields[2], fields[3]))
+                elif kind == "SEG":
+                    self.segments.append({"name": fields[1], "first": int(fields[2]), "last": int(fields[3]),
+                                          "mode": fields[4], "epochs": (int(fields[5]), int(fields[6]))})
+                elif kind == "TEST":
+                    self.test = fields[1]
+                elif kind == "END":
+                    self.end = (int(fields[1]), int(fields[2]))
+                elif kind == "CLOCKS":
+                    self.clocks = int(fields[1])
+
+    def edges_of(self, name):
+        return [edge for edge, kind, _ in self.notes if kind == name]
+
+
+# Settings over time
+
+class Settings:
+    """Channel settings, coarse count and reset windows, rebuilt from the register writes."""
+
+    def __init__(self, events, channels, report):
+        self.channels = channels
+        self.report = report
+        self.origins = sorted(events.edges_of("ORIGIN"))
+        self.resets = sorted(events.edges_of("RESET"))
+        self.clears = sorted(events.edges_of("CLEAR"))
+        self.control = defaultdict(list)
+        self.offset = defaultdict(list)
+        self.loads = []
+        self.flush_windows = []
+        self.ready_windows = []
+        self.refused = []
+
+        shadow_control = [CTRL_RESET] * channels
+        shadow_offset = [0] * channels
+        control = [CTRL_RESET] * channels
+        offset = [0] * channels
+        load_value = [0, 0]
+        origins = list(self.origins)
+        for channel in range(channels):
+            self.control[channel].append((-(1 << 62), CTRL_RESET))
+            self.offset[channel].append((-(1 << 62), 0))
+
+        soft_starts = {}
+        for edge, kind, args in events.notes:
+            if kind == "SOFT":
+                soft_starts[int(args[0])] = edge
+            elif kind == "SOFT_END":
+                for bit, start in soft_starts.items():
+                    if bit == 0:
+                        self.flush_windows.append((start, edge))
+                        self.clears.append(edge)
+                    elif bit == 2:
+                        self.ready_windows.append((start, edge))
+                soft_starts = {}
+        self.clears.sort()
+
+        writes = sorted(events.writes)
+        for edge, address, data, strobe in writes:
+            while origins and origins[0] <= edge:
+                start = origins.pop(0)
+                shadow_control = [CTRL_RESET] * channels
+                shadow_offset = [0] * channels
+                control = [CTRL_RESET] * channels
+                offset = [0] * channels
+                load_value = [0, 0]
+                for channel in range(channels):
+                    self.control[channel].append((start, CTRL_RESET))
+                    self.offset[channel].append((start, 0))
+            if strobe != 0xF:
+                report.error("settings", f"partial strobe write at edge {edge} is not modelled")
+            if REG_CHANNEL_BASE <= address < REG_CHANNEL_BASE + REG_CHANNEL_STRIDE * channels:
+                channel = (address - REG_CHANNEL_BASE) // REG_CHANNEL_STRIDE
+                register = (address - REG_CHANNEL_BASE) % REG_CHANNEL_STRIDE
+                if register == CH_CTRL:
+                    shadow_control[channel] = data & 0xFFFF
+                    if data & CTRL_GATE_ENABLE:
+                        report.error("settings", "gating is not used by these tests")
+                elif register == CH_OFFSET:
+                    shadow_offset[channel] = timing.signed_offset(data)
+                elif register in (CH_DEAD_TIME, CH_DIVIDER) and data & 0xFFFF > 1:
+                    report.error("settings", "dead time and divider are not used by these tests")
+            elif address == REG_APPLY and data & 1:
+                for channel in range(channels):
+                    if shadow_offset[channel] != offset[channel]:
+                        if control[channel] & CTRL_ENABLE:
+                            self.refused.append((edge, channel))
+                        else:
+                            offset[channel] = shadow_offset[channel]
+                            self.offset[channel].append((edge, offset[channel]))
+                    if shadow_control[channel] != control[channel]:
+                        control[channel] = shadow_control[channel]
+                        self.control[channel].append((edge, control[channel]))
+            elif address == REG_LOAD_LO:
+                load_value[0] = data
+            elif address == REG_LOAD_HI:
+                load_value[1] = data & 0x3FFF
+            elif address == REG_LOAD and data & 1:
+                self.loads.append((edge + 4, (load_value[1] << 32) | load_value[0]))
+
+        # Coarse count pieces: (first sample, count at that sample, epoch at that sample)
+        self.pieces = []
+        starts = [(origin, 0, "origin") for origin in self.origins] + [(edge, value, "load") for edge, value in self.loads]
+        for start, count, kind in sorted(starts):
+            self.pieces.append((start, count, kind))
+
+    @staticmethod
+    def value_at(history, sample):
+        value = history[0][1]
+        for start, item in history:
+            if start <= sample:
+                value = item
+            else:
+                break
+        return value
+
+    def control_at(self, channel, sample):
+        return self.value_at(self.control[channel], sample)
+
+    def offset_at(self, channel, sample):
+        return self.value_at(self.offset[channel], sample)
+
+    def piece(self, sample):
+        index = bisect.bisect_right([piece[0] for piece in self.pieces], sample) - 1
+        return index
+
+    def count(self, sample):
+        """Unwrapped coarse count of a sample and the wraps since the reset before it."""
+        index = self.piece(sample)
+        if index < 0:
+            return sample, 0
+        start, count, _ = self.pieces[index]
+        epoch = 0
+        for back in range(index, -1, -1):
+            piece_start, piece_count, kind = self.pieces[back]
+            end = sample + 1 if back == index else self.pieces[back + 1][0]
+            last = piece_count + (end - 1 - piece_start)
+            epoch += last // COARSE_TOP - piece_count // COARSE_TOP
+            if kind == "origin":
+                break
+        return count + (sample - start), epoch
+
+    def wraps(self, final):
+        """Samples at which the count reaches a multiple of 2^46, with the epoch after the wrap."""
+        found = []
+        for index, (start, count, _) in enumerate(self.pieces):
+            end = self.pieces[index + 1][0] if index + 1 < len(self.pieces) else final
+            boundary = (count // COARSE_TOP + 1) * COARSE_TOP
+            while start + (boundary - count) < end:
+                sample = start + (boundary - count)
+                found.append((sample, boundary, self.count(sample)[1]))
+                boundary += COARSE_TOP
+        return found
+
+    def in_windows(self, windows, sample):
+        return any(start <= sample <= end for start, end in windows)
+
+    def reset_low(self, sample):
+        for reset in self.resets:
+            following = [origin for origin in self.origins if origin > reset - 1]
+            if following and reset <= sample < following[0]:
+                return True
+        return False
+
+
+# Model run
+
+class Expected:
+    def __init__(self, channel, edge, sample, count, offset, time, epoch):
+        self.channel = channel
+        self.edge = edge
+        self.sample = sample
+        self.falling = edge.falling
+        self.held = edge.held
+        self.count = count
+        self.offset = offset
+        self.unwrapped = time
+        self.clamped = False
+        self.epoch = epoch
+        self.rank = None
+        self.segment = None
+
+    @property
+    def time(self):
+        return self.unwrapped & TIME_MASK
+
+    @property
+    def record(self):
+        return records.tag(self.falling, self.channel, self.time)
+
+
+def run_capture(line_log, settings, channel):
+    """Run the model's capture stage over the logged samples of one channel."""
+    logged = line_log.taps.get(channel, {})
+    if not logged:
+        return [], {}
+    samples = sorted(logged)
+
+    # Pack the logged samples, with three quiet samples between runs
+    rows = []
+    for sample in samples:
+        if rows and sample - rows[-1] <= 4:
+            rows.extend(range(rows[-1] + 1, sample))
+        elif rows:
+            rows.extend([None, None, None])
+        rows.append(sample)
+    rows.append(None)
+
+    count = len(rows)
+    taps = np.zeros((count, LINES, TAPS), dtype=np.uint8)
+    enable = np.zeros(count, dtype=np.int64)
+    ready = np.ones(count, dtype=np.int64)
+    flush = np.zeros(count, dtype=np.int64)
+    for row, sample in enumerate(rows):
+        if sample is None:
+            continue
+        if sample in logged:
+            taps[row] = np.stack([decode_line(text) for text in logged[sample]])
+        control = settings.control_at(channel, sample)
+        enable[row] = 1 if control & CTRL_ENABLE and not settings.reset_low(sample) else 0
+        if settings.in_windows(settings.ready_windows, sample):
+            ready[row] = 0
+        if settings.in_windows(settings.flush_windows, sample):
+            flush[row] = 1
+    for row in range(1, count):
+        if rows[row] is None:
+            enable[row] = enable[row - 1]
+
+    stimulus = capture.CaptureInput(
+        taps=taps, window=np.full((count, LINES), 192), guard=np.full((count, LINES), 8),
+        version=np.zeros(count, dtype=np.int64), ready=ready, token=np.ones(count, dtype=np.int64),
+        pending_enable=enable, cal_enable=np.zeros(count, dtype=np.int64),
+        cal_falling=np.zeros(count, dtype=np.int64), flush=flush)
+    out = capture.run(stimulus)
+    edges = []
+    for edge in out.edges:
+        sample = rows[edge.sample]
+        if sample is None:
+            continue
+        edges.append((sample, edge))
+    misses = defaultdict(int)
+    for cycle, number in out.misses.items():
+        sample = rows[cycle - capture.LATENCY]
+        if sample is not None:
+            misses[sample] += number
+    return edges, misses
+
+
+def predict(line_log, settings, channels, report):
+    table = timing.linear_table()
+    tables = [[table] * LINES] * 2
+    expected = []
+    accepted = {}
+    window_misses = {}
+    for channel in range(channels):
+        edges, misses = run_capture(line_log, settings, channel)
+        accepted[channel] = edges
+        window_misses[channel] = misses
+        previous = None
+        previous_clear = None
+        for sample, edge in sorted(edges, key=lambda item: (item[0], item[1].held)):
+            count, epoch = settings.count(sample)
+            offset = settings.offset_at(channel, sample)
+            average = timing.average(timing.edge_values(edge, tables), edge.late)
+            entry = Expected(channel, edge, sample, count, offset, count * PERIOD_LSB - average + offset, epoch)
+
+            # Keep the channel's own order, from its last reset on
+            clear = max([edge_number for edge_number in settings.clears + settings.origins if edge_number <= sample],
+                        default=None)
+            if clear != previous_clear:
+                previous = None
+                previous_clear = clear
+            if previous is not None and entry.unwrapped < previous.unwrapped:
+                entry.unwrapped = previous.unwrapped
+                entry.clamped = True
+            previous = entry
+
+            control = settings.control_at(channel, sample)
+            entry.selected = bool(control & (CTRL_FALLING if entry.falling else CTRL_RISING))
+            entry.streamed = entry.selected and bool(control & CTRL_STREAM)
+            expected.append(entry)
+    return expected, accepted, window_misses
+
+
+# Comparison
+
+def read_ring(path):
+    ring = []
+    with open(path) as stream:
+        for text in stream:
+            fields = text.split()
+            if fields:
+                ring.append((int(fields[0]), int(fields[1]), int(fields[2], 16)))
+    return ring
+
+
+def read_memory(path):
+    writes = []
+    with open(path) as stream:
+        for text in stream:
+            fields = text.split()
+            if fields:
+                writes.append((int(fields[0]), int(fields[1], 16), int(fields[2]), int(fields[3])))
+    return writes
+
+
+def segment_of(segments, sample):
+    for index, segment in enumerate(segments):
+        if segment["first"] <= sample < segment["last"]:
+            return index
+    return None
+
+
+def compare_stream(events, settings, expected, ring, memory, report):
+    segments = events.segments
+    streamed = [entry for entry in expected if entry.streamed]
+    for entry in streamed:
+        entry.segment = segment_of(segments, entry.sample)
+
+    # Rollover markers of each segment
+    markers = []
+    for sample, boundary, epoch in settings.wraps(events.end[0]):
+        index = segment_of(segments, sample)
+        if index is not None:
+            markers.append({"sample": sample, "unwrapped": boundary * PERIOD_LSB, "epoch": epoch, "segment": index,
+                            "record": records.rollover(epoch)})
+
+    # Order each segment by key, channel order kept on equal keys
+    per_segment = defaultdict(list)
+    for entry in streamed:
+        if entry.segment is not None:
+            per_segment[entry.segment].append((entry.unwrapped, entry.channel + 1, entry.sample, entry.held, entry))
+    for marker in markers:
+        per_segment[marker["segment"]].append((marker["unwrapped"], 0, marker["sample"], 0, marker))
+    for index in per_segment:
+        per_segment[index].sort(key=lambda item: item[:4])
+        for rank, item in enumerate(per_segment[index]):
+            if isinstance(item[4], dict):
+                item[4]["rank"] = rank
+            else:
+                item[4].rank = rank
+
+    # Match every ring record to a predicted one
+    by_key = defaultdict(list)
+    for entry in streamed:
+        by_key[(entry.channel, entry.falling, entry.time)].append(entry)
+    matched = set()
+    observed = defaultdict(list)
+    unmatched = 0
+    for epoch, number, record in ring:
+        fields = records.decode(record)
+        if fields["type"] == "tag":
+            candidates = [entry for entry in by_key.get((fields["channel"], fields["falling"], fields["time"]), [])
+                          if id(entry) not in matched]
+            inside = [entry for entry in candidates if entry.segment is not None
+                      and segments[entry.segment]["epochs"][0] <= epoch <= segments[entry.segment]["epochs"][1]]
+            chosen = inside[0] if inside else (candidates[0] if candidates else None)
+            if chosen is None:
+                unmatched += 1
+                report.error("tag", f"ring epoch {epoch} record {number}: {record:016x} (channel {fields['channel']}, "
+                             f"{'falling' if fields['falling'] else 'rising'}, time {fields['time']:015x}) "
+                             "matches no predicted tag")
+                continue
+            matched.add(id(chosen))
+            if chosen.segment is not None:
+                observed[chosen.segment].append(("tag", chosen, epoch, number))
+        elif fields["type"] == "overflow":
+            observed["overflow"].append((fields["channel"], fields["count"], epoch, number))
+        elif fields["type"] == "rollover":
+            candidates = [marker for marker in markers if marker["epoch"] == fields["epoch"]
+                          and segments[marker["segment"]]["epochs"][0] <= epoch <= segments[marker["segment"]]["epochs"][1]]
+            if not candidates:
+                report.error("rollover", f"ring epoch {epoch} record {number}: rollover marker of epoch "
+                             f"{fields['epoch']} not predicted")
+                continue
+            observed[candidates[0]["segment"]].append(("marker", candidates[0], epoch, number))
+        else:
+            report.error("record", f"ring epoch {epoch} record {number}: reserved record {record:016x}")
+
+    # Place overflow records in the segment of the channel's next tag in the ring
+    positions = {}
+    ring_order = {(epoch, number): position for position, (epoch, number, _) in enumerate(ring)}
+    for index, items in observed.items():
+        if index == "overflow":
+            continue
+        for kind, item, epoch, number in items:
+            positions[(epoch, number)] = (index, item)
+    overflow_by_segment = defaultdict(list)
+    for channel, count, epoch, number in observed["overflow"]:
+        position = ring_order[(epoch, number)]
+        target = None
+        for later in range(position + 1, len(ring)):
+            key = (ring[later][0], ring[later][1])
+            if key in positions and not isinstance(positions[key][1], dict) and positions[key][1].channel == channel:
+                target = positions[key][0]
+                break
+        if target is None:
+            for earlier in range(position - 1, -1, -1):
+                key = (ring[earlier][0], ring[earlier][1])
+                if key in positions and not isinstance(positions[key][1], dict) and positions[key][1].channel == channel:
+                    target = positions[key][0]
+                    break
+        if target is None:
+            report.error("overflow", f"overflow record of channel {channel} ({count}) outside every segment")
+            continue
+        overflow_by_segment[target].append((position, channel, count, epoch))
+
+    summary = {}
+    for index, segment in enumerate(segments):
+        summary[index] = check_segment(index, segment, per_segment[index], observed[index],
+                                       overflow_by_segment[index], ring_order, events, memory, report)
+    return summary
+
+
+def check_segment(index, segment, predicted, observed, overflows, ring_order, events, memory, report):
+    name = segment["name"]
+    mode = segment["mode"]
+    tags = [item for item in predicted if not isinstance(item[4], dict)]
+    marker_count = len(predicted) - len(tags)
+
+    # Stream order
+    previous = -1
+    for kind, item, epoch, number in observed:
+        rank = item["rank"] if kind == "marker" else item.rank
+        if rank <= previous:
+            report.error("order", f"{name}: ring epoch {epoch} record {number} leaves out of key order "
+                         f"(rank {rank} after {previous})")
+        previous = rank
+    seen_ranks = {item["rank"] if kind == "marker" else item.rank for kind, item, _, _ in observed}
+    seen_markers = sum(1 for kind, _, _, _ in observed if kind == "marker")
+    if seen_markers != marker_count and mode == "exact":
+        report.error("rollover", f"{name}: {seen_markers} rollover markers in the ring, {marker_count} predicted")
+
+    # Ranks that may go missing without a report
+    free = set()
+    ranks_seen = sorted(seen_ranks)
+    if mode == "prefix":
+        last = ranks_seen[-1] if ranks_seen else -1
+        free = {item[4].rank for item in tags if item[4].rank > last}
+    elif mode == "gap":
+        epochs = segment["epochs"]
+        before = [item.rank for kind, item, epoch, _ in observed if kind == "tag" and epoch == epochs[0]]
+        after = [item.rank for kind, item, epoch, _ in observed if kind == "tag" and epoch == epochs[1]]
+        low = max(before) if before else -1
+        high = min(after) if after else len(predicted)
+        free = {item[4].rank for item in tags if low < item[4].rank < high}
+
+    # Loss accounting per channel
+    lost_total = defaultdict(int)
+    reported_total = defaultdict(int)
+    dropped_samples = defaultdict(list)
+    channels = sorted({item[4].channel for item in tags})
+    sequence = sorted([(ring_order[(epoch, number)], "tag", item) for kind, item, epoch, number in observed if kind == "tag"]
+                      + [(position, "overflow", (channel, count)) for position, channel, count, _ in overflows],
+                      key=lambda entry: entry[0])
+    for channel in channels:
+        own = [item[4] for item in tags if item[4].channel == channel]
+        missing = [entry for entry in own if entry.rank not in seen_ranks and entry.rank not in free]
+        missing_ranks = sorted(entry.rank for entry in missing)
+        reported = 0
+        early = False
+        for _, kind, item in sequence:
+            if kind == "overflow":
+                if item[0] == channel:
+                    reported += item[1]
+                continue
+            if item.channel != channel:
+                continue
+            before = bisect.bisect_left(missing_ranks, item.rank)
+            if reported < before:
+                report.error("loss", f"{name}: channel {channel} lost {before} tags before rank {item.rank} "
+                             f"but reported {reported}")
+                reported = before
+            elif reported > before:
+                early = True
+        reported_total[channel] = reported
+        lost_total[channel] = len(missing)
+        dropped_samples[channel] = [entry.sample for entry in missing]
+        if mode == "exact" and reported != len(missing):
+            report.error("loss", f"{name}: channel {channel} lost {len(missing)} tags, overflow records report {reported}")
+        if early:
+            report.note(f"{name}: channel {channel} loss reported ahead of its tags (count FIFO full)")
+
+    observed_tags = sum(1 for kind, _, _, _ in observed if kind == "tag")
+    lost = sum(lost_total.values())
+    report.note(f"segment {name} ({mode}, edges {segment['first']} to {segment['last']}): {len(tags)} tags and "
+                f"{marker_count} rollover markers predicted, {observed_tags} tags in the ring, {lost} lost, "
+                f"{sum(reported_total.values())} reported lost, {len(free)} unreported by rule")
+
+    # Loss ends once the ring is released
+    releases = [edge for edge, kind, _ in events.notes if kind == "RELEASE" and segment["first"] <= edge < segment["last"]]
+    if releases:
+        release = releases[0]
+        resumed = [edge for _, _, _, edge in memory if edge > release]
+        if resumed:
+            first_write = min(resumed)
+            late = [sample for samples in dropped_samples.values() for sample in samples if sample > first_write]
+            last_drop = max([sample for samples in dropped_samples.values() for sample in samples], default=None)
+            report.note(f"{name}: ring released at edge {release}, first write at {first_write}, "
+                        f"last dropped tag from sample {last_drop}")
+            if late:
+                report.error("loss", f"{name}: {len(late)} tags lost after the stream writer resumed")
+        for channel in channels:
+            report.note(f"{name}: channel {channel} lost {lost_total[channel]}, reported {reported_total[channel]}")
+    return {"lost": lost_total, "reported": reported_total, "mode": mode}
+
+
+def compare_counters(events, settings, expected, accepted, window_misses, summary, report):
+    by_channel = defaultdict(list)
+    for entry in expected:
+        by_channel[entry.channel].append(entry)
+    for channel in by_channel:
+        by_channel[channel].sort(key=lambda entry: entry.sample)
+    samples = {channel: [entry.sample for entry in entries] for channel, entries in by_channel.items()}
+    compared = 0
+    for edge, segment_name, channel, name, value in events.counters:
+        clears = [number for number in settings.clears + settings.origins if number <= edge]
+        start = max(clears) if clears else 0
+        own = samples.get(channel, [])
+        entries = by_channel[channel][bisect.bisect_left(own, start):bisect.bisect_left(own, edge)]
+        near = bisect.bisect_left(own, start + COUNTER_MARGIN) - bisect.bisect_left(own, start - COUNTER_MARGIN)
+        if near:
+            report.note(f"counter {name} of channel {channel} at edge {edge} not compared: edges near the clear")
+            continue
+        if name == "ACCEPTED":
+            predicted = len(entries)
+        elif name == "FILTERED":
+            predicted = sum(1 for entry in entries if not entry.selected)
+        elif name == "MISSING":
+            predicted = sum(entry.edge.missing for entry in entries)
+        elif name == "MISS":
+            predicted = sum(number for sample, number in window_misses[channel].items() if start <= sample < edge)
+        elif name == "LOST":
+            overlapping = [index for index, segment in enumerate(events.segments)
+                           if segment["last"] > start and segment["first"] < edge]
+            if any(summary[index]["mode"] != "exact" for index in overlapping):
+                continue
+            predicted = sum(summary[index]["reported"].get(channel, 0) for index in overlapping)
+        else:
+            continue
+        compared += 1
+        if value != predicted:
+            report.error("counter", f"channel {channel} {name} at edge {edge} ({segment_name}): read {value}, "
+                         f"predicted {predicted}")
+    report.note(f"{compared} counter reads compared")
+
+
+def compare_errors(events, settings, report):
+    refused = {edge for edge, _ in settings.refused}
+    for edge, name, value in events.globals:
+        if name == "ERROR":
+            report.note(f"ERROR register 0x{int(value):x} at edge {edge}, {len(refused)} refused offset applies")
+
+
+# Accuracy against the true edges
+
+def accuracy(line_log, settings, expected, report):
+    period = line_log.period_ps
+    table = timing.linear_table()
+    errors_by_scale = defaultdict(list)
+    worst = defaultdict(float)
+    checked = 0
+    for entry in expected:
+        if entry.clamped:
+            continue
+        edge = entry.edge
+        sample = entry.sample
+        scale = line_log.scale_at(sample)
+        low = high = 0.0
+        for line in range(LINES):
+            source = edge.source[line]
+            code = edge.code[line]
+            skew, cumulative = line_log.line_at(entry.channel, source, sample)
+            value_ps = table[code] * period / PERIOD_LSB
+            low += skew + scale * cumulative[code] - value_ps
+            high += skew + scale * cumulative[code + 1] - value_ps
+        low = low / LINES - BUBBLE_PS - 0.5 * period / PERIOD_LSB
+        high = high / LINES + BUBBLE_PS + 0.5 * period / PERIOD_LSB
+
+        # Tag time in ps on the delay line's time base
+        count, _ = settings.count(sample)
+        fraction = entry.unwrapped - entry.offset - count * PERIOD_LSB
+        tag_ps = sample * period + fraction * period / PERIOD_LSB
+        truths = line_log.edges.get((entry.channel, entry.falling), [])
+        position = bisect.bisect_left(truths, tag_ps)
+        nearby = [truths[index] for index in (position - 1, position) if 0 <= index < len(truths)]
+        if not nearby:
+            report.error("accuracy", f"channel {entry.channel} sample {sample}: no true edge near the tag")
+            continue
+        inside = [truth for truth in nearby if low <= tag_ps - truth <= high]
+        truth = inside[0] if inside else min(nearby, key=lambda value: abs(tag_ps - value))
+        error = tag_ps - truth
+        checked += 1
+        errors_by_scale[round(scale, 3)].append(error)
+        worst[round(scale, 3)] = max(worst[round(scale, 3)], max(abs(low), abs(high)))
+        if not inside:
+            report.error("accuracy", f"channel {entry.channel} sample {sample} "
+                         f"{'falling' if entry.falling else 'rising'}: tag {error:+.2f} ps from the true edge, "
+                         f"bound {low:+.2f} to {high:+.2f} ps")
+    for scale, values in sorted(errors_by_scale.items()):
+        values = np.array(values)
+        report.note(f"accuracy at PVT scale {scale}: {len(values)} tags, error mean {values.mean():+.2f} ps, "
+                    f"sigma {values.std():.2f} ps, largest {np.abs(values).max():.2f} ps, "
+                    f"widest bound {worst[scale]:.2f} ps")
+    report.note(f"{checked} tags checked against their true edges")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Check a top-level run against the reference model.")
+    parser.add_argument("run", help="output folder of the testbench run")
+    parser.add_argument("--channels", type=int, default=16)
+    parser.add_argument("--simulator", default="the simulator", help="name used in the clock rate line")
+    args = parser.parse_args(argv)
+    run = Path(args.run)
+    report = Report()
+
+    for name in ("line.txt", "events.txt", "ring.txt", "memory.txt"):
+        if not (run / name).exists():
+            print(f"FAIL check_top: {run / name} is missing")
+            return 1
+
+    print(f"check: reading {run}")
+    line_log = LineLog(run / "line.txt", args.channels)
+    events = EventLog(run / "events.txt")
+    if events.end is None:
+        print("FAIL check_top: the run did not finish")
+        return 1
+    if not events.segments:
+        print("FAIL check_top: the run defines no segment to compare")
+        return 1
+    ring = read_ring(run / "ring.txt")
+    memory = read_memory(run / "memory.txt")
+    settings = Settings(events, args.channels, report)
+    print(f"check: test {events.test}, {len(ring)} ring records, {sum(len(v) for v in line_log.taps.values())} "
+          f"tap samples, {len(events.segments)} segments")
+
+    # Ring layout
+    ring_records = 0
+    written = defaultdict(list)
+    for index, record, burst, edge in memory:
+        written[index].append(record)
+    ring_sizes = {int(args_[0]): int(args_[2]) for _, kind, args_ in events.notes if kind == "RING"}
+    for epoch, number, record in ring:
+        size = 1 << (ring_sizes.get(epoch, 13) - 3)
+        if record not in written.get(number % size, []):
+            report.error("ring", f"ring epoch {epoch} record {number} not written at ring index {number % size}")
+        ring_records += 1
+
+    expected, accepted, window_misses = predict(line_log, settings, args.channels, report)
+    report.note(f"model: {len(expected)} accepted edges, {sum(1 for entry in expected if entry.streamed)} streamed, "
+                f"{sum(1 for entry in expected if entry.clamped)} held to the channel's previous time")
+    summary = compare_stream(events, settings, expected, ring, memory, report)
+    compare_counters(events, settings, expected, accepted, window_misses, summary, report)
+    compare_errors(events, settings, report)
+    accuracy(line_log, settings, expected, report)
+
+    # Clock rate of the run
+    try:
+        wall = float((run / "wall_end.txt").read_text()) - float((run / "wall_start.txt").read_text())
+        print(f"check: clock rate under {args.simulator}: {events.clocks / wall:.0f} clocks per second "
+              f"({events.clocks} clocks in {wall:.1f} s)")
+    except (OSError, ValueError, TypeError):
+        report.error("testbench", "no wall-clock stamps for the clock rate")
+
+    if events.end[1] != 0:
+        report.error("testbench", f"the testbench reported {events.end[1]} errors")
+    if report.errors:
+        print(f"FAIL check_top {events.test}: {report.errors} errors")
+        return 1
+    print(f"PASS check_top {events.test}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
