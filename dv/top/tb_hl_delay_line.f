@@ -1,0 +1,2 @@
+dv/top/hl_delay_line.sv
+dv/top/tb_hl_delay_line.sv
