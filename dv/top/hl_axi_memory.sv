@@ -114,14 +114,15 @@ module hl_axi_memory (
     if (m_axi_awcache !== 4'b0011) fail($sformatf("awcache %b", m_axi_awcache));
     if (m_axi_awprot !== 3'b000) fail($sformatf("awprot %b", m_axi_awprot));
     if (m_axi_awqos !== 4'd0) fail($sformatf("awqos %0d", m_axi_awqos));
-    if (m_axi_awaddr[3:0] !== 4'd0) fail($sformatf("address 0x%h not beat aligned", m_axi_awaddr));
-    if ({1'b0, m_axi_awaddr[7:0]} + 9'd16 * ({1'b0, m_axi_awlen} + 9'd1) > 9'd256)
+    if (m_axi_awaddr[2:0] !== 3'd0) fail($sformatf("address 0x%h not record aligned", m_axi_awaddr));
+    if ({1'b0, m_axi_awaddr[7:4], 4'd0} + 9'd16 * ({1'b0, m_axi_awlen} + 9'd1) > 9'd256)
       fail($sformatf("burst at 0x%h of %0d beats crosses a 256-byte block", m_axi_awaddr, m_axi_awlen + 1));
     if (m_axi_awaddr < ring_base || m_axi_awaddr >= ring_end)
       fail($sformatf("burst at 0x%h outside the ring", m_axi_awaddr));
   endfunction
 
-  // Store a burst once address and data are both in
+  // Store a burst once address and data are both in. A burst may start at an odd record, so its
+  // first beat is the aligned one below the address and only its upper half may be strobed.
   function automatic void complete_burst();
     burst_t      burst = addresses.pop_front();
     burst_data_t data = data_bursts.pop_front();
@@ -134,8 +135,11 @@ module hl_axi_memory (
     for (int beat = 0; beat < data.data.size(); beat++) begin
       for (int half = 0; half < 2; half++) begin
         logic [7:0]  strobe = data.strobe[beat][8*half +: 8];
-        logic [63:0] address = burst.address + 64'(16 * beat + 8 * half);
+        logic [63:0] address = {burst.address[63:4], 4'd0} + 64'(16 * beat + 8 * half);
         logic [63:0] value = data.data[beat][64*half +: 64];
+        if (beat == 0 && address < burst.address && strobe != 8'h00)
+          fail($sformatf("burst %0d: strobe %h below the unaligned start 0x%h", burst.number, data.strobe[beat],
+                         burst.address));
         if (strobe != 8'h00 && strobe != 8'hFF)
           fail($sformatf("burst %0d beat %0d: strobe %h splits a record", burst.number, beat, data.strobe[beat]));
         if (strobe == 8'hFF && response.response == `HL_RESP_OKAY) begin
