@@ -37,9 +37,13 @@ module hl_fin_time (
   localparam integer AVERAGE_WIDTH = SUM_WIDTH - 2;
   localparam integer COUNT_WIDTH = `HL_COARSE_WIDTH;
   localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
-  localparam integer LOW_WIDTH = TIME_WIDTH / 2;
-  localparam integer HIGH_WIDTH = TIME_WIDTH - LOW_WIDTH;
   localparam integer OFFSET_WIDTH = `HL_OFFSET_WIDTH;
+  localparam integer LOW_WIDTH = OFFSET_WIDTH;
+  localparam integer MIDDLE_WIDTH = (TIME_WIDTH - LOW_WIDTH) / 2;
+  localparam integer TOP_WIDTH = TIME_WIDTH - LOW_WIDTH - MIDDLE_WIDTH;
+  localparam integer HIGH_WIDTH = MIDDLE_WIDTH + TOP_WIDTH;
+  localparam [MIDDLE_WIDTH-1:0] MIDDLE_ONE = {{(MIDDLE_WIDTH - 1) {1'b0}}, 1'b1};
+  localparam [TOP_WIDTH-1:0] TOP_ONE = {{(TOP_WIDTH - 1) {1'b0}}, 1'b1};
   localparam [SUM_WIDTH-1:0] ROUND = 2;
   localparam [1:0] PERIOD_SAME = 2'd0;
   localparam [1:0] PERIOD_BEFORE = 2'd1;
@@ -71,13 +75,20 @@ module hl_fin_time (
   wire [              COUNT_WIDTH-1:0] count;
   reg  [               TIME_WIDTH-1:0] base_time_reg;
   wire [             OFFSET_WIDTH-1:0] base_offset;
-  wire [                LOW_WIDTH-1:0] offset_extended;
   wire [                  LOW_WIDTH:0] low_sum;
   reg  [                LOW_WIDTH-1:0] low_reg;
   reg                                  carry_reg;
   reg  [               HIGH_WIDTH-1:0] high_reg;
   reg                                  negative_reg;
+  wire [             MIDDLE_WIDTH-1:0] middle;
+  reg  [             MIDDLE_WIDTH-1:0] middle_adjusted;
+  wire                                 top_up;
+  wire                                 top_down;
   reg  [               TIME_WIDTH-1:0] sum_time_reg;
+  reg                                  top_up_reg;
+  reg                                  top_down_reg;
+  wire [                TOP_WIDTH-1:0] top;
+  reg  [                TOP_WIDTH-1:0] top_adjusted;
   reg  [               TIME_WIDTH-1:0] tag_time_reg;
 
   // Move the flags along the pipeline
@@ -148,12 +159,9 @@ module hl_fin_time (
     base_time_reg <= {count, fraction};
   end
 
-  // Add the offset, lower half first
+  // Add the offset to as many low bits as it has
   assign base_offset = offset_reg[(OFFSET_STAGE-1)*OFFSET_WIDTH+:OFFSET_WIDTH];
-  assign offset_extended = {
-    {(LOW_WIDTH - OFFSET_WIDTH) {base_offset[OFFSET_WIDTH-1]}}, base_offset
-  };
-  assign low_sum = {1'b0, base_time_reg[LOW_WIDTH-1:0]} + {1'b0, offset_extended};
+  assign low_sum = {1'b0, base_time_reg[LOW_WIDTH-1:0]} + {1'b0, base_offset};
 
   always @(posedge clk) begin
     low_reg <= low_sum[LOW_WIDTH-1:0];
@@ -162,16 +170,39 @@ module hl_fin_time (
     negative_reg <= base_offset[OFFSET_WIDTH-1];
   end
 
-  // Add the sign extension and carry to the upper half
-  always @(posedge clk) begin
-    sum_time_reg <= {
-      high_reg + {HIGH_WIDTH{negative_reg}} + {{(HIGH_WIDTH - 1) {1'b0}}, carry_reg}, low_reg
-    };
+  // Add carry minus sign (-1, 0 or +1) to the middle bits, keeping the carry
+  // or borrow out for the top bits a clock later
+  assign middle = high_reg[MIDDLE_WIDTH-1:0];
+  assign top_up = carry_reg && !negative_reg && (&middle);
+  assign top_down = !carry_reg && negative_reg && !(|middle);
+
+  always @(*) begin
+    case ({carry_reg, negative_reg})
+      2'b10:   middle_adjusted = middle + MIDDLE_ONE;
+      2'b01:   middle_adjusted = middle - MIDDLE_ONE;
+      default: middle_adjusted = middle;
+    endcase
   end
 
-  // Register the tag, which also meets the fixed latency
   always @(posedge clk) begin
-    tag_time_reg <= sum_time_reg;
+    sum_time_reg <= {high_reg[HIGH_WIDTH-1:MIDDLE_WIDTH], middle_adjusted, low_reg};
+    top_up_reg <= top_up;
+    top_down_reg <= top_down;
+  end
+
+  // Carry into the top bits in the tag register, which also meets the fixed latency
+  assign top = sum_time_reg[TIME_WIDTH-1:TIME_WIDTH-TOP_WIDTH];
+
+  always @(*) begin
+    case ({top_up_reg, top_down_reg})
+      2'b10:   top_adjusted = top + TOP_ONE;
+      2'b01:   top_adjusted = top - TOP_ONE;
+      default: top_adjusted = top;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    tag_time_reg <= {top_adjusted, sum_time_reg[TIME_WIDTH-TOP_WIDTH-1:0]};
   end
 
   assign tag_valid = valid_reg[STAGES-1];
