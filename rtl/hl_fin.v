@@ -79,10 +79,16 @@ module hl_fin (
   wire                         window_write;
   wire [       CODE_WIDTH-1:0] window_value;
 
+  wire [            LINES-1:0] line_write;
   wire                         write_version;
   wire [       WORD_WIDTH-1:0] write_word;
   wire [            LANES-1:0] write_lanes;
   wire [LANES*VALUE_WIDTH-1:0] write_values;
+  reg  [            LINES-1:0] write_enable_reg;
+  reg  [      LINES*LANES-1:0] write_lanes_reg;
+  reg                          write_version_reg;
+  reg  [       WORD_WIDTH-1:0] write_word_reg;
+  reg  [LANES*VALUE_WIDTH-1:0] write_values_reg;
   wire [LINES*VALUE_WIDTH-1:0] table_value;
 
   reg  [ LINES*CODE_WIDTH-1:0] window0_reg;
@@ -143,7 +149,6 @@ module hl_fin (
   generate
     for (line = 0; line < LINES; line = line + 1) begin : g_line
       wire line_window_write;
-      wire line_table_write;
 
       assign line_window_write = window_write && (table_write_line == line);
 
@@ -164,20 +169,31 @@ module hl_fin (
         end
       end
 
-      // Look up the edge's code in this line's table
-      assign line_table_write = sequence_active || (table_write && (table_write_line == line));
+      // Register this line's enable and lanes, so a flop drives every macro pin
+      assign line_write[line] = sequence_active || (table_write && (table_write_line == line));
 
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          write_enable_reg[line] <= 1'b0;
+          write_lanes_reg[line*LANES+:LANES] <= {LANES{1'b0}};
+        end else begin
+          write_enable_reg[line] <= line_write[line];
+          write_lanes_reg[line*LANES+:LANES] <= {LANES{line_write[line]}} & write_lanes;
+        end
+      end
+
+      // Look up the edge's code in this line's table
       hl_fin_table u_table (
           .clk          (clk),
           .read_enable  (edge_valid),
           .read_version (edge_version),
           .read_code    (edge_code[line*CODE_WIDTH+:CODE_WIDTH]),
           .read_value   (table_value[line*VALUE_WIDTH+:VALUE_WIDTH]),
-          .write_enable (line_table_write),
-          .write_version(write_version),
-          .write_word   (write_word),
-          .write_lanes  (write_lanes),
-          .write_values (write_values)
+          .write_enable (write_enable_reg[line]),
+          .write_version(write_version_reg),
+          .write_word   (write_word_reg),
+          .write_lanes  (write_lanes_reg[line*LANES+:LANES]),
+          .write_values (write_values_reg)
       );
     end
   endgenerate
@@ -187,6 +203,20 @@ module hl_fin (
   assign write_word = sequence_active ? sequence_word : table_write_code[CODE_WIDTH-1:2];
   assign write_lanes = sequence_active ? {LANES{1'b1}} : ({{(LANES - 1) {1'b0}}, 1'b1} << table_write_code[1:0]);
   assign write_values = sequence_active ? sequence_values : {LANES{table_write_value}};
+
+  // Land every write in the macros one clock after it is taken. The version
+  // is captured with the request, so a swap in the same clock cannot redirect
+  // it. No edge reads the written version in the landing clock, because an
+  // edge latches a version only while it is active and reaches hl_fin
+  // HL_CAP_LATENCY clocks later. That also covers the last write of the reset
+  // sequence, which lands in the first clock of table_ready.
+  always @(posedge clk) begin
+    if (|line_write) begin
+      write_version_reg <= write_version;
+      write_word_reg <= write_word;
+      write_values_reg <= write_values;
+    end
+  end
 
   // Compute the time
   hl_fin_time u_time (

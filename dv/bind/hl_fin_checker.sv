@@ -21,6 +21,8 @@ module hl_fin_checker (
   input logic                                        window_write_valid,
   input logic                                        table_write_ready,
   input logic                                        table_swap,
+  input logic [`HL_LINES-1:0]                        write_landing,
+  input logic                                        write_landing_version,
   input logic                                        tag_valid,
   input logic [`HL_TIME_WIDTH-1:0]                   tag_time,
   input logic                                        token_out,
@@ -125,6 +127,10 @@ module hl_fin_checker (
   a_freed: assert property (table_write_ready |-> !(|(live & (live_version ^ {LATENCY{active_version}}))))
     else $error("hl_fin_checker: freed version writable while an edge uses it");
 
+  // A write lands a clock after it is taken, so no edge may read its version then
+  a_landing: assert property (edge_valid && table_ready && |write_landing |-> edge_version != write_landing_version)
+    else $error("hl_fin_checker: edge reads the version of a write still landing");
+
   a_swap: assert property (table_swap && table_ready && !table_reset |=> active_version != $past(active_version))
     else $error("hl_fin_checker: swap did not flip the version");
 
@@ -155,6 +161,8 @@ bind hl_fin hl_fin_checker u_hl_fin_checker (
   .window_write_valid(window_write_valid),
   .table_write_ready (table_write_ready),
   .table_swap        (table_swap),
+  .write_landing     (write_enable_reg),
+  .write_landing_version(write_version_reg),
   .tag_valid         (tag_valid),
   .tag_time          (tag_time),
   .token_out         (token_out),
