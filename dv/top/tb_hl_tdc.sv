@@ -569,8 +569,8 @@ module tb_hl_tdc;
     read_register(`HL_REG_DMA_ERROR_HI, high);
     if ({high, low} !== u_memory.failed_address)
       fail($sformatf("DMA_ERROR 0x%h, failed burst at 0x%h", {high, low}, u_memory.failed_address));
-    expect_irq(`HL_IRQ_DMA_ERROR, 1, "DMA error");
     if (!irq) fail("irq low with DMA_ERROR enabled and set");
+    expect_irq(`HL_IRQ_DMA_ERROR, 1, "DMA error");
     traffic_stop();
     wait_clocks(1000);
     consumer_pause();
@@ -592,8 +592,8 @@ module tb_hl_tdc;
     write_register(`HL_REG_DMA_CTRL, 32'h1);
     clear_irq();
     consumer_resume();
-    first = edge_now() + 10;
-    wait_clocks(10);
+    wait_clocks(64);
+    first = edge_now();
     traffic_all(TRAFFIC_RANDOM);
     wait_clocks(2000);
     traffic_stop();
@@ -837,6 +837,7 @@ module tb_hl_tdc;
     // Quiet channel reset so the counters start clean
     write_register(`HL_REG_SOFT_RESET, 32'h1 << `HL_RESET_CHANNELS);
     note("CLEAR");
+    wait_clocks(64);
     first = edge_now();
     traffic_all(TRAFFIC_RANDOM);
     wait_clocks(1500);
