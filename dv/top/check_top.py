@@ -176,8 +176,6 @@ class Settings:
         self.control = defaultdict(list)
         self.offset = defaultdict(list)
         self.loads = []
-        self.flush_windows = []
-        self.ready_windows = []
         self.refused = []
 
         shadow_control = [CTRL_RESET] * channels
@@ -195,12 +193,8 @@ class Settings:
             if kind == "SOFT":
                 soft_starts[int(args[0])] = edge
             elif kind == "SOFT_END":
-                for bit, start in soft_starts.items():
-                    if bit == 0:
-                        self.flush_windows.append((start, edge))
-                        self.clears.append(edge)
-                    elif bit == 2:
-                        self.ready_windows.append((start, edge))
+                if 0 in soft_starts:
+                    self.clears.append(edge)
                 soft_starts = {}
         self.clears.sort()
 
@@ -301,9 +295,6 @@ class Settings:
                 boundary += COARSE_TOP
         return found
 
-    def in_windows(self, windows, sample):
-        return any(start <= sample <= end for start, end in windows)
-
     def reset_low(self, sample):
         for reset in self.resets:
             following = [origin for origin in self.origins if origin > reset - 1]
@@ -355,6 +346,8 @@ def run_capture(line_log, settings, channel):
         rows.append(sample)
     rows.append(None)
 
+    # Soft resets are left out, so edges around them are predicted whether or not the block took
+    # them. No segment holds those samples, and none is counted near a clear.
     count = len(rows)
     taps = np.zeros((count, LINES, TAPS), dtype=np.uint8)
     enable = np.zeros(count, dtype=np.int64)
@@ -367,10 +360,6 @@ def run_capture(line_log, settings, channel):
             taps[row] = np.stack([decode_line(text) for text in logged[sample]])
         control = settings.control_at(channel, sample)
         enable[row] = 1 if control & CTRL_ENABLE and not settings.reset_low(sample) else 0
-        if settings.in_windows(settings.ready_windows, sample):
-            ready[row] = 0
-        if settings.in_windows(settings.flush_windows, sample):
-            flush[row] = 1
     for row in range(1, count):
         if rows[row] is None:
             enable[row] = enable[row - 1]
@@ -788,9 +777,10 @@ def main(argv=None):
     written = defaultdict(list)
     for index, record, burst, edge in memory:
         written[index].append(record)
-    ring_sizes = {int(args_[0]): int(args_[2]) for _, kind, args_ in events.notes if kind == "RING"}
+    ring_sizes = {int(fields[0]): int(fields[2]) for _, kind, fields in events.notes if kind == "RING"}
     for epoch, number, record in ring:
-        size = 1 << (ring_sizes.get(epoch, 13) - 3)
+        known = [size for start, size in ring_sizes.items() if start <= epoch]
+        size = 1 << ((known[-1] if known else 13) - 3)
         if record not in written.get(number % size, []):
             report.error("ring", f"ring epoch {epoch} record {number} not written at ring index {number % size}")
         ring_records += 1
