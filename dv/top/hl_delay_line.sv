@@ -47,6 +47,7 @@ module hl_delay_line #(
   longint logged_samples = 0;
 
   longint unsigned random_state;
+  bit              drawn = 0;
 
   function automatic longint unsigned next_random();
     random_state ^= random_state << 13;
@@ -106,8 +107,6 @@ module hl_delay_line #(
   endfunction
 
   // Draw for the parameter unless the testbench has drawn first
-  bit drawn = 0;
-
   initial if (!drawn) draw(SEED);
 
   // Give every channel the lines of channel 0, or restore the drawn lines
