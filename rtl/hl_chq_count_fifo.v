@@ -31,6 +31,7 @@ module hl_chq_count_fifo (
   reg     [POINTER_WIDTH-1:0] read_pointer_reg;
   reg     [  LEVEL_WIDTH-1:0] level_reg;
   wire    [POINTER_WIDTH-1:0] newest_pointer;
+  reg     [        WIDTH-1:0] newest_count_reg;
 
   reg                         merge_valid_reg;
   reg     [POINTER_WIDTH-1:0] merge_pointer_reg;
@@ -82,9 +83,8 @@ module hl_chq_count_fifo (
 
   always @(posedge clk) begin
     if (merge) begin
-      merge_low_reg <= {1'b0, count_reg[newest_pointer][LOW_WIDTH-1:0]}
-                       + {1'b0, run_count[LOW_WIDTH-1:0]};
-      merge_high_reg <= count_reg[newest_pointer][WIDTH-1:LOW_WIDTH];
+      merge_low_reg <= {1'b0, newest_count_reg[LOW_WIDTH-1:0]} + {1'b0, run_count[LOW_WIDTH-1:0]};
+      merge_high_reg <= newest_count_reg[WIDTH-1:LOW_WIDTH];
       merge_run_high_reg <= run_count[WIDTH-1:LOW_WIDTH];
     end
   end
@@ -103,6 +103,16 @@ module hl_chq_count_fifo (
       end else if (merge_valid_reg && (merge_pointer_reg == index[POINTER_WIDTH-1:0])) begin
         count_reg[index] <= merged_count;
       end
+    end
+  end
+
+  // Copy the newest count, so a merge adds from a flop instead of through the
+  // pointer decrement and the entry mux
+  always @(posedge clk) begin
+    if (push) begin
+      newest_count_reg <= run_count;
+    end else if (merge_valid_reg) begin
+      newest_count_reg <= merged_count;
     end
   end
 

@@ -36,6 +36,10 @@ module hl_chq_queue #(
 
   // Decision
   reg  [   LEVEL_WIDTH-1:0] level_reg;
+  reg                       level_full_reg;
+  reg                       level_half_reg;
+  wire                      level_up;
+  wire                      level_down;
   wire                      full;
   wire                      drop;
   wire                      tag_write;
@@ -82,23 +86,42 @@ module hl_chq_queue #(
   reg  [`HL_MREC_WIDTH-1:0] head_record;
 
   // Decide on the tag in this clock against the level of the last
-  assign full = (level_reg == LEVEL_FULL);
+  assign full = level_full_reg;
   assign drop = in_valid && full;
   assign tag_write = in_valid && !full;
-  assign tagless_due = !in_valid && run_pending_reg && (level_reg <= LEVEL_HALF);
+  assign tagless_due = !in_valid && run_pending_reg && level_half_reg;
   assign report = run_pending_reg && (tag_write || tagless_due);
   assign flag = report && !fifo_full;
   assign write = tag_write || (tagless_due && !fifo_full);
   assign pop = head_valid_reg && queue_ready;
 
   // Level counts every entry from its decision to its pop
+  assign level_up = write && !pop;
+  assign level_down = pop && !write;
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       level_reg <= {LEVEL_WIDTH{1'b0}};
-    end else if (write && !pop) begin
+    end else if (level_up) begin
       level_reg <= level_reg + LEVEL_ONE;
-    end else if (pop && !write) begin
+    end else if (level_down) begin
       level_reg <= level_reg - LEVEL_ONE;
+    end
+  end
+
+  // Keep the full and half-or-below flags of the level in their own
+  // registers, compared against the level before the step, so the decision
+  // starts from flops
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      level_full_reg <= 1'b0;
+      level_half_reg <= 1'b1;
+    end else if (level_up) begin
+      level_full_reg <= (level_reg == LEVEL_FULL - LEVEL_ONE);
+      level_half_reg <= (level_reg < LEVEL_HALF);
+    end else if (level_down) begin
+      level_full_reg <= 1'b0;
+      level_half_reg <= (level_reg <= LEVEL_HALF + LEVEL_ONE);
     end
   end
 

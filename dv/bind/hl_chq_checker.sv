@@ -17,6 +17,8 @@ module hl_chq_checker #(
   input logic                                lane_valid,
   input logic [`HL_TIME_WIDTH-1:0]           lane_time,
   input logic                                busy,
+  input logic                                level_full,
+  input logic                                level_half,
   input logic                                write,
   input logic                                drop,
   input logic                                fifo_push,
@@ -27,6 +29,8 @@ module hl_chq_checker #(
   input logic                                fifo_merging,
   input logic [$clog2(`HL_COUNT_FIFO_DEPTH)-1:0] fifo_merge_pointer,
   input logic [$clog2(`HL_COUNT_FIFO_DEPTH)-1:0] fifo_read_pointer,
+  input logic [`HL_LOSS_COUNT_WIDTH-1:0]     fifo_newest_count,
+  input logic [`HL_LOSS_COUNT_WIDTH-1:0]     fifo_newest_entry,
   input logic                                ram_read,
   input logic                                ram_empty,
   input logic                                head_valid,
@@ -97,6 +101,10 @@ module hl_chq_checker #(
     queue_empty == (queue_level == '0))
     else $error("hl_chq: queue_empty disagrees with the level");
 
+  a_level_flags: assert property (@(posedge clk) disable iff (!rst_n)
+    level_full == (queue_level == LEVEL_FULL) && level_half == (queue_level <= LEVEL_FULL / 2))
+    else $error("hl_chq: level flags disagree with the level");
+
   a_no_write_full: assert property (@(posedge clk) disable iff (!rst_n)
     write |-> (queue_level < LEVEL_FULL))
     else $error("hl_chq: write into a full queue");
@@ -139,6 +147,10 @@ module hl_chq_checker #(
   a_merge_not_popped: assert property (@(posedge clk) disable iff (!rst_n)
     fifo_merging && fifo_pop |-> (fifo_merge_pointer != fifo_read_pointer))
     else $error("hl_chq: count popped while a merge into it is in flight");
+
+  a_newest_count: assert property (@(posedge clk) disable iff (!rst_n)
+    !fifo_empty |-> (fifo_newest_count == fifo_newest_entry))
+    else $error("hl_chq: newest count copy differs from the newest entry");
 
   a_fifo_pop: assert property (@(posedge clk) disable iff (!rst_n)
     fifo_pop |-> !fifo_empty)
@@ -184,6 +196,8 @@ bind hl_chq hl_chq_checker #(
   .lane_valid  (lane_valid),
   .lane_time   (lane_time),
   .busy        (busy),
+  .level_full  (u_queue.level_full_reg),
+  .level_half  (u_queue.level_half_reg),
   .write       (u_queue.write),
   .drop        (u_queue.drop),
   .fifo_push   (u_queue.flag),
@@ -194,6 +208,8 @@ bind hl_chq hl_chq_checker #(
   .fifo_merging(u_queue.u_count_fifo.merge_valid_reg),
   .fifo_merge_pointer(u_queue.u_count_fifo.merge_pointer_reg),
   .fifo_read_pointer(u_queue.u_count_fifo.read_pointer_reg),
+  .fifo_newest_count(u_queue.u_count_fifo.newest_count_reg),
+  .fifo_newest_entry(u_queue.u_count_fifo.count_reg[u_queue.u_count_fifo.newest_pointer]),
   .ram_read    (u_queue.read),
   .ram_empty   (u_queue.ram_empty),
   .head_valid  (u_queue.head_valid_reg),
