@@ -128,6 +128,7 @@ class EventLog:
     def __init__(self, path):
         self.test = None
         self.writes = []
+        self.responses = []
         self.notes = []
         self.counters = []
         self.globals = []
@@ -142,6 +143,8 @@ class EventLog:
                 kind = fields[0]
                 if kind == "W":
                     self.writes.append((int(fields[1]), int(fields[2], 16), int(fields[3], 16), int(fields[4], 16)))
+                elif kind == "B":
+                    self.responses.append(int(fields[1]))
                 elif kind == "X":
                     self.notes.append((int(fields[1]), fields[2], fields[3:]))
                 elif kind == "C":
@@ -187,6 +190,17 @@ class Settings:
         for channel in range(channels):
             self.control[channel].append((-(1 << 62), CTRL_RESET))
             self.offset[channel].append((-(1 << 62), 0))
+
+        # Soft reset windows from the write's acceptance to its response
+        self.soft_windows = []
+        responses = sorted(events.responses)
+        for edge, address, data, _ in events.writes:
+            if address == REG_SOFT_RESET:
+                following = responses[bisect.bisect_left(responses, edge):]
+                end = following[0] if following else edge
+                for bit in range(5):
+                    if data >> bit & 1:
+                        self.soft_windows.append((bit, edge, end))
 
         soft_starts = {}
         for edge, kind, args in events.notes:
@@ -329,7 +343,7 @@ class Expected:
         return records.tag(self.falling, self.channel, self.time)
 
 
-def run_capture(line_log, settings, channel):
+def run_capture(line_log, settings, channel, with_resets=False):
     """Run the model's capture stage over the logged samples of one channel."""
     logged = line_log.taps.get(channel, {})
     if not logged:
@@ -346,8 +360,8 @@ def run_capture(line_log, settings, channel):
         rows.append(sample)
     rows.append(None)
 
-    # Soft resets are left out, so edges around them are predicted whether or not the block took
-    # them. No segment holds those samples, and none is counted near a clear.
+    # Soft resets are left out unless asked for, so edges around them are predicted whether or not
+    # the block took them. No segment holds those samples, and none is counted near a clear.
     count = len(rows)
     taps = np.zeros((count, LINES, TAPS), dtype=np.uint8)
     enable = np.zeros(count, dtype=np.int64)
@@ -360,6 +374,12 @@ def run_capture(line_log, settings, channel):
             taps[row] = np.stack([decode_line(text) for text in logged[sample]])
         control = settings.control_at(channel, sample)
         enable[row] = 1 if control & CTRL_ENABLE and not settings.reset_low(sample) else 0
+        if with_resets:
+            for bit, first, last in settings.soft_windows:
+                if first <= sample <= last and bit == 0:
+                    flush[row] = 1
+                elif first <= sample <= last and bit == 2:
+                    ready[row] = 0
     for row in range(1, count):
         if rows[row] is None:
             enable[row] = enable[row - 1]
@@ -385,15 +405,26 @@ def run_capture(line_log, settings, channel):
 
 
 def predict(line_log, settings, channels, report):
+    """Tags of every channel, and the other tags that edges around a soft reset can give."""
     table = timing.linear_table()
     tables = [[table] * LINES] * 2
     expected = []
+    alternatives = []
     accepted = {}
     window_misses = {}
     for channel in range(channels):
         edges, misses = run_capture(line_log, settings, channel)
         accepted[channel] = edges
         window_misses[channel] = misses
+        if settings.soft_windows:
+            known = {(sample, edge.falling, tuple(edge.code), tuple(edge.late)) for sample, edge in edges}
+            for sample, edge in run_capture(line_log, settings, channel, with_resets=True)[0]:
+                if (sample, edge.falling, tuple(edge.code), tuple(edge.late)) not in known:
+                    count, epoch = settings.count(sample)
+                    offset = settings.offset_at(channel, sample)
+                    average = timing.average(timing.edge_values(edge, tables), edge.late)
+                    alternatives.append(Expected(channel, edge, sample, count, offset,
+                                                 count * PERIOD_LSB - average + offset, epoch))
         previous = None
         previous_clear = None
         for sample, edge in sorted(edges, key=lambda item: (item[0], item[1].held)):
@@ -417,7 +448,7 @@ def predict(line_log, settings, channels, report):
             entry.selected = bool(control & (CTRL_FALLING if entry.falling else CTRL_RISING))
             entry.streamed = entry.selected and bool(control & CTRL_STREAM)
             expected.append(entry)
-    return expected, accepted, window_misses
+    return expected, alternatives, accepted, window_misses
 
 
 # Comparison
@@ -449,11 +480,15 @@ def segment_of(segments, sample):
     return None
 
 
-def compare_stream(events, settings, expected, ring, memory, report):
+def compare_stream(events, settings, expected, alternatives, ring, memory, report):
     segments = events.segments
     streamed = [entry for entry in expected if entry.streamed]
     for entry in streamed:
         entry.segment = segment_of(segments, entry.sample)
+    for entry in alternatives:
+        if segment_of(segments, entry.sample) is not None:
+            report.error("settings", f"channel {entry.channel} sample {entry.sample}: a soft reset reaches into "
+                         f"segment {segments[segment_of(segments, entry.sample)]['name']}")
 
     # Rollover markers of each segment
     markers = []
@@ -482,6 +517,10 @@ def compare_stream(events, settings, expected, ring, memory, report):
     by_key = defaultdict(list)
     for entry in streamed:
         by_key[(entry.channel, entry.falling, entry.time)].append(entry)
+    for entry in alternatives:
+        control = settings.control_at(entry.channel, entry.sample)
+        if control & CTRL_STREAM and control & (CTRL_FALLING if entry.falling else CTRL_RISING):
+            by_key[(entry.channel, entry.falling, entry.time)].append(entry)
     matched = set()
     observed = defaultdict(list)
     unmatched = 0
@@ -785,10 +824,10 @@ def main(argv=None):
             report.error("ring", f"ring epoch {epoch} record {number} not written at ring index {number % size}")
         ring_records += 1
 
-    expected, accepted, window_misses = predict(line_log, settings, args.channels, report)
+    expected, alternatives, accepted, window_misses = predict(line_log, settings, args.channels, report)
     report.note(f"model: {len(expected)} accepted edges, {sum(1 for entry in expected if entry.streamed)} streamed, "
                 f"{sum(1 for entry in expected if entry.clamped)} held to the channel's previous time")
-    summary = compare_stream(events, settings, expected, ring, memory, report)
+    summary = compare_stream(events, settings, expected, alternatives, ring, memory, report)
     compare_counters(events, settings, expected, accepted, window_misses, summary, report)
     compare_errors(events, settings, report)
     accuracy(line_log, settings, expected, report)
