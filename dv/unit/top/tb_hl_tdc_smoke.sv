@@ -18,6 +18,7 @@ module tb_hl_tdc_smoke #(
   localparam int RING_LOG2 = 13;
   localparam longint TIME_TOLERANCE = 64;
   localparam int OFFSET = 1000;
+  localparam logic [45:0] LOAD_VALUE = 46'h1234_5678_9ABC;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -236,7 +237,12 @@ module tb_hl_tdc_smoke #(
   //--------------------------------------------------------------------------
   // Host register access
 
+  // Edge number at which the last write was accepted
+  longint write_accept_edge;
+
   task automatic write(input logic [19:0] address, input logic [31:0] data);
+    longint address_edge;
+    longint data_edge;
     @(posedge clk);
     s_axil_awvalid <= 1;
     s_axil_awaddr <= address;
@@ -247,13 +253,16 @@ module tb_hl_tdc_smoke #(
     fork
       begin
         do @(posedge clk); while (!s_axil_awready);
+        address_edge = edge_number + 1;
         s_axil_awvalid <= 0;
       end
       begin
         do @(posedge clk); while (!s_axil_wready);
+        data_edge = edge_number + 1;
         s_axil_wvalid <= 0;
       end
     join
+    write_accept_edge = (address_edge > data_edge) ? address_edge : data_edge;
     while (!s_axil_bvalid) @(posedge clk);
     check(s_axil_bresp == `HL_RESP_OKAY, $sformatf("write 0x%05h answered %0d", address, s_axil_bresp));
     s_axil_bready <= 0;
@@ -286,6 +295,7 @@ module tb_hl_tdc_smoke #(
     logic [31:0] head;
     input_edge_t expected[$];
     int records;
+    longint count_shift;
 
     $display("tb_hl_tdc_smoke: CHANNELS=%0d", CHANNELS);
     foreach (active_channel[channel]) active_channel[channel] = 0;
@@ -301,6 +311,27 @@ module tb_hl_tdc_smoke #(
     // Wait for the table reset sequence
     do read(`HL_REG_STATUS, data); while (data[0]);
     $display("smoke: tables ready at edge %0d", edge_number);
+
+    // Load the coarse counter, so that sample n + 4 of the accepting edge n has the loaded count
+    write(`HL_REG_LOAD_LO, LOAD_VALUE[31:0]);
+    write(`HL_REG_LOAD_HI, 32'(LOAD_VALUE[45:32]));
+    write(`HL_REG_LOAD, 32'h1);
+    count_shift = longint'(LOAD_VALUE) - (write_accept_edge + 4);
+    $display("smoke: counter loaded by the write accepted at edge %0d", write_accept_edge);
+    read(`HL_REG_ERROR, data);
+    check(data == 0, $sformatf("ERROR 0x%0h after a load with every channel idle", data));
+    begin
+      logic [31:0] low;
+      logic [31:0] high;
+      automatic longint lower = edge_number + count_shift;
+      longint count;
+      read(`HL_REG_COARSE_LO, low);
+      read(`HL_REG_COARSE_HI, high);
+      count = longint'({high[13:0], low});
+      check(count > lower && count < edge_number + count_shift,
+            $sformatf("COARSE 0x%012h after the load, expected 0x%012h to 0x%012h", count, lower,
+                      edge_number + count_shift));
+    end
 
     // Ring and stream writer
     write(`HL_REG_RING_BASE_LO, RING_BASE[31:0]);
@@ -353,7 +384,7 @@ module tb_hl_tdc_smoke #(
         continue;
       end
       record = memory[longint'(RING_BASE + 8 * index)];
-      expected_time = longint'(expected[index].time_periods * 4096.0);
+      expected_time = longint'(expected[index].time_periods * 4096.0) + count_shift * 4096;
       time_lsb = longint'(record[57:0]);
       $display("smoke: record %0d 0x%016h channel %0d %s time %0d, expected %0d", index, record, record[61:58],
                record[62] ? "falling" : "rising", time_lsb, expected_time);
