@@ -146,13 +146,16 @@ module hl_chq #(
   reg     [           HALF_WIDTH-1:0] watermark_low_reg;
   reg                                 watermark_carry_reg;
   reg     [TIME_WIDTH-HALF_WIDTH-1:0] watermark_high_reg;
-  reg     [TIME_WIDTH-HALF_WIDTH-1:0] watermark_high_carry_reg;
+  reg     [TIME_WIDTH-HALF_WIDTH-1:0] watermark_high_up_reg;
+  reg     [TIME_WIDTH-HALF_WIDTH-1:0] watermark_high_down_reg;
+  reg                                 watermark_sign_reg;
   reg     [           TIME_WIDTH-1:0] watermark_reg;
   wire    [             HALF_WIDTH:0] watermark_low_sum;
   wire    [           HALF_WIDTH-1:0] offset_low;
   wire    [TIME_WIDTH-HALF_WIDTH-1:0] watermark_base_high;
   wire    [TIME_WIDTH-HALF_WIDTH-1:0] watermark_high_up;
   wire    [TIME_WIDTH-HALF_WIDTH-1:0] watermark_high_down;
+  wire    [TIME_WIDTH-HALF_WIDTH-1:0] watermark_high;
 
   integer                             index;
 
@@ -503,9 +506,10 @@ module hl_chq #(
 
   // Register the base and offset, then add in two halves over two clocks.
   // A late watermark is still a lower bound, so the latency costs nothing.
-  // The upper half only moves by the low carry less the offset sign, so both
-  // of its outcomes are formed from an increment or a decrement beside the
-  // low add, and the carry picks one a clock later.
+  // The upper half only moves by the low carry less the offset sign. Its
+  // increment and decrement are registered beside the low add and picked a
+  // clock later, which keeps synthesis from folding the sign into a full
+  // adder again.
   assign offset_low = {
     {(HALF_WIDTH - OFFSET_WIDTH) {watermark_offset_reg[OFFSET_WIDTH-1]}}, watermark_offset_reg
   };
@@ -513,24 +517,30 @@ module hl_chq #(
   assign watermark_base_high = watermark_base_reg[TIME_WIDTH-1:HALF_WIDTH];
   assign watermark_high_up = watermark_base_high + 1'b1;
   assign watermark_high_down = watermark_base_high - 1'b1;
+  assign watermark_high = (watermark_carry_reg == watermark_sign_reg) ? watermark_high_reg
+                          : watermark_carry_reg ? watermark_high_up_reg : watermark_high_down_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      watermark_base_reg       <= {TIME_WIDTH{1'b0}};
-      watermark_offset_reg     <= {OFFSET_WIDTH{1'b0}};
-      watermark_low_reg        <= {HALF_WIDTH{1'b0}};
-      watermark_carry_reg      <= 1'b0;
-      watermark_high_reg       <= {(TIME_WIDTH - HALF_WIDTH) {1'b0}};
-      watermark_high_carry_reg <= {(TIME_WIDTH - HALF_WIDTH) {1'b0}};
-      watermark_reg            <= {TIME_WIDTH{1'b0}};
+      watermark_base_reg      <= {TIME_WIDTH{1'b0}};
+      watermark_offset_reg    <= {OFFSET_WIDTH{1'b0}};
+      watermark_low_reg       <= {HALF_WIDTH{1'b0}};
+      watermark_carry_reg     <= 1'b0;
+      watermark_high_reg      <= {(TIME_WIDTH - HALF_WIDTH) {1'b0}};
+      watermark_high_up_reg   <= {(TIME_WIDTH - HALF_WIDTH) {1'b0}};
+      watermark_high_down_reg <= {(TIME_WIDTH - HALF_WIDTH) {1'b0}};
+      watermark_sign_reg      <= 1'b0;
+      watermark_reg           <= {TIME_WIDTH{1'b0}};
     end else begin
-      watermark_base_reg       <= wm_base;
-      watermark_offset_reg     <= active_offset;
-      watermark_low_reg        <= watermark_low_sum[HALF_WIDTH-1:0];
-      watermark_carry_reg      <= watermark_low_sum[HALF_WIDTH];
-      watermark_high_reg       <= watermark_offset_reg[OFFSET_WIDTH-1] ? watermark_high_down : watermark_base_high;
-      watermark_high_carry_reg <= watermark_offset_reg[OFFSET_WIDTH-1] ? watermark_base_high : watermark_high_up;
-      watermark_reg            <= {watermark_carry_reg ? watermark_high_carry_reg : watermark_high_reg, watermark_low_reg};
+      watermark_base_reg      <= wm_base;
+      watermark_offset_reg    <= active_offset;
+      watermark_low_reg       <= watermark_low_sum[HALF_WIDTH-1:0];
+      watermark_carry_reg     <= watermark_low_sum[HALF_WIDTH];
+      watermark_high_reg      <= watermark_base_high;
+      watermark_high_up_reg   <= watermark_high_up;
+      watermark_high_down_reg <= watermark_high_down;
+      watermark_sign_reg      <= watermark_offset_reg[OFFSET_WIDTH-1];
+      watermark_reg           <= {watermark_high, watermark_low_reg};
     end
   end
 
