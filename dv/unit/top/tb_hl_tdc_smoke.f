@@ -8,4 +8,6 @@ dv/bind/hl_dma_checker.sv
 dv/bind/hl_dma_bind.sv
 dv/bind/hl_reg_checker.sv
 dv/bind/hl_reg_bind.sv
+dv/bind/hl_channel_checker.sv
+dv/bind/hl_channel_bind.sv
 dv/unit/top/tb_hl_tdc_smoke.sv

@@ -285,6 +285,19 @@ module tb_hl_tdc_smoke #(
     return `HL_REG_CHANNEL_BASE + `HL_REG_CHANNEL_STRIDE * 20'(channel) + 20'(offset);
   endfunction
 
+  // Failures of the register block and channel checkers
+  int channel_failures[CHANNELS];
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_failures
+    always @(posedge clk) channel_failures[channel] = u_dut.g_channel[channel].u_channel.u_hl_channel_checker.failures;
+  end
+
+  function automatic int checker_failures();
+    int total = u_dut.u_reg.u_hl_reg_checker.failures;
+    foreach (channel_failures[channel]) total += channel_failures[channel];
+    return total;
+  endfunction
+
   //--------------------------------------------------------------------------
   // Test
 
@@ -408,7 +421,9 @@ module tb_hl_tdc_smoke #(
     read(`HL_REG_IRQ_STATUS, data);
     check(data[`HL_IRQ_APPLY_ERROR], "APPLY_ERROR not raised");
 
-    $display("tb_hl_tdc_smoke: %0d checks, %0d errors", checks, errors);
+    repeat (2) @(posedge clk);
+    errors += checker_failures();
+    $display("tb_hl_tdc_smoke: %0d checks, %0d errors, %0d assertion failures", checks, errors, checker_failures());
     if (errors == 0) begin
       $display("PASS tb_hl_tdc_smoke");
     end else begin

@@ -1,7 +1,7 @@
 # Top-level smoke test
 
 TOP_SMOKE_TB := dv/unit/top/tb_hl_tdc_smoke.f
-TOP_BUILD := $(BUILD)/test/top
+TOP_SMOKE_BUILD := $(BUILD)/test/top-smoke
 
 .PHONY: test-top-smoke test-top-smoke-sim test-top-smoke-random-start test-top-smoke-verilator
 
@@ -19,5 +19,5 @@ test-top-smoke-random-start:
 # far longer to compile than the CI budget allows
 test-top-smoke-verilator:
 	@echo "test-top-smoke: Verilator, 2 channels, seed $(SEED)"
-	mkdir -p $(TOP_BUILD)
-	$(call VERILATOR_RUN,$(TOP_SMOKE_TB),tb_hl_tdc_smoke,$(TOP_BUILD)/verilator,--assert -GCHANNELS=2)
+	mkdir -p $(TOP_SMOKE_BUILD)
+	$(call VERILATOR_RUN,$(TOP_SMOKE_TB),tb_hl_tdc_smoke,$(TOP_SMOKE_BUILD)/verilator,--assert -GCHANNELS=2)
