@@ -203,7 +203,6 @@
     @(posedge clk);
   endtask
 
-  //--------------------------------------------------------------------------
   // Channel responders
 
   // Return each channel's token after its own delay
@@ -353,7 +352,6 @@
     reset_seen <= !rst_n;
   end
 
-  //--------------------------------------------------------------------------
   // Host tasks
 
   function automatic int pause();

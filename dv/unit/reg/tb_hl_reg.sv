@@ -119,7 +119,6 @@ module tb_hl_reg #(
     @(posedge clk);
   endtask
 
-  //--------------------------------------------------------------------------
   // Tests
 
   task automatic test_first_access();
