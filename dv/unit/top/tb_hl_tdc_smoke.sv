@@ -127,7 +127,6 @@ module tb_hl_tdc_smoke #(
     end
   endtask
 
-  //--------------------------------------------------------------------------
   // Delay lines
 
   // Input edges per channel, times in clock periods after edge 0
@@ -180,7 +179,6 @@ module tb_hl_tdc_smoke #(
     end
   end
 
-  //--------------------------------------------------------------------------
   // Host memory
 
   logic [63:0] memory[longint];
@@ -234,7 +232,6 @@ module tb_hl_tdc_smoke #(
     end
   end
 
-  //--------------------------------------------------------------------------
   // Host register access
 
   // Edge number at which the last write was accepted
@@ -298,7 +295,6 @@ module tb_hl_tdc_smoke #(
     return total;
   endfunction
 
-  //--------------------------------------------------------------------------
   // Test
 
   int stream_channels[2] = '{1, CHANNELS - 2};
