@@ -136,6 +136,14 @@ Port                    Dir  Width     Meaning
 ``busy``                out  1         An edge or a token is inside ``hl_fin``
 ======================  ===  ========  ==========================================================
 
+A window pair written in clock ``t`` is in force from clock ``t + 1``. A table
+entry written in clock ``t`` is stored at the end of clock ``t + 1``, so a
+lookup sees it from clock ``t + 2``. The version is fixed in clock ``t``, so a
+swap in the same clock does not redirect the write. No edge looks up the written
+version in clock ``t + 1``, because an edge of a newly active version, or the
+first edge after the reset sequence, reaches ``hl_fin`` at least
+``HL_CAP_LATENCY`` clocks later. If you drive ``hl_fin`` directly, keep that gap.
+
 hl_chq
 ~~~~~~
 
