@@ -7,7 +7,7 @@ REG_BUILD := $(BUILD)/test/reg
 REG_CFLAGS := -std=c99 -Wall -Wextra -Werror -pedantic
 
 .PHONY: test-reg test-reg-sim test-reg-narrow test-reg-random-start test-reg-verilator
-.PHONY: test-reg-header test-reg-header-compile test-reg-header-sim test-reg-header-verilator
+.PHONY: test-reg-header test-reg-header-compile test-reg-header-sim test-reg-header-narrow test-reg-header-verilator
 
 test-reg: test-reg-sim test-reg-narrow test-reg-random-start test-reg-verilator test-reg-header
 
@@ -18,6 +18,8 @@ test-reg-sim:
 test-reg-narrow:
 	@echo "test-reg: simulator, 4 channels, seed $(SEED)"
 	$(call SIM_RUN,$(REG_TB),tb_hl_reg,$(SEED),-G CHANNELS=4)
+	@echo "test-reg: simulator, 2 channels, seed $(SEED)"
+	$(call SIM_RUN,$(REG_TB),tb_hl_reg,$(SEED),-G CHANNELS=2)
 
 test-reg-random-start:
 	@echo "test-reg: simulator, random start state, seed $(SEED)"
@@ -29,7 +31,7 @@ test-reg-verilator:
 	$(call VERILATOR_RUN,$(REG_TB),tb_hl_reg,$(REG_BUILD)/verilator,--assert)
 
 # Software register header against the register block
-test-reg-header: test-reg-header-compile test-reg-header-sim test-reg-header-verilator
+test-reg-header: test-reg-header-compile test-reg-header-sim test-reg-header-narrow test-reg-header-verilator
 
 test-reg-header-compile:
 	@echo "test-reg-header: compile the header strictly"
@@ -39,6 +41,10 @@ test-reg-header-compile:
 test-reg-header-sim:
 	@echo "test-reg-header: simulator, seed $(SEED)"
 	$(call SIM_RUN,$(REG_HEADER_TB),tb_hl_tdc_regs,$(SEED),$(REG_HEADER_DPI))
+
+test-reg-header-narrow:
+	@echo "test-reg-header: simulator, 2 channels, seed $(SEED)"
+	$(call SIM_RUN,$(REG_HEADER_TB),tb_hl_tdc_regs,$(SEED),$(REG_HEADER_DPI) -G CHANNELS=2)
 
 test-reg-header-verilator:
 	@echo "test-reg-header: Verilator, seed $(SEED)"
