@@ -347,6 +347,9 @@ module tb_hl_tdc_smoke #(
     write(`HL_REG_RING_BASE_HI, RING_BASE[63:32]);
     write(`HL_REG_RING_SIZE, RING_LOG2);
     write(`HL_REG_FLUSH_TIMEOUT, 200);
+    write(`HL_REG_IRQ_THRESHOLD, 8);
+    write(`HL_REG_IRQ_ENABLE, 32'(1) << `HL_IRQ_THRESHOLD);
+    check(!irq, "irq high before any record");
     write(`HL_REG_DMA_CTRL, 32'h1);
 
     // Stream two channels, both polarities, the second with an offset taken while it is idle
@@ -416,6 +419,16 @@ module tb_hl_tdc_smoke #(
     check(data == 32'h1, $sformatf("ERROR 0x%0h after an offset apply on a live channel", data));
     read(`HL_REG_IRQ_STATUS, data);
     check(data[`HL_IRQ_APPLY_ERROR], "APPLY_ERROR not raised");
+
+    // The threshold interrupt reaches the pin and clears
+    check(data[`HL_IRQ_THRESHOLD] && irq, "THRESHOLD interrupt not on irq after 16 records");
+    write(`HL_REG_IRQ_STATUS, 32'h7FF);
+    repeat (3) @(posedge clk);
+    check(!irq, "irq still high after clearing IRQ_STATUS");
+
+    // Calibration source select reaches its port
+    write(`HL_REG_CAL_SELECT, 32'h1 << (CHANNELS - 1));
+    check(cal_select == CHANNELS'(1) << (CHANNELS - 1), "cal_select does not follow CAL_SELECT");
 
     repeat (2) @(posedge clk);
     errors += checker_failures();
