@@ -21,3 +21,15 @@ test-dma-verilator:
 	@echo "test-dma: Verilator, seed $(SEED)"
 	mkdir -p $(DMA_BUILD)
 	$(call VERILATOR_RUN,$(DMA_TB),tb_hl_dma,$(DMA_BUILD)/verilator,--assert)
+
+# Proofs at reduced sizes: the space check by induction, record order to a bounded depth
+DMA_FORMAL := dv/formal/dma
+DMA_FORMAL_BUILD := $(abspath $(BUILD))/formal/dma
+
+.PHONY: formal-dma formal-dma-space formal-dma-order
+
+formal-dma: formal-dma-space formal-dma-order
+
+formal-dma-space formal-dma-order: formal-dma-%:
+	@echo "formal-dma: $*"
+	cd $(DMA_FORMAL) && sby -f -d $(DMA_FORMAL_BUILD)/$* hl_dma.sby $*
