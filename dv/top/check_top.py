@@ -730,6 +730,15 @@ def compare_errors(events, settings, report):
 
 
 # Accuracy against the true edges
+#
+# The reset table reads code c as (c + 1/2) taps of 16 ps. In the delay-line model code c of a line
+# covers edge ages from skew + s * D(c) to skew + s * D(c + 1), where D(c) is the sum of the line's
+# first c + 1 tap delays and s the PVT scale. A tag averages its four lines, so its error against
+# the true edge lies between the four-line means of these bin edges minus the table values. The
+# bound is widened by the 2 ps bubble window, which can move a transition by one tap, and by half
+# an LSB of rounding. At s = 1 with +/-30% mismatch the bin edges stray from the table by the
+# accumulated mismatch and the skew only. At other scales the whole age scales, so the bound grows
+# with |s - 1| times the age. Tags held to the channel's previous time are not checked.
 
 def accuracy(line_log, settings, expected, report):
     period = line_log.period_ps

@@ -173,6 +173,7 @@ module tb_hl_tdc;
   // Run settings
   string  test_name = "main";
   string  out_dir = "build/top";
+  string  make_target = "test-top-stream";
   int     seed = 1;
   longint stream_tags = 65536;
   longint timeout_clocks = 2000000;
@@ -637,8 +638,8 @@ module tb_hl_tdc;
     last_write = u_memory.last_write_cycle;
     writes = u_memory.record_writes;
     rate = real'(writes) / real'(last_write - first_write + 1);
-    $display("stream: %0d records written in %0d clocks, %.4f tags per clock (make test-top-stream)",
-             writes, last_write - first_write + 1, rate);
+    $display("stream: %0d records written in %0d clocks, %.4f tags per clock (make %s)",
+             writes, last_write - first_write + 1, rate, make_target);
     if (overflow_records != 0) fail($sformatf("%0d overflow records", overflow_records));
     if (tag_records < stream_tags) fail($sformatf("%0d tags in the ring, %0d driven", tag_records, stream_tags));
     $fdisplay(log_file, "G %0d RATE %.6f", edge_now(), rate);
@@ -780,12 +781,12 @@ module tb_hl_tdc;
     interval_min = 1.0;
     interval_max = 10.0;
 
-    // Each soft reset alone in mid-traffic
-    for (int kind = 0; kind < 3; kind++) begin
-      int bit_index = (kind == 0) ? `HL_RESET_CHANNELS : (kind == 1) ? `HL_RESET_TABLES : `HL_RESET_DMA;
+    // Each soft reset alone in mid-traffic, three rounds
+    for (int step = 0; step < 9; step++) begin
+      int bit_index = (step % 3 == 0) ? `HL_RESET_CHANNELS : (step % 3 == 1) ? `HL_RESET_TABLES : `HL_RESET_DMA;
       first = edge_now();
       traffic_all(TRAFFIC_RANDOM);
-      wait_clocks(1500);
+      wait_clocks(1000 + $urandom % 1000);
       $display("resets: soft reset bit %0d in mid-traffic at edge %0d", bit_index, edge_now());
       if (bit_index == `HL_RESET_DMA) consumer_pause();
       soft_start = edge_now();
@@ -826,11 +827,12 @@ module tb_hl_tdc;
 
       // Edges around a channel or table reset are not compared
       if (bit_index == `HL_RESET_DMA) begin
-        segment("soft_dma", first, edge_now(), "gap", ring_epoch - 1, ring_epoch);
+        segment($sformatf("soft_dma_%0d", step), first, edge_now(), "gap", ring_epoch - 1, ring_epoch);
       end else begin
-        segment($sformatf("soft%0d_before", bit_index), first, soft_start - 16,
+        segment($sformatf("soft%0d_before_%0d", bit_index, step), first, soft_start - 16,
                 (bit_index == `HL_RESET_CHANNELS) ? "prefix" : "exact", ring_epoch, ring_epoch);
-        segment($sformatf("soft%0d_after", bit_index), soft_end + 16, edge_now(), "exact", ring_epoch, ring_epoch);
+        segment($sformatf("soft%0d_after_%0d", bit_index, step), soft_end + 16, edge_now(), "exact", ring_epoch,
+                ring_epoch);
       end
     end
 
@@ -893,6 +895,7 @@ module tb_hl_tdc;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("OUT=%s", out_dir));
+    void'($value$plusargs("TARGET=%s", make_target));
     void'($value$plusargs("TAGS=%d", stream_tags));
     void'($value$plusargs("TIMEOUT=%d", timeout_clocks));
     void'($urandom(seed));

@@ -1,8 +1,8 @@
 # Top-level tests
 
 TOP_TB := dv/top/tb_hl_tdc.f
-TOP_BUILD := $(BUILD)/test/top
-TOP_VERILATOR := $(TOP_BUILD)/verilator
+TOP_LEVEL_BUILD := $(BUILD)/test/top-level
+TOP_LEVEL_VERILATOR := $(TOP_LEVEL_BUILD)/verilator
 TOP_TESTS := main stream corners resets
 TOP_STREAM_LONG_TAGS := 1048576
 
@@ -19,39 +19,39 @@ test-top-delay-line:
 	@echo "test-top-delay-line: simulator, seed $(SEED)"
 	$(call SIM_RUN,dv/top/tb_hl_delay_line.f,tb_hl_delay_line,$(SEED),+SEED=$(SEED))
 	@echo "test-top-delay-line: Verilator, seed $(SEED)"
-	mkdir -p $(TOP_BUILD)
-	$(call VERILATOR_RUN,dv/top/tb_hl_delay_line.f,tb_hl_delay_line,$(TOP_BUILD)/delay_line) +SEED=$(SEED)
+	mkdir -p $(TOP_LEVEL_BUILD)
+	$(call VERILATOR_RUN,dv/top/tb_hl_delay_line.f,tb_hl_delay_line,$(TOP_LEVEL_BUILD)/delay_line) +SEED=$(SEED)
 
 test-top-axi:
 	@echo "test-top-axi: simulator, seed $(SEED)"
 	$(call SIM_RUN,dv/top/tb_hl_axi_env.f,tb_hl_axi_env,$(SEED),+SEED=$(SEED))
 	@echo "test-top-axi: Verilator, seed $(SEED)"
-	mkdir -p $(TOP_BUILD)
-	$(call VERILATOR_RUN,dv/top/tb_hl_axi_env.f,tb_hl_axi_env,$(TOP_BUILD)/axi) +SEED=$(SEED)
+	mkdir -p $(TOP_LEVEL_BUILD)
+	$(call VERILATOR_RUN,dv/top/tb_hl_axi_env.f,tb_hl_axi_env,$(TOP_LEVEL_BUILD)/axi) +SEED=$(SEED)
 
 # One top-level test under either simulator, its run checked against the model
 # $(call TOP_SIM,test,output name,extra plusargs)
-TOP_SIM = mkdir -p $(TOP_BUILD)/$(2)-sim && \
-	$(call SIM_RUN,$(TOP_TB),tb_hl_tdc,$(SEED),+TEST=$(1) +SEED=$(SEED) +OUT=$(TOP_BUILD)/$(2)-sim $(3) \
+TOP_SIM = mkdir -p $(TOP_LEVEL_BUILD)/$(2)-sim-$(SEED) && \
+	$(call SIM_RUN,$(TOP_TB),tb_hl_tdc,$(SEED),+TEST=$(1) +SEED=$(SEED) +OUT=$(TOP_LEVEL_BUILD)/$(2)-sim-$(SEED) $(3) \
 		$(call SIM_TWO_STATE,$(SEED),hl_tdc)) && \
-	python3 dv/top/check_top.py --simulator simulator $(TOP_BUILD)/$(2)-sim
+	python3 dv/top/check_top.py --simulator simulator $(TOP_LEVEL_BUILD)/$(2)-sim-$(SEED)
 
 # The Verilator build is shared by the tests, so only the first one compiles it
-TOP_VERILATE = mkdir -p $(TOP_BUILD)/$(2)-verilator && \
-	$(call VERILATOR_RUN,$(TOP_TB),tb_hl_tdc,$(TOP_VERILATOR)) +TEST=$(1) +SEED=$(SEED) \
-		+verilator+error+limit+1000 +OUT=$(TOP_BUILD)/$(2)-verilator $(3) && \
-	python3 dv/top/check_top.py --simulator Verilator $(TOP_BUILD)/$(2)-verilator
+TOP_VERILATE = mkdir -p $(TOP_LEVEL_BUILD)/$(2)-verilator-$(SEED) && \
+	$(call VERILATOR_RUN,$(TOP_TB),tb_hl_tdc,$(TOP_LEVEL_VERILATOR)) +TEST=$(1) +SEED=$(SEED) \
+		+verilator+error+limit+1000 +OUT=$(TOP_LEVEL_BUILD)/$(2)-verilator-$(SEED) $(3) && \
+	python3 dv/top/check_top.py --simulator Verilator $(TOP_LEVEL_BUILD)/$(2)-verilator-$(SEED)
 
 define TOP_TEST_RULES
 test-top-$(1): test-top-$(1)-sim test-top-$(1)-verilator
 
 test-top-$(1)-sim:
 	@echo "test-top-$(1): simulator, seed $(SEED)"
-	$$(call TOP_SIM,$(1),$(1),$(2))
+	$$(call TOP_SIM,$(1),$(1),+TARGET=test-top-$(1)-sim $(2))
 
 test-top-$(1)-verilator:
 	@echo "test-top-$(1): Verilator, seed $(SEED)"
-	$$(call TOP_VERILATE,$(1),$(1),$(2))
+	$$(call TOP_VERILATE,$(1),$(1),+TARGET=test-top-$(1)-verilator $(2))
 endef
 
 $(eval $(call TOP_TEST_RULES,main,))
@@ -64,8 +64,8 @@ test-top-stream-long: test-top-stream-long-sim test-top-stream-long-verilator
 
 test-top-stream-long-sim:
 	@echo "test-top-stream-long: simulator, seed $(SEED), $(TOP_STREAM_LONG_TAGS) tags"
-	$(call TOP_SIM,stream,stream-long,+TAGS=$(TOP_STREAM_LONG_TAGS) +TIMEOUT=4000000)
+	$(call TOP_SIM,stream,stream-long,+TARGET=test-top-stream-long-sim +TAGS=$(TOP_STREAM_LONG_TAGS) +TIMEOUT=4000000)
 
 test-top-stream-long-verilator:
 	@echo "test-top-stream-long: Verilator, seed $(SEED), $(TOP_STREAM_LONG_TAGS) tags"
-	$(call TOP_VERILATE,stream,stream-long,+TAGS=$(TOP_STREAM_LONG_TAGS) +TIMEOUT=4000000)
+	$(call TOP_VERILATE,stream,stream-long,+TARGET=test-top-stream-long-verilator +TAGS=$(TOP_STREAM_LONG_TAGS) +TIMEOUT=4000000)
