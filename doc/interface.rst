@@ -272,7 +272,10 @@ After reset both versions hold the linear table for a 16 ps tap
     v(c) = ((2c + 1) * 1030792 + 32768) >> 16
 
 with ``W = 192`` and ``G = 8``. A reset sequence writes it, because the table RAM
-has no reset. A channel accepts no edge until the sequence has finished
+has no reset. A transition at code ``c`` lies between ``c + 1`` and ``c + 2`` tap
+delays back, so the linear table reads about one tap delay plus the line's input
+skew late. A calibrated table measures from the start of code 0 and keeps the same
+constant. The channel offset removes it. A channel accepts no edge until the sequence has finished
 (``CH_STATUS.READY``), which takes fewer than 100 clocks after reset.
 
 The host writes only the inactive version, through ``TABLE_SELECT``,
@@ -558,10 +561,15 @@ Coarse counter
 A write of 1 to ``LOAD`` loads ``{LOAD_HI, LOAD_LO}`` into the coarse counter.
 If the write is accepted at edge ``n``, sample ``n + 4`` has count ``LOAD`` and the
 count goes on from there. A load is accepted only when every channel is idle and
-the merge and stream writer hold no record. Otherwise the counter is unchanged,
+the merge and stream writer hold no record, so old tags never wait behind the
+new watermarks of idle channels. Otherwise the counter is unchanged,
 ``ERROR.LOAD`` is set and the ``LOAD_ERROR`` interrupt is raised. A load does not
-change ``EPOCH`` and emits no rollover marker. The requirement of empty queues
-and merge keeps old tags from waiting behind the new watermarks of idle channels.
+change ``EPOCH`` and emits no rollover marker.
+
+The write response of an accepted load returns at least eight clocks after the
+write is accepted, once the loaded count has reached every stage that reads it.
+An apply that follows therefore cannot enable a channel on a sample whose period
+choice would mix counts from before and after the load.
 
 Resets
 ------
@@ -585,8 +593,8 @@ CHANNELS       Empties every channel pipeline, queue and count FIFO, the merge
 DMA            Stops taking records, lets the bursts already issued finish and
                takes their responses, then discards the records waiting for a
                burst and clears the head, the record numbering, the reported
-               head and the error status. The ring settings and tail register
-               are kept, and the tail is cleared to 0.
+               head and the error status. The ring base and size are kept,
+               and ``RING_TAIL`` is cleared to 0 with the head.
 TABLES         Rewrites both versions of every table with the linear table,
                sets the version of every channel to 0 and the windows to
                ``W = 192``, ``G = 8``. Channels accept no edge until it ends.

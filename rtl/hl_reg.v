@@ -158,6 +158,11 @@ module hl_reg #(
   localparam [2:0] WRITE_TABLE = 3'd3;
   localparam [2:0] WRITE_RESET = 3'd4;
   localparam [2:0] WRITE_RESPOND = 3'd5;
+  localparam [2:0] WRITE_LOAD = 3'd6;
+
+  // Hold the load response until the count copies hold only loaded counts
+  localparam integer LOAD_SETTLE = `HL_LOAD_DELAY + `HL_CHOICE_COPIES + 1;
+  localparam integer LOAD_SETTLE_WIDTH = $clog2(LOAD_SETTLE + 1);
 
   localparam [1:0] READ_DATA = 2'd0;
   localparam [1:0] READ_COUNTER = 2'd1;
@@ -205,6 +210,7 @@ module hl_reg #(
   reg  [       DATA_WIDTH-1:0] load_low_reg;
   reg  [COARSE_HIGH_WIDTH-1:0] load_high_reg;
   reg                          load_valid_reg;
+  reg  [LOAD_SETTLE_WIDTH-1:0] load_settle_reg;
   reg  [         CHANNELS-1:0] cal_select_reg;
   reg  [       ERROR_BITS-1:0] error_reg;
   reg                          dma_enable_reg;
@@ -438,6 +444,8 @@ module hl_reg #(
           write_state_next = WRITE_RESET;
         end else if (table_request) begin
           write_state_next = WRITE_TABLE;
+        end else if (load_request & load_allowed) begin
+          write_state_next = WRITE_LOAD;
         end else begin
           write_state_next = WRITE_RESPOND;
         end
@@ -454,6 +462,11 @@ module hl_reg #(
       end
       WRITE_RESET: begin
         if (reset_finished) begin
+          write_state_next = WRITE_RESPOND;
+        end
+      end
+      WRITE_LOAD: begin
+        if (load_settle_reg == {LOAD_SETTLE_WIDTH{1'b0}}) begin
           write_state_next = WRITE_RESPOND;
         end
       end
@@ -564,11 +577,17 @@ module hl_reg #(
       dma_flush_reg <= 1'b0;
       table_swap_reg <= {CHANNELS{1'b0}};
       load_valid_reg <= 1'b0;
+      load_settle_reg <= {LOAD_SETTLE_WIDTH{1'b0}};
       apply_token_reg <= 1'b0;
     end else begin
       dma_flush_reg <= write_execute & write_dma_ctrl & write_bits[DMA_CTRL_FLUSH];
       table_swap_reg <= (write_execute & write_table_swap) ? write_bits[CHANNELS-1:0] : {CHANNELS{1'b0}};
       load_valid_reg <= load_request & load_allowed;
+      if (load_request & load_allowed) begin
+        load_settle_reg <= LOAD_SETTLE[LOAD_SETTLE_WIDTH-1:0];
+      end else if (load_settle_reg != {LOAD_SETTLE_WIDTH{1'b0}}) begin
+        load_settle_reg <= load_settle_reg - 1'b1;
+      end
       apply_token_reg <= apply_request;
     end
   end
