@@ -293,6 +293,10 @@ module hl_dma #(
   wire                         issue;
   wire [    POINTER_WIDTH-1:0] issue_pointer_after;
   wire [      LEVEL_WIDTH-1:0] waiting_left;
+  wire [      LEVEL_WIDTH-1:0] waiting_arrived;
+  wire [      LEVEL_WIDTH-1:0] waiting_issued;
+  wire [      LEVEL_WIDTH-1:0] block_end_wide;
+  wire [      LEVEL_WIDTH-1:0] flush_after_block;
   wire                         oldest_restart;
   wire                         distance_inside;
   wire                         distance_near_end;
@@ -323,22 +327,25 @@ module hl_dma #(
   assign waiting_left = waiting_reg - {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, burst_count};
   assign next_block_index = issue_pointer_reg[BLOCK_BITS+BLOCK_INDEX_BITS-1:BLOCK_BITS] + 1'b1;
 
-  // Count records waiting for a burst
+  // Count records waiting for a burst, with the issue decision last
+  assign waiting_arrived = waiting_reg + stage_count;
+  assign waiting_issued = waiting_arrived - {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, burst_count};
+
   always @* begin
-    waiting_next = waiting_reg + stage_count;
-    if (issue) begin
-      waiting_next = waiting_next - {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, burst_count};
-    end
+    waiting_next = issue ? waiting_issued : waiting_arrived;
   end
 
-  // Track the records a flush command still has to write
+  // Track the records a flush command still has to write. A partial burst takes every waiting
+  // record, so only a burst to the end of its block can leave some.
+  assign block_end_wide = {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, to_block_end};
+  assign flush_after_block = (flush_records_reg > block_end_wide) ? flush_records_reg - block_end_wide
+                                                                    : {LEVEL_WIDTH{1'b0}};
+
   always @* begin
     if (flush) begin
       flush_records_next = waiting_next;
-    end else if (issue && flush_records_reg > {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, burst_count}) begin
-      flush_records_next = flush_records_reg - {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, burst_count};
     end else if (issue) begin
-      flush_records_next = {LEVEL_WIDTH{1'b0}};
+      flush_records_next = block_complete ? flush_after_block : {LEVEL_WIDTH{1'b0}};
     end else begin
       flush_records_next = flush_records_reg;
     end
