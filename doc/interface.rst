@@ -616,9 +616,11 @@ Table write and swap                   The host's order holds, because the subor
                                        waits while the freed version is in use.
 Register write and apply               A shadow write before the apply is taken by it;
                                        one after it waits for the next apply.
-Tail write and space check             The space check uses the tail of the clock
-                                       before; a tail that moves on only lets a burst
-                                       go a clock later.
+Tail write and space check             The space check uses a registered copy of
+                                       the tail, so a tail that moves on lets a
+                                       waiting burst go up to three clocks later.
+                                       The tail only moves on, so a late copy is
+                                       never unsafe.
 Soft reset and traffic                 See `Resets`_. Edges in flight are discarded by
                                        a channel reset without counts.
 Counter read and increment             See `Wide counters`_.
