@@ -167,6 +167,14 @@ a sample-offset bit ``o_l``:
 The sample ``k + 1`` candidate is found with that sample's effective window and
 table version, whether or not the polarity is dead in ``k + 1``.
 
+A candidate counts as new even when its edge already showed in an earlier sample
+that could not accept it: a dead sample, a sample of a disabled channel, a sample
+before the table is ready, or a sample discarded by a channel soft reset. With a
+calibrated window the guard rule covers the only such case that can occur. On
+the reset table, whose window covers the whole line, an edge can then be
+accepted one or two samples after its first appearance, and its time is computed
+from the sample that accepts it.
+
 A missing line takes the code, sample-offset bit and table of the first present
 line among ``l xor 1``, ``l xor 2`` and ``l xor 3``, in that order. The
 channel's missing-line counter counts each accepted edge with at least one
@@ -602,8 +610,10 @@ CALIBRATION    Aborts calibration (not built yet).
 ANALYSIS       Clears measurement, histogram and wander state (not built yet).
 =============  ==============================================================
 
-During a channel reset no sample is taken. During a DMA reset the merge holds its
-records. A soft reset does not touch the registers of the register block.
+A channel soft reset whose write is accepted at edge ``n`` discards every edge
+in the channel pipelines and sample ``n + 1``. Capture starts again with sample
+``n + 2`` with no history: no polarity is dead and no line showed a transition
+in the sample before. During a DMA reset the merge holds its records. A soft reset does not touch the registers of the register block.
 
 Where requests meet
 -------------------
