@@ -243,6 +243,24 @@ module hl_delay_line #(
     end
   endfunction
 
+  // True when no edge of the line's source lies within the bubble window of its span
+  bit quiet_level;
+
+  function automatic bit quiet(int channel, real newest, real oldest);
+    int count = cal_select[channel] ? cal_edges[channel].size() : input_edges[channel].size();
+    real edge_time;
+    quiet_level = cal_select[channel] ? cal_base[channel] : input_base[channel];
+    for (int index = count - 1; index >= 0; index--) begin
+      edge_time = cal_select[channel] ? cal_edges[channel][index].time_ps : input_edges[channel][index].time_ps;
+      if (edge_time <= oldest - BUBBLE_WINDOW) begin
+        quiet_level = cal_select[channel] ? cal_edges[channel][index].level : input_edges[channel][index].level;
+        return 1;
+      end
+      if (edge_time < newest + BUBBLE_WINDOW) return 0;
+    end
+    return 1;
+  endfunction
+
   function automatic string encode(logic [TAPS-1:0] taps);
     string text = taps[0] ? "1" : "0";
     for (int tap = 0; tap < TAPS - 1; tap++)
@@ -264,6 +282,14 @@ module hl_delay_line #(
       for (int line = 0; line < LINES; line++) begin
         automatic real top = now - skew[channel][line];
         int  index;
+
+        // Fill a line that no edge crosses at one level
+        if (quiet(channel, top, top - scale * cumulative[channel][line][TAPS-1])) begin
+          line_taps[line] = quiet_level ? '1 : '0;
+          taps_next[(channel * LINES + line) * TAPS +: TAPS] = line_taps[line];
+          continue;
+        end
+
         for (int tap = 0; tap < TAPS; tap++) begin
           automatic real at = top - scale * cumulative[channel][line][tap];
           bit  near;
@@ -276,8 +302,8 @@ module hl_delay_line #(
             bubbles++;
           end
           line_taps[line][tap] = level;
-          taps_next[(channel * LINES + line) * TAPS + tap] = level;
         end
+        taps_next[(channel * LINES + line) * TAPS +: TAPS] = line_taps[line];
         if (line_taps[line] != '0 && line_taps[line] != '1) mixed = 1;
       end
       if (mixed && log_file != 0 && origin_set) begin
