@@ -72,6 +72,7 @@ module hl_dma #(
   localparam integer OVERFLOW_PAD_WIDTH = `HL_REC_SP_CHANNEL_LSB - `HL_LOSS_COUNT_WIDTH;
   localparam integer SKID_DEPTH = 4;
   localparam integer SKID_INDEX_WIDTH = 2;
+  localparam integer HALF_POINTER_WIDTH = POINTER_WIDTH / 2;
 
   // Fixed AXI attributes
   localparam [2:0] AXI_SIZE_16_BYTES = 3'b100;
@@ -90,6 +91,24 @@ module hl_dma #(
 
   genvar block;
   integer bit_index;
+
+  // Subtract two pointers as 16-bit halves. The upper half is formed for both borrows and
+  // the lower borrow picks one, which halves the carry chain of a plain 32-bit subtract.
+  function [POINTER_WIDTH-1:0] pointer_difference;
+    input [POINTER_WIDTH-1:0] minuend;
+    input [POINTER_WIDTH-1:0] subtrahend;
+    reg [HALF_POINTER_WIDTH:0] low_difference;
+    reg [POINTER_WIDTH-HALF_POINTER_WIDTH-1:0] high_difference;
+    reg [POINTER_WIDTH-HALF_POINTER_WIDTH-1:0] high_difference_borrowed;
+    begin
+      low_difference = {1'b0, minuend[HALF_POINTER_WIDTH-1:0]} - {1'b0, subtrahend[HALF_POINTER_WIDTH-1:0]};
+      high_difference = minuend[POINTER_WIDTH-1:HALF_POINTER_WIDTH] - subtrahend[POINTER_WIDTH-1:HALF_POINTER_WIDTH];
+      high_difference_borrowed = minuend[POINTER_WIDTH-1:HALF_POINTER_WIDTH] +
+                                 ~subtrahend[POINTER_WIDTH-1:HALF_POINTER_WIDTH];
+      pointer_difference = {low_difference[HALF_POINTER_WIDTH] ? high_difference_borrowed : high_difference,
+                            low_difference[HALF_POINTER_WIDTH-1:0]};
+    end
+  endfunction
 
   // Ring geometry and free-running clock count
 
@@ -378,7 +397,7 @@ module hl_dma #(
       waiting_reg <= waiting_next;
       flush_records_reg <= flush_records_next;
       tail_reg <= ring_tail;
-      distance_reg <= issue_pointer_reg - tail_reg;
+      distance_reg <= pointer_difference(issue_pointer_reg, tail_reg);
       distance_fresh_reg <= !issue;
       room_reg <= room_next;
       room_fresh_reg <= distance_fresh_reg && !issue;
@@ -400,7 +419,7 @@ module hl_dma #(
       end else if (oldest_restart) begin
         oldest_time_reg <= now_reg;
       end
-      age_reg <= now_reg - oldest_time_reg;
+      age_reg <= pointer_difference(now_reg, oldest_time_reg);
       age_fresh_reg <= !oldest_restart && (waiting_reg != {LEVEL_WIDTH{1'b0}});
       expired_reg <= !oldest_restart && age_fresh_reg && (flush_timeout != {POINTER_WIDTH{1'b0}}) &&
                      (age_reg >= flush_timeout);
