@@ -284,6 +284,8 @@ module hl_dma #(
 
   reg  [    POINTER_WIDTH-1:0] issue_pointer_reg;
   reg  [POINTER_WIDTH-BLOCK_BITS-1:0] issue_block_after_reg;
+  reg  [BURST_COUNT_WIDTH-1:0] to_block_end_reg;
+  reg  [BURST_COUNT_WIDTH-1:0] to_block_end_next;
   reg  [      LEVEL_WIDTH-1:0] waiting_reg;
   reg  [      LEVEL_WIDTH-1:0] waiting_next;
   reg  [      LEVEL_WIDTH-1:0] flush_records_reg;
@@ -302,19 +304,20 @@ module hl_dma #(
   reg                          age_fresh_reg;
   reg                          expired_reg;
   wire [       BLOCK_BITS-1:0] issue_offset;
-  wire [BURST_COUNT_WIDTH-1:0] to_block_end;
+  wire [      LEVEL_WIDTH-1:0] block_end_wide;
   wire                         block_complete;
+  wire                         block_overrun;
   wire [BURST_COUNT_WIDTH-1:0] burst_count;
+  wire                         burst_fits;
+  wire [       BLOCK_BITS-1:0] partial_end_offset;
   wire [       BLOCK_BITS-1:0] burst_end_offset;
   wire [ BEAT_INDEX_WIDTH-1:0] burst_last_beat;
   wire                         burst_wanted;
   wire                         burst_allowed;
   wire                         issue;
   wire [    POINTER_WIDTH-1:0] issue_pointer_after;
-  wire [      LEVEL_WIDTH-1:0] waiting_left;
   wire [      LEVEL_WIDTH-1:0] waiting_arrived;
   wire [      LEVEL_WIDTH-1:0] waiting_issued;
-  wire [      LEVEL_WIDTH-1:0] block_end_wide;
   wire [      LEVEL_WIDTH-1:0] flush_after_block;
   wire                         oldest_restart;
   wire                         distance_inside;
@@ -326,10 +329,12 @@ module hl_dma #(
 
   // Choose the burst: the rest of the block when it is complete, else every waiting record
   assign issue_offset = issue_pointer_reg[BLOCK_BITS-1:0];
-  assign to_block_end = FULL_BURST - {1'b0, issue_offset};
-  assign block_complete = waiting_reg >= {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, to_block_end};
-  assign burst_count = block_complete ? to_block_end : waiting_reg[BURST_COUNT_WIDTH-1:0];
-  assign burst_end_offset = issue_offset + burst_count[BLOCK_BITS-1:0];
+  assign block_end_wide = {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, to_block_end_reg};
+  assign block_complete = waiting_reg >= block_end_wide;
+  assign block_overrun = waiting_reg > block_end_wide;
+  assign burst_count = block_complete ? to_block_end_reg : waiting_reg[BURST_COUNT_WIDTH-1:0];
+  assign partial_end_offset = issue_offset + waiting_reg[BLOCK_BITS-1:0];
+  assign burst_end_offset = block_complete ? {BLOCK_BITS{1'b0}} : partial_end_offset;
   assign burst_last_beat = burst_end_offset[BLOCK_BITS-1:1] - {{(BEAT_INDEX_WIDTH - 1) {1'b0}}, burst_end_offset[0] == 1'b0};
 
   assign burst_wanted = block_complete ||
@@ -338,17 +343,21 @@ module hl_dma #(
   // Issue only with the room computed from the current issue pointer, and not behind an error response
   assign burst_allowed = enable && !stopped_reg && !error_arriving && !resetting_reg && !awvalid_reg &&
                          room_fresh_reg &&
-                         (outstanding_reg != OUTSTANDING_MAX) && (burst_count <= room_reg);
+                         (outstanding_reg != OUTSTANDING_MAX) && burst_fits;
   assign issue = burst_wanted && burst_allowed;
+
+  // Compare both burst lengths with the room, then pick by the block end. A partial burst
+  // is shorter than the rest of its block, so its count fits the narrow width.
+  assign burst_fits = block_complete ? (to_block_end_reg <= room_reg) : (waiting_reg[BURST_COUNT_WIDTH-1:0] <= room_reg);
 
   assign issue_pointer_after = block_complete ? {issue_block_after_reg, {BLOCK_BITS{1'b0}}}
                                               : {issue_pointer_reg[POINTER_WIDTH-1:BLOCK_BITS], burst_end_offset};
-  assign waiting_left = waiting_reg - {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, burst_count};
-  assign next_block_index = issue_pointer_reg[BLOCK_BITS+BLOCK_INDEX_BITS-1:BLOCK_BITS] + 1'b1;
+  assign next_block_index = issue_block_after_reg[BLOCK_INDEX_BITS-1:0];
 
-  // Count records waiting for a burst, with the issue decision last
+  // Count records waiting for a burst, with the issue decision last. A partial burst takes
+  // every waiting record, so only the staged ones are left after it.
   assign waiting_arrived = waiting_reg + stage_count;
-  assign waiting_issued = waiting_arrived - {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, burst_count};
+  assign waiting_issued = block_complete ? waiting_arrived - block_end_wide : stage_count;
 
   always @* begin
     waiting_next = issue ? waiting_issued : waiting_arrived;
@@ -356,7 +365,6 @@ module hl_dma #(
 
   // Track the records a flush command still has to write. A partial burst takes every waiting
   // record, so only a burst to the end of its block can leave some.
-  assign block_end_wide = {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, to_block_end};
   assign flush_after_block = (flush_records_reg > block_end_wide) ? flush_records_reg - block_end_wide
                                                                     : {LEVEL_WIDTH{1'b0}};
 
@@ -367,6 +375,17 @@ module hl_dma #(
       flush_records_next = block_complete ? flush_after_block : {LEVEL_WIDTH{1'b0}};
     end else begin
       flush_records_next = flush_records_reg;
+    end
+  end
+
+  // Keep the records left in the block in step with the issue pointer
+  always @* begin
+    if (!issue) begin
+      to_block_end_next = to_block_end_reg;
+    end else if (block_complete) begin
+      to_block_end_next = FULL_BURST;
+    end else begin
+      to_block_end_next = to_block_end_reg - waiting_reg[BURST_COUNT_WIDTH-1:0];
     end
   end
 
@@ -382,6 +401,7 @@ module hl_dma #(
     if (!rst_n || reset_finish) begin
       issue_pointer_reg <= {POINTER_WIDTH{1'b0}};
       issue_block_after_reg <= {{(POINTER_WIDTH - BLOCK_BITS - 1) {1'b0}}, 1'b1};
+      to_block_end_reg <= FULL_BURST;
       waiting_reg <= {LEVEL_WIDTH{1'b0}};
       flush_records_reg <= {LEVEL_WIDTH{1'b0}};
       distance_fresh_reg <= 1'b0;
@@ -394,6 +414,7 @@ module hl_dma #(
         issue_pointer_reg <= issue_pointer_after;
       end
       issue_block_after_reg <= issue_pointer_reg[POINTER_WIDTH-1:BLOCK_BITS] + 1'b1;
+      to_block_end_reg <= to_block_end_next;
       waiting_reg <= waiting_next;
       flush_records_reg <= flush_records_next;
       tail_reg <= ring_tail;
@@ -414,7 +435,7 @@ module hl_dma #(
       age_fresh_reg <= 1'b0;
       expired_reg <= 1'b0;
     end else begin
-      if (issue && waiting_left != {LEVEL_WIDTH{1'b0}}) begin
+      if (issue && block_overrun) begin
         oldest_time_reg <= block_time_reg[next_block_index];
       end else if (oldest_restart) begin
         oldest_time_reg <= now_reg;

@@ -228,6 +228,7 @@ module hl_dma_formal #(
       assert (issued - ring_head == unacknowledged);
       assert (!u_dut.distance_fresh_reg ||
               u_dut.issue_block_after_reg == issued[31:$clog2(BLOCK_RECORDS)] + 1'b1);
+      assert (32'(u_dut.to_block_end_reg) == BLOCK_RECORDS - 32'(issued[$clog2(BLOCK_RECORDS)-1:0]));
       for (int index = 0; index < MAX_BURSTS; index++) begin
         if (index < int'(u_dut.outstanding_reg)) begin
           assert (listed_count(index) != 32'd0 && listed_count(index) <= BLOCK_RECORDS);
