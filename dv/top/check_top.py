@@ -652,6 +652,16 @@ def check_segment(index, segment, predicted, observed, overflows, ring_order, ev
                 early = True
         reported_total[channel] = reported
         lost_total[channel] = len(missing)
+
+        # Drops after the channel's last tag can only be reported by a tagless entry
+        if missing and own and missing[-1] is own[-1]:
+            last = [kind for _, kind, item in sequence
+                    if (kind == "overflow" and item[0] == channel) or (kind == "tag" and item.channel == channel)]
+            if not last or last[-1] != "overflow":
+                report.error("loss", f"{name}: channel {channel} dropped its last tags and no overflow record follows "
+                             "its last tag")
+            else:
+                report.note(f"{name}: channel {channel} reports its final drops in a tagless entry")
         dropped_samples[channel] = [entry.sample for entry in missing]
         if mode == "exact" and reported != len(missing):
             report.error("loss", f"{name}: channel {channel} lost {len(missing)} tags, overflow records report {reported}")
