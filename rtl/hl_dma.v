@@ -708,48 +708,16 @@ module hl_dma #(
 
   // Interrupt moderation
 
-  reg  [POINTER_WIDTH-1:0] reported_reg;
-  reg  [POINTER_WIDTH-1:0] unreported_reg;
-  reg                      unreported_fresh_reg;
-  reg                      differs_reg;
-  reg  [POINTER_WIDTH-1:0] differ_clocks_reg;
-  reg                      threshold_event_reg;
-  reg                      timer_event_reg;
-  wire                     threshold_hit;
-  wire                     timer_hit;
-  wire                     report;
-
-  assign threshold_hit = unreported_fresh_reg && (irq_threshold != {POINTER_WIDTH{1'b0}}) &&
-                         (unreported_reg >= irq_threshold);
-  assign timer_hit = unreported_fresh_reg && differs_reg && (irq_timer != {POINTER_WIDTH{1'b0}}) &&
-                     (differ_clocks_reg >= irq_timer);
-  assign report = threshold_hit || timer_hit;
-
-  always @(posedge clk) begin
-    if (!rst_n || reset_finish) begin
-      reported_reg <= {POINTER_WIDTH{1'b0}};
-      unreported_reg <= {POINTER_WIDTH{1'b0}};
-      unreported_fresh_reg <= 1'b0;
-      differs_reg <= 1'b0;
-      differ_clocks_reg <= {POINTER_WIDTH{1'b0}};
-      threshold_event_reg <= 1'b0;
-      timer_event_reg <= 1'b0;
-    end else begin
-      if (report) begin
-        reported_reg <= head_reg;
-      end
-      unreported_reg <= head_reg - reported_reg;
-      unreported_fresh_reg <= !report;
-      differs_reg <= head_reg != reported_reg;
-      if (report || !differs_reg || !unreported_fresh_reg) begin
-        differ_clocks_reg <= {POINTER_WIDTH{1'b0}};
-      end else begin
-        differ_clocks_reg <= differ_clocks_reg + 1'b1;
-      end
-      threshold_event_reg <= threshold_hit;
-      timer_event_reg <= timer_hit;
-    end
-  end
+  hl_dma_irq u_irq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (reset_finish),
+      .head           (head_reg),
+      .irq_threshold  (irq_threshold),
+      .irq_timer      (irq_timer),
+      .threshold_event(threshold_event),
+      .timer_event    (timer_event)
+  );
 
   // Soft reset: drain issued bursts, then clear
 
@@ -775,8 +743,6 @@ module hl_dma #(
   assign outstanding_none = outstanding_reg == {OUTSTANDING_WIDTH{1'b0}};
   assign empty = (waiting_reg == {LEVEL_WIDTH{1'b0}}) && !stage_valid_reg;
   assign error_address = error_address_reg;
-  assign threshold_event = threshold_event_reg;
-  assign timer_event = timer_event_reg;
   assign error_event = error_event_reg;
 
 endmodule

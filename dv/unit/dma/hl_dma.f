@@ -1,3 +1,4 @@
 +incdir+rtl/include
 rtl/hl_ram_1r1w.v
+rtl/hl_dma_irq.v
 rtl/hl_dma.v
