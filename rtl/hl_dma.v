@@ -649,6 +649,10 @@ module hl_dma #(
   reg  [`HL_AXI_ADDR_WIDTH-1:0] error_address_reg;
   reg                          error_event_reg;
   wire                         response_okay;
+  wire [BURST_COUNT_WIDTH-1:0] response_count;
+  wire [ HALF_POINTER_WIDTH:0] head_low_sum;
+  wire [POINTER_WIDTH-HALF_POINTER_WIDTH-1:0] head_high_up;
+  wire [    POINTER_WIDTH-1:0] head_after;
 
   assign response_taken = response_valid_reg;
   assign response_okay = !response_code_reg[1];
@@ -675,6 +679,15 @@ module hl_dma #(
     end
   end
 
+  // Add the answered burst to the head in two halves. The upper half is incremented from the
+  // register alongside, so the lower carry only selects it.
+  assign response_count = burst_list_reg[list_response_reg];
+  assign head_low_sum = {1'b0, head_reg[HALF_POINTER_WIDTH-1:0]} +
+                        {{(HALF_POINTER_WIDTH + 1 - BURST_COUNT_WIDTH) {1'b0}}, response_count};
+  assign head_high_up = head_reg[POINTER_WIDTH-1:HALF_POINTER_WIDTH] + 1'b1;
+  assign head_after = {head_low_sum[HALF_POINTER_WIDTH] ? head_high_up : head_reg[POINTER_WIDTH-1:HALF_POINTER_WIDTH],
+                       head_low_sum[HALF_POINTER_WIDTH-1:0]};
+
   // Advance the head over good bursts until the first failure
   always @(posedge clk) begin
     if (!rst_n || reset_finish) begin
@@ -687,7 +700,7 @@ module hl_dma #(
       error_event_reg <= 1'b0;
       if (response_taken && !stopped_reg) begin
         if (response_okay) begin
-          head_reg <= head_reg + {{(POINTER_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, burst_list_reg[list_response_reg]};
+          head_reg <= head_after;
         end else begin
           stopped_reg <= 1'b1;
           error_response_reg <= response_code_reg;
