@@ -67,11 +67,8 @@ module hl_dma #(
   localparam integer BURST_INDEX_WIDTH = $clog2(MAX_BURSTS);
   localparam integer OUTSTANDING_WIDTH = BURST_INDEX_WIDTH + 1;
   localparam integer BYTE_SHIFT = 3;
-  localparam integer HALF_STRB_WIDTH = `HL_AXI_STRB_WIDTH / 2;
   localparam integer BEAT_INDEX_WIDTH = BLOCK_BITS - 1;
   localparam integer OVERFLOW_PAD_WIDTH = `HL_REC_SP_CHANNEL_LSB - `HL_LOSS_COUNT_WIDTH;
-  localparam integer SKID_DEPTH = 4;
-  localparam integer SKID_INDEX_WIDTH = 2;
   localparam integer HALF_POINTER_WIDTH = POINTER_WIDTH / 2;
 
   // Fixed AXI attributes
@@ -85,9 +82,6 @@ module hl_dma #(
   localparam [OUTSTANDING_WIDTH-1:0] OUTSTANDING_MAX = MAX_BURSTS[OUTSTANDING_WIDTH-1:0];
   localparam [LEVEL_WIDTH-1:0] LEVEL_ONE = 1;
   localparam [LEVEL_WIDTH-1:0] LEVEL_TWO = 2;
-  localparam [BURST_COUNT_WIDTH-1:0] COUNT_ONE = 1;
-  localparam [BURST_COUNT_WIDTH-1:0] COUNT_TWO = 2;
-  localparam [SKID_INDEX_WIDTH:0] SKID_FULL = SKID_DEPTH[SKID_INDEX_WIDTH:0];
 
   genvar block;
   integer bit_index;
@@ -517,100 +511,33 @@ module hl_dma #(
 
   // Write data engine
 
-  reg                          data_active_reg;
-  reg  [BURST_COUNT_WIDTH-1:0] data_left_reg;
-  reg  [   POSITION_WIDTH-1:0] read_position_reg;
-  reg                          read_valid_reg;
-  reg                          read_low_reg;
-  reg                          read_high_reg;
-  reg                          read_last_reg;
-  reg  [   SKID_INDEX_WIDTH:0] skid_count_reg;
-  reg  [ SKID_INDEX_WIDTH-1:0] skid_write_reg;
-  reg  [ SKID_INDEX_WIDTH-1:0] skid_read_reg;
-  reg  [`HL_AXI_DATA_WIDTH-1:0] skid_data_reg[0:SKID_DEPTH-1];
-  reg  [`HL_AXI_STRB_WIDTH-1:0] skid_strb_reg[0:SKID_DEPTH-1];
-  reg  [   SKID_DEPTH-1:0] skid_last_reg;
-  wire [BURST_COUNT_WIDTH-1:0] beat_left;
-  wire                         beat_available;
-  wire                         beat_credit;
-  wire                         beat_odd;
-  wire                         beat_pair;
-  wire                         beat_last;
+  wire                         data_burst_pending;
+  wire [BURST_COUNT_WIDTH-1:0] data_burst_count;
   wire [BURST_COUNT_WIDTH-1:0] beat_records;
-  wire                         w_fire;
-  wire [   SKID_INDEX_WIDTH:0] skid_in_flight;
 
-  assign beat_left = data_active_reg ? data_left_reg : burst_list_reg[list_data_reg];
-  assign beat_available = data_active_reg || (data_pending_reg != {OUTSTANDING_WIDTH{1'b0}});
-  assign skid_in_flight = skid_count_reg + {{SKID_INDEX_WIDTH{1'b0}}, read_valid_reg};
-  assign beat_credit = skid_in_flight != SKID_FULL;
-  assign read_enable = beat_available && beat_credit;
-  assign data_start = read_enable && !data_active_reg;
+  assign data_burst_pending = data_pending_reg != {OUTSTANDING_WIDTH{1'b0}};
+  assign data_burst_count = burst_list_reg[list_data_reg];
 
-  // Split the beat: a burst that starts on an odd record has its high half only
-  assign beat_odd = read_position_reg[0];
-  assign beat_pair = !beat_odd && (beat_left > COUNT_ONE);
-  assign beat_records = beat_pair ? COUNT_TWO : COUNT_ONE;
-  assign beat_last = beat_left == beat_records;
-  assign read_addr = read_position_reg[POSITION_WIDTH-1:1];
-
-  always @(posedge clk) begin
-    if (!rst_n || reset_finish) begin
-      data_active_reg <= 1'b0;
-      data_left_reg <= {BURST_COUNT_WIDTH{1'b0}};
-      read_position_reg <= {POSITION_WIDTH{1'b0}};
-      read_valid_reg <= 1'b0;
-    end else begin
-      if (read_enable) begin
-        data_active_reg <= !beat_last;
-        data_left_reg <= beat_left - beat_records;
-        read_position_reg <= read_position_reg + {{(POSITION_WIDTH - 2) {1'b0}}, beat_pair, !beat_pair};
-      end
-      read_valid_reg <= read_enable;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (read_enable) begin
-      read_low_reg <= !beat_odd;
-      read_high_reg <= beat_odd || beat_pair;
-      read_last_reg <= beat_last;
-    end
-  end
-
-  // Queue beats for the W channel, zeroing the unused half
-  assign w_fire = m_axi_wvalid && m_axi_wready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      skid_count_reg <= {(SKID_INDEX_WIDTH + 1) {1'b0}};
-      skid_write_reg <= {SKID_INDEX_WIDTH{1'b0}};
-      skid_read_reg <= {SKID_INDEX_WIDTH{1'b0}};
-    end else begin
-      if (read_valid_reg) begin
-        skid_write_reg <= skid_write_reg + 1'b1;
-      end
-      if (w_fire) begin
-        skid_read_reg <= skid_read_reg + 1'b1;
-      end
-      skid_count_reg <= skid_in_flight - {{SKID_INDEX_WIDTH{1'b0}}, w_fire};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (read_valid_reg) begin
-      skid_data_reg[skid_write_reg] <= {
-        read_high_reg ? high_read_data : {RECORD_WIDTH{1'b0}}, read_low_reg ? low_read_data : {RECORD_WIDTH{1'b0}}
-      };
-      skid_strb_reg[skid_write_reg] <= {{HALF_STRB_WIDTH{read_high_reg}}, {HALF_STRB_WIDTH{read_low_reg}}};
-      skid_last_reg[skid_write_reg] <= read_last_reg;
-    end
-  end
-
-  assign m_axi_wvalid = skid_count_reg != {(SKID_INDEX_WIDTH + 1) {1'b0}};
-  assign m_axi_wdata = skid_data_reg[skid_read_reg];
-  assign m_axi_wstrb = skid_strb_reg[skid_read_reg];
-  assign m_axi_wlast = skid_last_reg[skid_read_reg];
+  hl_dma_data #(
+      .BUFFER_BLOCKS(BUFFER_BLOCKS)
+  ) u_data (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (reset_finish),
+      .burst_pending (data_burst_pending),
+      .burst_count   (data_burst_count),
+      .burst_start   (data_start),
+      .read_enable   (read_enable),
+      .read_addr     (read_addr),
+      .read_records  (beat_records),
+      .low_read_data (low_read_data),
+      .high_read_data(high_read_data),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast)
+  );
 
   // Buffer level and input ready
 

@@ -16,6 +16,7 @@ rtl/hl_chq.v
 rtl/hl_channel.v
 rtl/hl_mrg_node.v
 rtl/hl_mrg.v
+rtl/hl_dma_data.v
 rtl/hl_dma_irq.v
 rtl/hl_dma.v
 rtl/hl_reg_channel.v
