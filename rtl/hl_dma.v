@@ -481,6 +481,12 @@ module hl_dma #(
   reg  [OUTSTANDING_WIDTH-1:0] data_pending_reg;
   wire                         data_start;
   wire                         response_taken;
+  wire [OUTSTANDING_WIDTH-1:0] data_pending_up;
+  wire [OUTSTANDING_WIDTH-1:0] data_pending_down;
+
+  // Form both counts ahead so the issue decision only selects
+  assign data_pending_up = data_pending_reg + 1'b1;
+  assign data_pending_down = data_pending_reg - 1'b1;
 
   always @(posedge clk) begin
     if (issue) begin
@@ -504,8 +510,11 @@ module hl_dma #(
       if (response_taken) begin
         list_response_reg <= list_response_reg + 1'b1;
       end
-      data_pending_reg <= data_pending_reg + {{(OUTSTANDING_WIDTH - 1) {1'b0}}, issue} -
-                          {{(OUTSTANDING_WIDTH - 1) {1'b0}}, data_start};
+      if (issue && !data_start) begin
+        data_pending_reg <= data_pending_up;
+      end else if (!issue && data_start) begin
+        data_pending_reg <= data_pending_down;
+      end
     end
   end
 
@@ -580,6 +589,8 @@ module hl_dma #(
   wire [ HALF_POINTER_WIDTH:0] head_low_sum;
   wire [POINTER_WIDTH-HALF_POINTER_WIDTH-1:0] head_high_up;
   wire [    POINTER_WIDTH-1:0] head_after;
+  wire [OUTSTANDING_WIDTH-1:0] outstanding_up;
+  wire [OUTSTANDING_WIDTH-1:0] outstanding_down;
 
   assign response_taken = response_valid_reg;
   assign response_okay = !response_code_reg[1];
@@ -597,12 +608,19 @@ module hl_dma #(
     end
   end
 
+  // Count outstanding bursts, with both counts formed ahead of the issue decision
+  assign outstanding_up = outstanding_reg + 1'b1;
+  assign outstanding_down = outstanding_reg - 1'b1;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       outstanding_reg <= {OUTSTANDING_WIDTH{1'b0}};
     end else begin
-      outstanding_reg <= outstanding_reg + {{(OUTSTANDING_WIDTH - 1) {1'b0}}, issue} -
-                         {{(OUTSTANDING_WIDTH - 1) {1'b0}}, response_taken};
+      if (issue && !response_taken) begin
+        outstanding_reg <= outstanding_up;
+      end else if (!issue && response_taken) begin
+        outstanding_reg <= outstanding_down;
+      end
     end
   end
 
