@@ -342,8 +342,11 @@ module hl_dma #(
 
   // Compare both burst lengths with the room, then pick by the block end. A partial burst
   // is shorter than the rest of its block, so its count fits the narrow width.
-  assign burst_fits = block_complete ? (to_block_end_reg <= room_reg) : (waiting_reg[BURST_COUNT_WIDTH-1:0] <= room_reg);
+  assign burst_fits = block_complete ? (to_block_end_reg <= room_reg)
+                                     : (waiting_reg[BURST_COUNT_WIDTH-1:0] <= room_reg);
 
+  // Take the next block from its register. It is current whenever a burst can issue, because
+  // room_fresh_reg stays low for two clocks after each issue.
   assign issue_pointer_after = block_complete ? {issue_block_after_reg, {BLOCK_BITS{1'b0}}}
                                               : {issue_pointer_reg[POINTER_WIDTH-1:BLOCK_BITS], burst_end_offset};
   assign next_block_index = issue_block_after_reg[BLOCK_INDEX_BITS-1:0];
