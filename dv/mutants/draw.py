@@ -27,6 +27,8 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|enable|full|empty|pop|push|flush|dead|busy|token|select)\b")
+# Reset branches and constant loads make weak faults, so they are not drawn
+CONSTANT_LOAD = re.compile(r"<=\s*(\{[^{}]*\{\s*1'b[01]\s*\}\}|\d*'[bdh][0-9a-fA-F_]+|\d+)\s*;")
 SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|parameter|localparam|wire\s*\[|reg\s*\[|wire\s+\w+;|reg\s+\w+;|end|begin|\)|\(|$)")
 
 
@@ -34,6 +36,8 @@ def candidate_lines(path):
     rows = []
     for number, text in enumerate(path.read_text().splitlines(), start=1):
         if SKIP.match(text) or "<=" not in text and "=" not in text and "if" not in text:
+            continue
+        if "rst_n" in text or CONSTANT_LOAD.search(text):
             continue
         for old, new in OPERATORS:
             index = text.find(old)
@@ -63,7 +67,7 @@ def shuf(lines, count, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", action="append", required=True,
-                        help="unit=test target=file[,file...]")
+                        help="unit:test:top:drawn files:other files of the unit's build")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", required=True)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -71,11 +75,13 @@ def main():
     args = parser.parse_args()
 
     pool = {"control": [], "data": []}
+    builds = {}
     for spec in args.unit:
-        unit, target, files = spec.split("=", 2)
-        for name in files.split(","):
+        unit, target, top, drawn, others = spec.split(":")
+        builds[unit] = (top, ",".join(name for name in drawn.split(",") + others.split(",") if name))
+        for name in drawn.split(","):
             path = pathlib.Path(name)
-            for number, text, mutated, kind in candidate_lines(path):
+            for number, _, _, kind in candidate_lines(path):
                 pool[kind].append(f"{unit}\t{target}\t{name}\t{number}\t{kind}")
 
     # Draw half in control logic, half in data path
@@ -90,14 +96,15 @@ def main():
     new_table = not table.exists()
     with table.open("a") as handle:
         if new_table:
-            handle.write("id\tunit\ttest\tfile\tline\tkind\told\tnew\n")
+            handle.write("id\tunit\ttest\ttop\tfiles\tfile\tline\tkind\told\tnew\twaiver\n")
         for offset, row in enumerate(sorted(drawn)):
             unit, target, name, number, kind = row.split("\t")
             old_text, new_text = next((old, new) for line, old, new, _ in candidate_lines(pathlib.Path(name))
                                       if line == int(number))
+            top, files = builds[unit]
             handle.write("\t".join([
-                f"M{args.first_id + offset:02d}", unit, target, name, number, kind,
-                old_text.strip(), new_text.strip(),
+                f"M{args.first_id + offset:02d}", unit, target, top, files, name, number, kind,
+                old_text.strip(), new_text.strip(), "",
             ]) + "\n")
             print(f"drew {name}:{number} ({kind}) {old_text.strip()}")
     return 0

@@ -2,6 +2,8 @@
 """Apply each mutant of the table to a copy of the tree and run its test."""
 
 import argparse
+import concurrent.futures
+import os
 import csv
 import pathlib
 import shutil
@@ -23,6 +25,52 @@ def copy_tree(destination):
         shutil.copy2(source, target)
 
 
+def run_one(row, args):
+    identifier = row["id"]
+    waiver = row.get("waiver", "").strip()
+
+    # Find the drawn line, following it if edits above it moved it
+    path = pathlib.Path(row["file"])
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return identifier, "error", f"ERROR {identifier}: {row['file']} no longer has the line '{row['old']}'"
+        number = matches[0]
+
+    # Apply the fault to a copy
+    work = pathlib.Path(args.work) / identifier
+    copy_tree(work)
+    mutated = work / row["file"]
+    text = mutated.read_text().splitlines()
+    text[number - 1] = text[number - 1].replace(row["old"], row["new"], 1)
+    mutated.write_text("\n".join(text) + "\n")
+
+    # Check that the mutant builds
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Irtl/include",
+                           "--top-module", row["top"]] + row["files"].split(","),
+                          cwd=work, capture_output=True, text=True)
+    if lint.returncode != 0:
+        return identifier, "error", f"ERROR {identifier}: the mutant does not build"
+
+    # Run the catching test
+    log = work / "mutant.log"
+    try:
+        with log.open("w") as output:
+            result = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=work,
+                                    stdout=output, stderr=subprocess.STDOUT, timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return identifier, "error", f"ERROR {identifier}: wall-clock time-out, which is not a kill"
+
+    place = f"{row['file']}:{number}"
+    if result.returncode != 0:
+        return identifier, "killed", f"KILLED {identifier} {place} by {row['test']}"
+    if waiver:
+        return identifier, "killed", f"WAIVED {identifier} {place}: {waiver}"
+    return identifier, "survived", f"SURVIVED {identifier} {place}: {row['old']} -> {row['new']}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -30,6 +78,7 @@ def main():
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*", default=None)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
     units = set()
@@ -41,68 +90,21 @@ def main():
     with open(args.table, newline="") as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
 
-    killed, survived, errors, skipped = [], [], [], []
+    selected = []
+    skipped = []
     for row in rows:
-        identifier = row["id"]
-        if args.only and identifier not in args.only:
+        if args.only and row["id"] not in args.only:
             continue
         if row["unit"] not in units:
-            skipped.append(identifier)
+            skipped.append(row["id"])
             continue
-        waiver = row.get("waiver", "").strip()
+        selected.append(row)
 
-        # Check the drawn line is still there
-        path = pathlib.Path(row["file"])
-        lines = path.read_text().splitlines()
-        number = int(row["line"])
-        if number > len(lines) or lines[number - 1].strip() != row["old"]:
-            # Follow the line if edits above it moved it
-            matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-            if len(matches) != 1:
-                print(f"ERROR {identifier}: {row['file']} no longer has the line '{row['old']}'")
-                errors.append(identifier)
-                continue
-            number = matches[0]
-
-        # Apply the fault to a copy
-        work = pathlib.Path(args.work) / identifier
-        copy_tree(work)
-        mutated = work / row["file"]
-        text = mutated.read_text().splitlines()
-        text[number - 1] = text[number - 1].replace(row["old"], row["new"], 1)
-        mutated.write_text("\n".join(text) + "\n")
-
-        # Check that the mutant builds
-        lint = subprocess.run(["make", "--no-print-directory", "lint-full"], cwd=work,
-                              capture_output=True, text=True)
-        if lint.returncode != 0:
-            print(f"ERROR {identifier}: the mutant does not build")
-            errors.append(identifier)
-            continue
-
-        # Run the catching test
-        print(f"RUN  {identifier} {row['file']}:{number} with {row['test']}", flush=True)
-        log = work / "mutant.log"
-        try:
-            with log.open("w") as output:
-                result = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=work,
-                                        stdout=output, stderr=subprocess.STDOUT,
-                                        timeout=args.timeout)
-            status = result.returncode
-        except subprocess.TimeoutExpired:
-            print(f"ERROR {identifier}: wall-clock time-out, which is not a kill")
-            errors.append(identifier)
-            continue
-
-        if status != 0:
-            print(f"KILLED {identifier}")
-            killed.append(identifier)
-        elif waiver:
-            print(f"WAIVED {identifier}: {waiver}")
-            killed.append(identifier)
-        else:
-            print(f"SURVIVED {identifier}: {row['old']} -> {row['new']}")
-            survived.append(identifier)
+    killed, survived, errors = [], [], []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for identifier, outcome, message in pool.map(lambda row: run_one(row, args), selected):
+            print(message, flush=True)
+            {"killed": killed, "survived": survived, "error": errors}[outcome].append(identifier)
 
     print()
     print(f"mutants not yet in CI: {' '.join(skipped) if skipped else 'none'}")
@@ -111,7 +113,7 @@ def main():
     if survived:
         print(f"survivors: {' '.join(survived)}")
     print(f"{len(killed)} passed, {len(survived) + len(errors)} failed")
-    if not killed and not survived and not errors:
+    if not selected:
         print("no mutant ran", file=sys.stderr)
         return 1
     return 1 if survived or errors else 0
