@@ -149,7 +149,6 @@ module tb_hl_mrg;
   logic                 out_fire;
   mrec_t                out_captured;
   logic                 flush_captured;
-  longint               last_out_cycle;
   longint               first_out_cycle;
 
   // Stimulus controls
@@ -247,7 +246,6 @@ module tb_hl_mrg;
       previous_time  = expected.key_time;
       outputs++;
       if (first_out_cycle < 0) first_out_cycle = cycle;
-      last_out_cycle = cycle;
     end
 
     for (int source = 0; source < INPUTS; source++) begin
