@@ -1,0 +1,5 @@
+# Proofs
+
+.PHONY: formal
+
+formal: formal-coarse formal-merge formal-dma
