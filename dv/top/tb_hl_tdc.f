@@ -2,6 +2,15 @@
 rtl/hl_tdc.f
 -f
 dv/sim_models.f
+dv/bind/hl_cap_checker.sv
+dv/bind/hl_crs_checker.sv
+dv/bind/hl_fin_checker.sv
+dv/bind/hl_chq_checker.sv
+dv/bind/hl_mrg_checker.sv
+dv/bind/hl_dma_checker.sv
+dv/bind/hl_dma_bind.sv
+dv/bind/hl_reg_checker.sv
+dv/bind/hl_reg_bind.sv
 dv/top/hl_delay_line.sv
 dv/top/hl_axil_host.sv
 dv/top/hl_axi_memory.sv
