@@ -313,7 +313,10 @@ module hl_dma #(
   wire [      LEVEL_WIDTH-1:0] waiting_arrived;
   wire [      LEVEL_WIDTH-1:0] waiting_issued;
   wire [      LEVEL_WIDTH-1:0] flush_after_block;
+  wire                         oldest_start;
   wire                         oldest_restart;
+  wire [    POINTER_WIDTH-1:0] oldest_time_issued;
+  wire [    POINTER_WIDTH-1:0] oldest_time_held;
   wire                         distance_inside;
   wire                         distance_near_end;
   wire [BURST_COUNT_WIDTH-1:0] room_next;
@@ -422,8 +425,12 @@ module hl_dma #(
     end
   end
 
-  // Age of the oldest waiting record, which restarts when a burst takes it
-  assign oldest_restart = issue || ((waiting_reg == {LEVEL_WIDTH{1'b0}}) && stage_valid_reg);
+  // Age of the oldest waiting record, which restarts when a burst takes it. The next oldest
+  // time is formed for both outcomes, so the issue decision drives only the last select.
+  assign oldest_start = (waiting_reg == {LEVEL_WIDTH{1'b0}}) && stage_valid_reg;
+  assign oldest_restart = issue || oldest_start;
+  assign oldest_time_issued = block_overrun ? block_time_reg[next_block_index] : now_reg;
+  assign oldest_time_held = oldest_start ? now_reg : oldest_time_reg;
 
   always @(posedge clk) begin
     if (!rst_n || reset_finish) begin
@@ -432,11 +439,7 @@ module hl_dma #(
       age_fresh_reg <= 1'b0;
       expired_reg <= 1'b0;
     end else begin
-      if (issue && block_overrun) begin
-        oldest_time_reg <= block_time_reg[next_block_index];
-      end else if (oldest_restart) begin
-        oldest_time_reg <= now_reg;
-      end
+      oldest_time_reg <= issue ? oldest_time_issued : oldest_time_held;
       age_reg <= pointer_difference(now_reg, oldest_time_reg);
       age_fresh_reg <= !oldest_restart && (waiting_reg != {LEVEL_WIDTH{1'b0}});
       expired_reg <= !oldest_restart && age_fresh_reg && (flush_timeout != {POINTER_WIDTH{1'b0}}) &&
