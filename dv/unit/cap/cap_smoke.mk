@@ -16,10 +16,16 @@ test-cap-smoke-verilator:
 	mkdir -p $(CAP_SMOKE_BUILD)
 	$(call VERILATOR_RUN,$(CAP_SMOKE_TB),tb_hl_cap_smoke,$(CAP_SMOKE_BUILD)/verilator,--assert)
 
-# Output order proof
+# Output order proof, unbounded
+CAP_SBY := dv/formal/cap/cap.sby
+CAP_FORMAL_BUILD := $(BUILD)/formal/cap
+
 .PHONY: formal-cap
 
 formal-cap:
-	@echo "formal-cap: capture output order proof"
-	mkdir -p $(BUILD)/formal
-	sby -f -d $(BUILD)/formal/cap dv/formal/cap/cap.sby
+	@echo "formal-cap: SymbiYosys on $(CAP_SBY)"
+	rm -rf $(CAP_FORMAL_BUILD)
+	mkdir -p $(dir $(CAP_FORMAL_BUILD))
+	sby -f $(CAP_SBY) -d $(CAP_FORMAL_BUILD)
+	@grep -q '^PASS' $(CAP_FORMAL_BUILD)/status || { echo "formal-cap: FAIL, proof not passed"; exit 1; }
+	@echo "formal-cap: PASS"
