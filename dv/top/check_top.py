@@ -343,7 +343,7 @@ class Expected:
         return records.tag(self.falling, self.channel, self.time)
 
 
-def run_capture(line_log, settings, channel, with_resets=False):
+def run_capture(line_log, settings, channel):
     """Run the model's capture stage over the logged samples of one channel."""
     logged = line_log.taps.get(channel, {})
     if not logged:
@@ -360,8 +360,7 @@ def run_capture(line_log, settings, channel, with_resets=False):
         rows.append(sample)
     rows.append(None)
 
-    # Soft resets are left out unless asked for, so edges around them are predicted whether or not
-    # the block took them. No segment holds those samples, and none is counted near a clear.
+    # Soft resets are left out here, and no segment holds the samples around them
     count = len(rows)
     taps = np.zeros((count, LINES, TAPS), dtype=np.uint8)
     enable = np.zeros(count, dtype=np.int64)
@@ -374,12 +373,6 @@ def run_capture(line_log, settings, channel, with_resets=False):
             taps[row] = np.stack([decode_line(text) for text in logged[sample]])
         control = settings.control_at(channel, sample)
         enable[row] = 1 if control & CTRL_ENABLE and not settings.reset_low(sample) else 0
-        if with_resets:
-            for bit, first, last in settings.soft_windows:
-                if first <= sample <= last and bit == 0:
-                    flush[row] = 1
-                elif first <= sample <= last and bit == 2:
-                    ready[row] = 0
     for row in range(1, count):
         if rows[row] is None:
             enable[row] = enable[row - 1]
@@ -404,6 +397,50 @@ def run_capture(line_log, settings, channel, with_resets=False):
     return edges, misses
 
 
+def window_capture(line_log, settings, channel, first, last, not_ready=None):
+    """Capture over the samples first to last alone, starting with no history."""
+    logged = line_log.taps.get(channel, {})
+    samples = list(range(first, last + 1))
+    count = len(samples)
+    taps = np.zeros((count, LINES, TAPS), dtype=np.uint8)
+    enable = np.zeros(count, dtype=np.int64)
+    ready = np.ones(count, dtype=np.int64)
+    for row, sample in enumerate(samples):
+        if sample in logged:
+            taps[row] = np.stack([decode_line(text) for text in logged[sample]])
+        enable[row] = 1 if settings.control_at(channel, sample) & CTRL_ENABLE else 0
+        if not_ready and not_ready[0] <= sample <= not_ready[1]:
+            ready[row] = 0
+    stimulus = capture.CaptureInput(
+        taps=taps, window=np.full((count, LINES), 192), guard=np.full((count, LINES), 8),
+        version=np.zeros(count, dtype=np.int64), ready=ready, token=np.ones(count, dtype=np.int64),
+        pending_enable=enable, cal_enable=np.zeros(count, dtype=np.int64),
+        cal_falling=np.zeros(count, dtype=np.int64), flush=np.zeros(count, dtype=np.int64))
+    return [(samples[edge.sample], edge) for edge in capture.run(stimulus).edges]
+
+
+def reset_edges(line_log, settings, channel):
+    """Edges that soft resets can leave near their windows.
+
+    A channel reset accepted at edge n discards sample n + 1 and starts capture again at n + 2
+    with no history. A table reset takes no edge from its write to its response, and a channel
+    may take the first sample again a few clocks ahead of the response, so every end in that
+    range is tried. Edges that first showed while no edge was taken can then be accepted later.
+    """
+    found = []
+    for bit, first, last in settings.soft_windows:
+        if bit == 0:
+            edges = window_capture(line_log, settings, channel, first + 2, last + 40)
+        elif bit == 2:
+            edges = []
+            for end in range(max(first, last - 8), last + 1):
+                edges += window_capture(line_log, settings, channel, first - 8, last + 40, (first, end))
+        else:
+            continue
+        found += [(sample, edge) for sample, edge in edges if sample <= last + 12]
+    return found
+
+
 def predict(line_log, settings, channels, report):
     """Tags of every channel, and the other tags that edges around a soft reset can give."""
     table = timing.linear_table()
@@ -418,8 +455,10 @@ def predict(line_log, settings, channels, report):
         window_misses[channel] = misses
         if settings.soft_windows:
             known = {(sample, edge.falling, tuple(edge.code), tuple(edge.late)) for sample, edge in edges}
-            for sample, edge in run_capture(line_log, settings, channel, with_resets=True)[0]:
-                if (sample, edge.falling, tuple(edge.code), tuple(edge.late)) not in known:
+            for sample, edge in reset_edges(line_log, settings, channel):
+                key = (sample, edge.falling, tuple(edge.code), tuple(edge.late))
+                if key not in known:
+                    known.add(key)
                     count, epoch = settings.count(sample)
                     offset = settings.offset_at(channel, sample)
                     average = timing.average(timing.edge_values(edge, tables), edge.late)
