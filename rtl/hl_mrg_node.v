@@ -28,6 +28,7 @@ module hl_mrg_node (
   localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
   localparam integer LOW_WIDTH = TIME_WIDTH / 2;
   localparam integer HIGH_WIDTH = TIME_WIDTH - LOW_WIDTH;
+  localparam integer LOW_KEY_WIDTH = LOW_WIDTH + SOURCE_WIDTH;
   localparam [1:0] COUNT_EMPTY = 2'd0;
   localparam [1:0] COUNT_ONE = 2'd1;
   localparam [1:0] COUNT_FULL = 2'd2;
@@ -42,12 +43,12 @@ module hl_mrg_node (
   reg  [  TIME_WIDTH-1:0] key_time_reg;
   reg  [SOURCE_WIDTH-1:0] key_source_reg;
 
-  wire [     LOW_WIDTH:0] low_difference;
-  wire                    low_borrow;
+  wire [ LOW_KEY_WIDTH-1:0] a_low_key;
+  wire [ LOW_KEY_WIDTH-1:0] b_low_key;
+  wire [   LOW_KEY_WIDTH:0] low_sum;
+  wire                    low_carry;
   wire [  HIGH_WIDTH-1:0] high_difference;
   wire [  HIGH_WIDTH-1:0] high_difference_borrowed;
-  wire                    time_before;
-  wire                    time_equal;
   wire                    a_first;
 
   wire                    space;
@@ -62,15 +63,20 @@ module hl_mrg_node (
   wire [  TIME_WIDTH-1:0] select_time;
   wire [  TIME_WIDTH-1:0] tail_time;
 
-  // Compare the keys as two 29-bit halves in parallel. The upper difference is
-  // formed with and without the lower borrow, and the borrow picks one.
-  assign low_difference = {1'b0, s_a_time[LOW_WIDTH-1:0]} - {1'b0, s_b_time[LOW_WIDTH-1:0]};
-  assign low_borrow = low_difference[LOW_WIDTH];
+  // Take a first when {a_time, a_source} - {b_time, b_source} - 1 is negative.
+  // The source sits below the time, so equal times fall to the source compare
+  // with no equality test. Keys exactly 2^57 apart have no defined order and
+  // may go either way.
+  assign a_low_key = {s_a_time[LOW_WIDTH-1:0], s_a_source};
+  assign b_low_key = {s_b_time[LOW_WIDTH-1:0], s_b_source};
+
+  // Split the subtract into two halves at time bit 29. The upper difference is
+  // formed with and without the lower borrow, and the carry picks one.
+  assign low_sum = {1'b0, a_low_key} + {1'b0, ~b_low_key};
+  assign low_carry = low_sum[LOW_KEY_WIDTH];
   assign high_difference = s_a_time[TIME_WIDTH-1:LOW_WIDTH] - s_b_time[TIME_WIDTH-1:LOW_WIDTH];
   assign high_difference_borrowed = s_a_time[TIME_WIDTH-1:LOW_WIDTH] + ~s_b_time[TIME_WIDTH-1:LOW_WIDTH];
-  assign time_before = low_borrow ? high_difference_borrowed[HIGH_WIDTH-1] : high_difference[HIGH_WIDTH-1];
-  assign time_equal = (s_a_time == s_b_time);
-  assign a_first = time_before || (time_equal && (s_a_source <= s_b_source));
+  assign a_first = low_carry ? high_difference[HIGH_WIDTH-1] : high_difference_borrowed[HIGH_WIDTH-1];
 
   // Pop the first input when its head is valid and the FIFO has room
   assign space = (count_reg != COUNT_FULL);
