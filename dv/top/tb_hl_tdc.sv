@@ -394,7 +394,7 @@ module tb_hl_tdc;
   // Reset, configuration and drain
   bit first_reset = 1;
 
-  task automatic reset_block(int length = 8, bit first_access = 0);
+  task automatic reset_block(int length = 8);
     @(negedge clk);
     rst_n = 0;
     note("RESET");
