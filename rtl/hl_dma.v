@@ -534,7 +534,8 @@ module hl_dma #(
   assign data_burst_count = burst_list_reg[list_data_reg];
 
   hl_dma_data #(
-      .BUFFER_BLOCKS(BUFFER_BLOCKS)
+      .BEAT_ADDR_WIDTH  (BEAT_ADDR_WIDTH),
+      .BURST_COUNT_WIDTH(BURST_COUNT_WIDTH)
   ) u_data (
       .clk           (clk),
       .rst_n         (rst_n),

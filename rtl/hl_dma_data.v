@@ -3,31 +3,29 @@
 `include "hl_defs.vh"
 
 module hl_dma_data #(
-    parameter integer BUFFER_BLOCKS = 8
+    parameter integer BEAT_ADDR_WIDTH = 7,
+    parameter integer BURST_COUNT_WIDTH = 6
 ) (
-    input                                clk,
-    input                                rst_n,
-    input                                clear,
-    input                                burst_pending,
-    input      [$clog2(`HL_BURST_RECORDS):0] burst_count,
-    output                               burst_start,
-    output                               read_enable,
-    output     [$clog2(BUFFER_BLOCKS * `HL_BURST_RECORDS)-2:0] read_addr,
-    output     [$clog2(`HL_BURST_RECORDS):0] read_records,
-    input      [    `HL_RECORD_WIDTH-1:0] low_read_data,
-    input      [    `HL_RECORD_WIDTH-1:0] high_read_data,
-    output                               m_axi_wvalid,
-    input                                m_axi_wready,
-    output     [ `HL_AXI_DATA_WIDTH-1:0] m_axi_wdata,
-    output     [ `HL_AXI_STRB_WIDTH-1:0] m_axi_wstrb,
-    output                               m_axi_wlast
+    input                           clk,
+    input                           rst_n,
+    input                           clear,
+    input                           burst_pending,
+    input  [ BURST_COUNT_WIDTH-1:0] burst_count,
+    output                          burst_start,
+    output                          read_enable,
+    output [   BEAT_ADDR_WIDTH-1:0] read_addr,
+    output [ BURST_COUNT_WIDTH-1:0] read_records,
+    input  [  `HL_RECORD_WIDTH-1:0] low_read_data,
+    input  [  `HL_RECORD_WIDTH-1:0] high_read_data,
+    output                          m_axi_wvalid,
+    input                           m_axi_wready,
+    output [`HL_AXI_DATA_WIDTH-1:0] m_axi_wdata,
+    output [`HL_AXI_STRB_WIDTH-1:0] m_axi_wstrb,
+    output                          m_axi_wlast
 );
 
   localparam integer RECORD_WIDTH = `HL_RECORD_WIDTH;
-  localparam integer BLOCK_RECORDS = `HL_BURST_RECORDS;
-  localparam integer BLOCK_BITS = $clog2(BLOCK_RECORDS);
-  localparam integer BURST_COUNT_WIDTH = BLOCK_BITS + 1;
-  localparam integer POSITION_WIDTH = $clog2(BUFFER_BLOCKS * BLOCK_RECORDS);
+  localparam integer POSITION_WIDTH = BEAT_ADDR_WIDTH + 1;
   localparam integer HALF_STRB_WIDTH = `HL_AXI_STRB_WIDTH / 2;
   localparam integer SKID_DEPTH = 4;
   localparam integer SKID_INDEX_WIDTH = 2;
