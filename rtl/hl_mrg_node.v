@@ -26,9 +26,11 @@ module hl_mrg_node (
   localparam integer MREC_WIDTH = `HL_MREC_WIDTH;
   localparam integer SOURCE_WIDTH = `HL_SOURCE_WIDTH;
   localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
-  localparam integer LOW_WIDTH = TIME_WIDTH / 2;
-  localparam integer HIGH_WIDTH = TIME_WIDTH - LOW_WIDTH;
-  localparam integer LOW_KEY_WIDTH = LOW_WIDTH + SOURCE_WIDTH;
+  localparam integer KEY_WIDTH = TIME_WIDTH + SOURCE_WIDTH;
+  localparam integer PART_WIDTH = 16;
+  localparam integer LOW_PARTS = 3;
+  localparam integer LOW_KEY_WIDTH = LOW_PARTS * PART_WIDTH;
+  localparam integer TOP_WIDTH = KEY_WIDTH - LOW_KEY_WIDTH;
   localparam [1:0] COUNT_EMPTY = 2'd0;
   localparam [1:0] COUNT_ONE = 2'd1;
   localparam [1:0] COUNT_FULL = 2'd2;
@@ -43,12 +45,14 @@ module hl_mrg_node (
   reg  [  TIME_WIDTH-1:0] key_time_reg;
   reg  [SOURCE_WIDTH-1:0] key_source_reg;
 
-  wire [ LOW_KEY_WIDTH-1:0] a_low_key;
-  wire [ LOW_KEY_WIDTH-1:0] b_low_key;
-  wire [   LOW_KEY_WIDTH:0] low_sum;
+  wire [   KEY_WIDTH-1:0] a_key;
+  wire [   KEY_WIDTH-1:0] b_key;
+  wire [   LOW_PARTS-1:0] part_greater;
+  wire [   LOW_PARTS-1:0] part_equal;
+  wire [     LOW_PARTS:0] part_carry;
   wire                    low_carry;
-  wire [  HIGH_WIDTH-1:0] high_difference;
-  wire [  HIGH_WIDTH-1:0] high_difference_borrowed;
+  wire [   TOP_WIDTH-1:0] top_difference;
+  wire [   TOP_WIDTH-1:0] top_difference_borrowed;
   wire                    a_first;
 
   wire                    space;
@@ -63,20 +67,35 @@ module hl_mrg_node (
   wire [  TIME_WIDTH-1:0] select_time;
   wire [  TIME_WIDTH-1:0] tail_time;
 
+  genvar part;
+
   // Take a first when {a_time, a_source} - {b_time, b_source} - 1 is negative.
   // The source sits below the time, so equal times fall to the source compare
   // with no equality test. Keys exactly 2^57 apart have no defined order and
   // may go either way.
-  assign a_low_key = {s_a_time[LOW_WIDTH-1:0], s_a_source};
-  assign b_low_key = {s_b_time[LOW_WIDTH-1:0], s_b_source};
+  assign a_key = {s_a_time, s_a_source};
+  assign b_key = {s_b_time, s_b_source};
 
-  // Split the subtract into two halves at time bit 29. The upper difference is
-  // formed with and without the lower borrow, and the carry picks one.
-  assign low_sum = {1'b0, a_low_key} + {1'b0, ~b_low_key};
-  assign low_carry = low_sum[LOW_KEY_WIDTH];
-  assign high_difference = s_a_time[TIME_WIDTH-1:LOW_WIDTH] - s_b_time[TIME_WIDTH-1:LOW_WIDTH];
-  assign high_difference_borrowed = s_a_time[TIME_WIDTH-1:LOW_WIDTH] + ~s_b_time[TIME_WIDTH-1:LOW_WIDTH];
-  assign a_first = low_carry ? high_difference[HIGH_WIDTH-1] : high_difference_borrowed[HIGH_WIDTH-1];
+  // Compare the low 48 key bits in 16-bit parts and chain the part results
+  // into the carry out of a + ~b. Synthesis builds a compare as a ripple chain
+  // where it sees time to spare, and the parts keep every such chain short.
+  assign part_carry[0] = 1'b0;
+
+  generate
+    for (part = 0; part < LOW_PARTS; part = part + 1) begin : g_part
+      assign part_greater[part] = (a_key[part*PART_WIDTH+:PART_WIDTH] > b_key[part*PART_WIDTH+:PART_WIDTH]);
+      assign part_equal[part] = (a_key[part*PART_WIDTH+:PART_WIDTH] == b_key[part*PART_WIDTH+:PART_WIDTH]);
+      assign part_carry[part+1] = part_greater[part] || (part_equal[part] && part_carry[part]);
+    end
+  endgenerate
+
+  assign low_carry = part_carry[LOW_PARTS];
+
+  // Form the top difference with and without the low borrow, and let the
+  // carry pick one
+  assign top_difference = a_key[KEY_WIDTH-1:LOW_KEY_WIDTH] - b_key[KEY_WIDTH-1:LOW_KEY_WIDTH];
+  assign top_difference_borrowed = a_key[KEY_WIDTH-1:LOW_KEY_WIDTH] + ~b_key[KEY_WIDTH-1:LOW_KEY_WIDTH];
+  assign a_first = low_carry ? top_difference[TOP_WIDTH-1] : top_difference_borrowed[TOP_WIDTH-1];
 
   // Pop the first input when its head is valid and the FIFO has room
   assign space = (count_reg != COUNT_FULL);
