@@ -113,17 +113,12 @@ module hl_reg #(
   localparam integer CHANNEL_WIDTH = `HL_CHANNEL_WIDTH;
   localparam integer CHANNEL_SHIFT = $clog2(`HL_REG_CHANNEL_STRIDE);
   localparam integer CAUSES = `HL_IRQ_CAUSES;
-  localparam integer COUNTER_WIDTH = `HL_COUNTER_WIDTH;
-  localparam integer SNAPSHOT_WIDTH = COUNTER_WIDTH - DATA_WIDTH;
   localparam integer COARSE_HIGH_WIDTH = `HL_COARSE_WIDTH - DATA_WIDTH;
   localparam integer RING_BASE_LSB = `HL_RING_LOG2_MIN;
   localparam integer RING_SIZE_WIDTH = 5;
   localparam integer ERROR_BITS = 2;
   localparam integer RESET_BITS = `HL_RESET_ANALYSIS + 1;
-  localparam integer READ_STAGES = 4;
   localparam [1:0] RESET_SETTLE = 2'd2;
-  localparam integer COUNTER_SHIFT = 3;
-  localparam [CHANNEL_SHIFT-1:0] COUNTER_FIRST = `HL_CH_ACCEPTED_LO;
   localparam [ADDR_WIDTH-1:0] CHANNEL_BASE = `HL_REG_CHANNEL_BASE;
 
   // Field positions not in the common header
@@ -132,25 +127,12 @@ module hl_reg #(
   localparam integer WINDOW_GUARD_LSB = 8;
   localparam integer DMA_CTRL_ENABLE = 0;
   localparam integer DMA_CTRL_FLUSH = 1;
-  localparam integer STATUS_TABLE_BUSY = 0;
-  localparam integer STATUS_CHANNEL_RESET = 1;
-  localparam integer STATUS_DMA_RESET = 2;
-  localparam integer STATUS_ALL_IDLE = 3;
 
   localparam [`HL_CODE_WIDTH-1:0] LAST_TABLE_CODE = `HL_CODES - 1;
   localparam [`HL_CODE_WIDTH-1:0] WINDOW_MAX = `HL_TAPS;
   localparam [ADDR_WIDTH-CHANNEL_SHIFT-1:0] CHANNEL_LIMIT = CHANNELS[ADDR_WIDTH-CHANNEL_SHIFT-1:0];
   localparam [CHANNEL_WIDTH:0] TABLE_CHANNEL_LIMIT = CHANNELS[CHANNEL_WIDTH:0];
   localparam [RING_SIZE_WIDTH-1:0] RING_SIZE_RESET = `HL_RING_LOG2_MIN;
-
-  // Build identification
-  localparam [4:0] BUILD_CHANNELS = CHANNELS[4:0];
-  localparam [0:0] BUILD_HAS_HST = HAS_HST[0];
-  localparam [0:0] BUILD_HAS_WND = HAS_WND[0];
-  localparam [2:0] BUILD_HST_BANKS = HST_BANKS[2:0];
-  localparam [DATA_WIDTH-1:0] BUILD_ID = {
-    `HL_BUILD_MAGIC, `HL_VERSION, BUILD_CHANNELS, BUILD_HAS_HST, BUILD_HAS_WND, BUILD_HST_BANKS, 6'd0
-  };
 
   localparam [2:0] WRITE_IDLE = 3'd0;
   localparam [2:0] WRITE_EXECUTE = 3'd1;
@@ -164,12 +146,6 @@ module hl_reg #(
   localparam integer LOAD_SETTLE = `HL_LOAD_DELAY + `HL_CHOICE_COPIES + 1;
   localparam integer LOAD_SETTLE_WIDTH = $clog2(LOAD_SETTLE + 1);
 
-  localparam [1:0] READ_DATA = 2'd0;
-  localparam [1:0] READ_COUNTER = 2'd1;
-  localparam [1:0] READ_SNAPSHOT = 2'd2;
-  localparam [1:0] READ_ERROR = 2'd3;
-
-  integer index;
   genvar channel;
 
   // Write channel state
@@ -184,23 +160,6 @@ module hl_reg #(
   reg  [     STROBE_WIDTH-1:0] write_strobe_reg;
   reg                          bvalid_reg;
   reg  [                  1:0] bresp_reg;
-
-  // Read channel state
-  reg                          ar_ready_reg;
-  reg                          read_busy_reg;
-  reg  [       ADDR_WIDTH-1:0] read_address_reg;
-  reg  [      READ_STAGES-1:0] read_stage_reg;
-  reg  [                  1:0] read_kind_reg;
-  reg                          read_coarse_reg;
-  reg  [       DATA_WIDTH-1:0] read_data_reg;
-  reg  [COARSE_HIGH_WIDTH-1:0] read_coarse_high_reg;
-  reg  [    CHANNEL_WIDTH-1:0] read_channel_reg;
-  reg  [`HL_COUNTER_SELECT_WIDTH-1:0] counter_select_reg;
-  reg  [    COUNTER_WIDTH-1:0] counter_mux_reg;
-  reg  [   SNAPSHOT_WIDTH-1:0] snapshot_reg;
-  reg                          rvalid_reg;
-  reg  [                  1:0] rresp_reg;
-  reg  [       DATA_WIDTH-1:0] rdata_reg;
 
   // Global registers
   reg  [       DATA_WIDTH-1:0] scratch_reg;
@@ -269,22 +228,11 @@ module hl_reg #(
   reg                          write_window_data;
   reg                          write_table_swap;
 
-  // Read decode
-  reg                          read_global;
-  reg  [                  1:0] read_kind;
-  reg                          read_coarse;
-  reg  [       DATA_WIDTH-1:0] global_read_data;
-  reg  [       DATA_WIDTH-1:0] channel_read_data;
-  reg  [`HL_COUNTER_SELECT_WIDTH-1:0] counter_select_next;
-
   wire                         aw_handshake;
   wire                         w_handshake;
   wire                         b_handshake;
-  wire                         ar_handshake;
-  wire                         r_handshake;
   wire                         aw_full_next;
   wire                         w_full_next;
-  wire                         read_busy_next;
   wire                         write_execute;
   wire [       ADDR_WIDTH-1:0] write_word;
   wire [ADDR_WIDTH-1:CHANNEL_SHIFT] write_relative;
@@ -292,10 +240,6 @@ module hl_reg #(
   wire [    CHANNEL_WIDTH-1:0] write_channel;
   wire [       DATA_WIDTH-1:0] write_mask;
   wire [       DATA_WIDTH-1:0] write_bits;
-  wire [       ADDR_WIDTH-1:0] read_word;
-  wire [ADDR_WIDTH-1:CHANNEL_SHIFT] read_relative;
-  wire                         read_channel_hit;
-  wire [    CHANNEL_WIDTH-1:0] read_channel;
   wire                         table_target_valid;
   wire                         table_request;
   wire                         table_refused;
@@ -309,23 +253,17 @@ module hl_reg #(
   wire [         CHANNELS-1:0] token_seen_next;
   wire [           CAUSES-1:0] irq_set;
   wire [           CAUSES-1:0] irq_clear;
-  wire [       DATA_WIDTH-1:0] status_word;
-  wire [       DATA_WIDTH-1:0] dma_status_word;
   wire [         CHANNELS-1:0] channel_write_enable;
   wire [         CHANNELS-1:0] table_channel_select;
-  wire [CHANNEL_SHIFT-1:COUNTER_SHIFT] counter_offset;
-  wire [       DATA_WIDTH-1:0] channel_word             [0:CHANNELS-1];
-  wire [       CTRL_WIDTH-1:0] shadow_ctrl              [0:CHANNELS-1];
-  wire [ `HL_OFFSET_WIDTH-1:0] shadow_offset            [0:CHANNELS-1];
-  wire [`HL_DEAD_TIME_WIDTH-1:0] shadow_dead_time       [0:CHANNELS-1];
-  wire [`HL_DIVIDER_WIDTH-1:0] shadow_divider           [0:CHANNELS-1];
+  wire [CHANNELS*CTRL_WIDTH-1:0] shadow_ctrl;
+  wire [CHANNELS*`HL_OFFSET_WIDTH-1:0] shadow_offset;
+  wire [CHANNELS*`HL_DEAD_TIME_WIDTH-1:0] shadow_dead_time;
+  wire [CHANNELS*`HL_DIVIDER_WIDTH-1:0] shadow_divider;
 
   // Handshakes
   assign aw_handshake = s_axil_awvalid & aw_ready_reg;
   assign w_handshake = s_axil_wvalid & w_ready_reg;
   assign b_handshake = bvalid_reg & s_axil_bready;
-  assign ar_handshake = s_axil_arvalid & ar_ready_reg;
-  assign r_handshake = rvalid_reg & s_axil_rready;
 
   // Write channel
 
@@ -739,220 +677,80 @@ module hl_reg #(
           .write_data       (write_data_reg),
           .write_strobe     (write_strobe_reg),
           .apply            (apply_request),
-          .shadow_ctrl      (shadow_ctrl[channel]),
-          .shadow_offset    (shadow_offset[channel]),
-          .shadow_dead_time (shadow_dead_time[channel]),
-          .shadow_divider   (shadow_divider[channel]),
+          .shadow_ctrl      (shadow_ctrl[channel*CTRL_WIDTH+:CTRL_WIDTH]),
+          .shadow_offset    (shadow_offset[channel*`HL_OFFSET_WIDTH+:`HL_OFFSET_WIDTH]),
+          .shadow_dead_time (shadow_dead_time[channel*`HL_DEAD_TIME_WIDTH+:`HL_DEAD_TIME_WIDTH]),
+          .shadow_divider   (shadow_divider[channel*`HL_DIVIDER_WIDTH+:`HL_DIVIDER_WIDTH]),
           .pending_ctrl     (pending_ctrl[channel*CTRL_WIDTH+:CTRL_WIDTH]),
           .pending_offset   (pending_offset[channel*`HL_OFFSET_WIDTH+:`HL_OFFSET_WIDTH]),
           .pending_dead_time(pending_dead_time[channel*`HL_DEAD_TIME_WIDTH+:`HL_DEAD_TIME_WIDTH]),
           .pending_divider  (pending_divider[channel*`HL_DIVIDER_WIDTH+:`HL_DIVIDER_WIDTH])
       );
 
-      // Select the plain channel word by offset
-      reg [DATA_WIDTH-1:0] word;
-
-      always @* begin
-        word = {DATA_WIDTH{1'b0}};
-        case (read_word[CHANNEL_SHIFT-1:0])
-          `HL_CH_CTRL: word[CTRL_WIDTH-1:0] = shadow_ctrl[channel];
-          `HL_CH_OFFSET: word[`HL_OFFSET_WIDTH-1:0] = shadow_offset[channel];
-          `HL_CH_DEAD_TIME: word[`HL_DEAD_TIME_WIDTH-1:0] = shadow_dead_time[channel];
-          `HL_CH_DIVIDER: word[`HL_DIVIDER_WIDTH-1:0] = shadow_divider[channel];
-          `HL_CH_STATUS: begin
-            word[`HL_CH_STATUS_IDLE] = channel_idle[channel];
-            word[`HL_CH_STATUS_VERSION] = active_version[channel];
-            word[`HL_CH_STATUS_READY] = table_ready[channel];
-            word[`HL_CH_STATUS_EMPTY] = queue_empty[channel];
-            word[`HL_CH_STATUS_LOSS] = loss_pending[channel];
-          end
-          `HL_CH_QUEUE_LEVEL: word[QUEUE_LEVEL_WIDTH-1:0] = queue_level[channel*QUEUE_LEVEL_WIDTH+:QUEUE_LEVEL_WIDTH];
-          default: ;
-        endcase
-      end
-
-      assign channel_word[channel] = word;
-
     end
   endgenerate
 
   // Read channel
 
-  assign read_busy_next = (read_busy_reg | ar_handshake) & ~r_handshake;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_busy_reg <= 1'b0;
-      ar_ready_reg <= 1'b0;
-      read_stage_reg <= {READ_STAGES{1'b0}};
-    end else begin
-      read_busy_reg <= read_busy_next;
-      ar_ready_reg <= ~read_busy_next;
-      read_stage_reg <= {read_stage_reg[READ_STAGES-2:0], ar_handshake};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ar_handshake) begin
-      read_address_reg <= s_axil_araddr;
-    end
-  end
-
-  // Decode the read address
-  assign read_word = {read_address_reg[ADDR_WIDTH-1:2], 2'b00};
-  assign read_relative = read_word[ADDR_WIDTH-1:CHANNEL_SHIFT] - CHANNEL_BASE[ADDR_WIDTH-1:CHANNEL_SHIFT];
-  assign read_channel_hit = (read_word >= CHANNEL_BASE) &&
-                            (read_relative < CHANNEL_LIMIT);
-  assign read_channel = read_relative[CHANNEL_SHIFT+:CHANNEL_WIDTH];
-
-  assign status_word[STATUS_TABLE_BUSY] = ~(&table_ready) | table_reset_wait_reg;
-  assign status_word[STATUS_CHANNEL_RESET] = flush_reg;
-  assign status_word[STATUS_DMA_RESET] = dma_reset_wait_reg;
-  assign status_word[STATUS_ALL_IDLE] = &channel_idle;
-  assign status_word[DATA_WIDTH-1:STATUS_ALL_IDLE+1] = {(DATA_WIDTH - STATUS_ALL_IDLE - 1) {1'b0}};
-
-  assign dma_status_word = {
-    {(DATA_WIDTH - 5) {1'b0}}, dma_outstanding_none, dma_error_response, dma_stopped, dma_running
-  };
-
-  always @* begin
-    global_read_data = {DATA_WIDTH{1'b0}};
-    read_global = 1'b1;
-    read_coarse = 1'b0;
-    case (read_word)
-      `HL_REG_BUILD_ID: global_read_data = BUILD_ID;
-      `HL_REG_SCRATCH: global_read_data = scratch_reg;
-      `HL_REG_STATUS: global_read_data = status_word;
-      `HL_REG_IRQ_STATUS: global_read_data[CAUSES-1:0] = irq_status_reg;
-      `HL_REG_IRQ_ENABLE: global_read_data[CAUSES-1:0] = irq_enable_reg;
-      `HL_REG_COARSE_LO: begin
-        global_read_data = coarse_count[DATA_WIDTH-1:0];
-        read_coarse = 1'b1;
-      end
-      `HL_REG_LOAD_LO: global_read_data = load_low_reg;
-      `HL_REG_LOAD_HI: global_read_data[COARSE_HIGH_WIDTH-1:0] = load_high_reg;
-      `HL_REG_EPOCH: global_read_data = epoch;
-      `HL_REG_CAL_SELECT: global_read_data[CHANNELS-1:0] = cal_select_reg;
-      `HL_REG_ERROR: global_read_data[ERROR_BITS-1:0] = error_reg;
-      `HL_REG_DMA_CTRL: global_read_data[DMA_CTRL_ENABLE] = dma_enable_reg;
-      `HL_REG_DMA_STATUS: global_read_data = dma_status_word;
-      `HL_REG_RING_BASE_LO: global_read_data[DATA_WIDTH-1:RING_BASE_LSB] = ring_base_low_reg;
-      `HL_REG_RING_BASE_HI: global_read_data = ring_base_high_reg;
-      `HL_REG_RING_SIZE: global_read_data[RING_SIZE_WIDTH-1:0] = ring_size_reg;
-      `HL_REG_RING_HEAD: global_read_data = ring_head;
-      `HL_REG_RING_TAIL: global_read_data = ring_tail_reg;
-      `HL_REG_IRQ_THRESHOLD: global_read_data = irq_threshold_reg;
-      `HL_REG_IRQ_TIMER: global_read_data = irq_timer_reg;
-      `HL_REG_FLUSH_TIMEOUT: global_read_data = flush_timeout_reg;
-      `HL_REG_DMA_ERROR_LO: global_read_data = dma_error_address[DATA_WIDTH-1:0];
-      `HL_REG_DMA_ERROR_HI: global_read_data = dma_error_address[2*DATA_WIDTH-1:DATA_WIDTH];
-      `HL_REG_TABLE_SELECT: begin
-        global_read_data[CHANNEL_WIDTH-1:0] = table_channel_reg;
-        global_read_data[TABLE_SELECT_LINE_LSB+:2] = table_line_reg;
-        global_read_data[TABLE_SELECT_CODE_LSB+:`HL_CODE_WIDTH] = table_code_reg;
-      end
-      `HL_REG_TABLE_STATUS: global_read_data[CHANNELS-1:0] = table_busy;
-      `HL_REG_COARSE_HI, `HL_REG_APPLY, `HL_REG_SOFT_RESET, `HL_REG_LOAD, `HL_REG_TABLE_DATA,
-      `HL_REG_WINDOW_DATA, `HL_REG_TABLE_SWAP:
-      ;
-      default: read_global = 1'b0;
-    endcase
-  end
-
-  // Pick the addressed channel
-  always @* begin
-    channel_read_data = {DATA_WIDTH{1'b0}};
-    for (index = 0; index < CHANNELS; index = index + 1) begin
-      if (read_channel == index[CHANNEL_WIDTH-1:0]) begin
-        channel_read_data = channel_word[index];
-      end
-    end
-  end
-
-  // Classify the read
-  assign counter_offset = read_word[CHANNEL_SHIFT-1:COUNTER_SHIFT] - COUNTER_FIRST[CHANNEL_SHIFT-1:COUNTER_SHIFT];
-
-  always @* begin
-    read_kind = READ_DATA;
-    counter_select_next = counter_select_reg;
-    if (read_global) begin
-      if (read_word == `HL_REG_COARSE_HI) begin
-        read_kind = READ_SNAPSHOT;
-      end
-    end else if (read_channel_hit) begin
-      case (read_word[CHANNEL_SHIFT-1:0])
-        `HL_CH_ACCEPTED_LO, `HL_CH_FILTERED_LO, `HL_CH_LOST_LO, `HL_CH_MISS_LO, `HL_CH_MISSING_LO: begin
-          read_kind = READ_COUNTER;
-          counter_select_next = counter_offset;
-        end
-        `HL_CH_ACCEPTED_HI, `HL_CH_FILTERED_HI, `HL_CH_LOST_HI, `HL_CH_MISS_HI, `HL_CH_MISSING_HI:
-        read_kind = READ_SNAPSHOT;
-        default: read_kind = READ_DATA;
-      endcase
-    end else begin
-      read_kind = READ_ERROR;
-    end
-  end
-
-  // Register the decode, the plain read data and the counter select
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      counter_select_reg <= `HL_COUNTER_ACCEPTED;
-      read_kind_reg <= READ_DATA;
-      read_coarse_reg <= 1'b0;
-      read_channel_reg <= {CHANNEL_WIDTH{1'b0}};
-    end else if (read_stage_reg[0]) begin
-      counter_select_reg <= counter_select_next;
-      read_kind_reg <= read_kind;
-      read_coarse_reg <= read_coarse;
-      read_channel_reg <= read_channel;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (read_stage_reg[0]) begin
-      read_data_reg <= read_global ? global_read_data : channel_read_data;
-      read_coarse_high_reg <= coarse_count[`HL_COARSE_WIDTH-1:DATA_WIDTH];
-    end
-  end
-
-  // Take the addressed counter one clock after the select
-  always @(posedge clk) begin
-    if (read_stage_reg[2]) begin
-      counter_mux_reg <= counter_value[read_channel_reg*COUNTER_WIDTH+:COUNTER_WIDTH];
-    end
-  end
-
-  // Respond and update the snapshot
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rvalid_reg <= 1'b0;
-      rresp_reg <= `HL_RESP_OKAY;
-      rdata_reg <= {DATA_WIDTH{1'b0}};
-      snapshot_reg <= {SNAPSHOT_WIDTH{1'b0}};
-    end else begin
-      if (r_handshake) begin
-        rvalid_reg <= 1'b0;
-      end else if (read_stage_reg[READ_STAGES-1]) begin
-        rvalid_reg <= 1'b1;
-      end
-
-      if (read_stage_reg[READ_STAGES-1]) begin
-        rresp_reg <= (read_kind_reg == READ_ERROR) ? `HL_RESP_SLVERR : `HL_RESP_OKAY;
-        case (read_kind_reg)
-          READ_DATA: rdata_reg <= read_data_reg;
-          READ_COUNTER: rdata_reg <= counter_mux_reg[DATA_WIDTH-1:0];
-          READ_SNAPSHOT: rdata_reg <= {{(DATA_WIDTH - SNAPSHOT_WIDTH) {1'b0}}, snapshot_reg};
-          default: rdata_reg <= {DATA_WIDTH{1'b0}};
-        endcase
-        if (read_kind_reg == READ_COUNTER) begin
-          snapshot_reg <= counter_mux_reg[COUNTER_WIDTH-1:DATA_WIDTH];
-        end else if (read_kind_reg == READ_DATA && read_coarse_reg) begin
-          snapshot_reg <= {{(SNAPSHOT_WIDTH - COARSE_HIGH_WIDTH) {1'b0}}, read_coarse_high_reg};
-        end
-      end
-    end
-  end
+  hl_reg_read #(
+      .CHANNELS         (CHANNELS),
+      .HAS_HST          (HAS_HST),
+      .HAS_WND          (HAS_WND),
+      .HST_BANKS        (HST_BANKS),
+      .QUEUE_LEVEL_WIDTH(QUEUE_LEVEL_WIDTH)
+  ) u_read (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axil_arvalid      (s_axil_arvalid),
+      .s_axil_arready      (s_axil_arready),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rready       (s_axil_rready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .scratch             (scratch_reg),
+      .irq_status          (irq_status_reg),
+      .irq_enable          (irq_enable_reg),
+      .load_low            (load_low_reg),
+      .load_high           (load_high_reg),
+      .cal_select          (cal_select_reg),
+      .error               (error_reg),
+      .dma_enable          (dma_enable_reg),
+      .ring_base_low       (ring_base_low_reg),
+      .ring_base_high      (ring_base_high_reg),
+      .ring_size           (ring_size_reg),
+      .ring_tail           (ring_tail_reg),
+      .irq_threshold       (irq_threshold_reg),
+      .irq_timer           (irq_timer_reg),
+      .flush_timeout       (flush_timeout_reg),
+      .table_channel       (table_channel_reg),
+      .table_line          (table_line_reg),
+      .table_code          (table_code_reg),
+      .channel_reset_busy  (flush_reg),
+      .dma_reset_busy      (dma_reset_wait_reg),
+      .table_reset_busy    (table_reset_wait_reg),
+      .coarse_count        (coarse_count),
+      .epoch               (epoch),
+      .ring_head           (ring_head),
+      .dma_running         (dma_running),
+      .dma_stopped         (dma_stopped),
+      .dma_error_response  (dma_error_response),
+      .dma_outstanding_none(dma_outstanding_none),
+      .dma_error_address   (dma_error_address),
+      .table_busy          (table_busy),
+      .shadow_ctrl         (shadow_ctrl),
+      .shadow_offset       (shadow_offset),
+      .shadow_dead_time    (shadow_dead_time),
+      .shadow_divider      (shadow_divider),
+      .channel_idle        (channel_idle),
+      .active_version      (active_version),
+      .table_ready         (table_ready),
+      .queue_empty         (queue_empty),
+      .loss_pending        (loss_pending),
+      .queue_level         (queue_level),
+      .counter_select      (counter_select),
+      .counter_value       (counter_value)
+  );
 
   // Outputs
 
@@ -960,16 +758,11 @@ module hl_reg #(
   assign s_axil_wready = w_ready_reg;
   assign s_axil_bvalid = bvalid_reg;
   assign s_axil_bresp = bresp_reg;
-  assign s_axil_arready = ar_ready_reg;
-  assign s_axil_rvalid = rvalid_reg;
-  assign s_axil_rdata = rdata_reg;
-  assign s_axil_rresp = rresp_reg;
   assign irq = irq_reg;
 
   assign apply_token = apply_token_reg;
   assign flush = flush_reg;
   assign cal_select = cal_select_reg;
-  assign counter_select = counter_select_reg;
 
   assign table_reset = table_reset_reg;
   assign table_write_valid = table_write_valid_reg;
@@ -994,6 +787,6 @@ module hl_reg #(
   assign flush_timeout = flush_timeout_reg;
   assign dma_soft_reset = dma_soft_reset_reg;
 
-  wire unused_inputs = ^{s_axil_awprot, s_axil_arprot, write_address_reg[1:0], read_address_reg[1:0]};
+  wire unused_inputs = ^{s_axil_awprot, s_axil_arprot, write_address_reg[1:0]};
 
 endmodule

@@ -20,5 +20,6 @@ rtl/hl_dma_data.v
 rtl/hl_dma_irq.v
 rtl/hl_dma.v
 rtl/hl_reg_channel.v
+rtl/hl_reg_read.v
 rtl/hl_reg.v
 rtl/hl_tdc.v
