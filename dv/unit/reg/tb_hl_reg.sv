@@ -31,6 +31,22 @@ module tb_hl_reg #(
   register_t registers[$];
   logic [31:0] model[logic [19:0]];
 
+  // Least wait of an accepted load's write response
+  localparam longint LOAD_RESPONSE_CLOCKS = 8;
+
+  // Record the first clock that offers each write response
+  longint response_offer_cycle = 0;
+  logic bvalid_before = 0;
+
+  always @(negedge clk) begin
+    if (s_axil_bvalid && !bvalid_before) response_offer_cycle = cycle;
+    bvalid_before = s_axil_bvalid;
+  end
+
+  function automatic longint response_clocks();
+    return response_offer_cycle - write_accept_cycle;
+  endfunction
+
   function automatic logic [31:0] channel_mask();
     return (CHANNELS == 32) ? 32'hFFFF_FFFF : (32'd1 << CHANNELS) - 1;
   endfunction
@@ -523,6 +539,43 @@ module tb_hl_reg #(
     check(load_pulses == 1, "a write of 0 to LOAD loaded the counter");
   endtask
 
+  task automatic test_load_response();
+    longint plain_clocks;
+    int pulses;
+    $display("test: load response waits for the loaded count, a refused load answers at once");
+    write(`HL_REG_SCRATCH, model[`HL_REG_SCRATCH]);
+    plain_clocks = response_clocks();
+
+    // Accepted loads, with address and data in each order
+    for (int order = ORDER_ADDRESS_FIRST; order <= ORDER_TOGETHER; order++) begin
+      pulses = load_pulses;
+      write(`HL_REG_LOAD, 32'h1, 4'hF, `HL_RESP_OKAY, order_t'(order));
+      check(load_pulses == pulses + 1, $sformatf("load with order %0d was not accepted", order));
+      check(response_clocks() >= LOAD_RESPONSE_CLOCKS,
+            $sformatf("accepted load answered %0d clocks after it was accepted, expected at least %0d",
+                      response_clocks(), LOAD_RESPONSE_CLOCKS));
+    end
+    read_expect(`HL_REG_ERROR, 32'h0, "ERROR after accepted loads");
+
+    // Refused loads answer like any other write
+    for (int condition = 0; condition < 3; condition++) begin
+      pulses = load_pulses;
+      channel_idle <= (condition == 0) ? ~CHANNELS'(1) : '1;
+      merge_empty <= (condition != 1);
+      dma_empty <= (condition != 2);
+      write(`HL_REG_LOAD, 32'h1);
+      check(load_pulses == pulses, $sformatf("load accepted with condition %0d", condition));
+      check(response_clocks() < LOAD_RESPONSE_CLOCKS && response_clocks() == plain_clocks,
+            $sformatf("refused load answered %0d clocks after it was accepted, a plain write %0d",
+                      response_clocks(), plain_clocks));
+      write(`HL_REG_ERROR, 32'h2);
+      write(`HL_REG_IRQ_STATUS, 32'h020);
+    end
+    channel_idle <= '1;
+    merge_empty <= 1;
+    dma_empty <= 1;
+  endtask
+
   task automatic test_tables();
     int written;
     int channel;
@@ -737,6 +790,7 @@ module tb_hl_reg #(
     test_snapshots();
     test_apply();
     test_load();
+    test_load_response();
     test_tables();
     test_soft_reset();
     test_reset_in_traffic();
