@@ -470,7 +470,7 @@ module tb_hl_reg #(
     end
     for (int channel = 0; channel < CHANNELS; channel++) begin
       check(pending_ctrl[channel*16+:16] == 16'h0C && pending_offset[channel*16+:16] == 0,
-            $sformatf("channel %0d pending set changed lower the apply", channel));
+            $sformatf("channel %0d pending set changed before the apply", channel));
       read_expect(channel_address(channel, 6'h00), 32'(shadow[channel][0]), "CH_CTRL shadow");
     end
 
@@ -591,7 +591,7 @@ module tb_hl_reg #(
     for (int entry = 0; entry < 5; entry++) begin
       logic [31:0] value = $urandom;
       write(`HL_REG_TABLE_DATA, value);
-      check(table_writes.size() == entry + 1, "TABLE_DATA answered lower the entry was taken");
+      check(table_writes.size() == entry + 1, "TABLE_DATA answered before the entry was taken");
       if (table_writes.size() == entry + 1) begin
         table_write_t taken = table_writes[entry];
         check(taken.table_valid == CHANNELS'(1) << channel && taken.window_valid == 0,
@@ -599,7 +599,7 @@ module tb_hl_reg #(
         check(taken.line == 2'd3 && taken.code == code && taken.value == value[12:0],
               $sformatf("table write line %0d code %0d value 0x%0h, expected %0d 0x%0h", taken.line, taken.code,
                         taken.value, code, value[12:0]));
-        check(write_response_cycle > taken.taken_cycle, "TABLE_DATA answered lower it was taken");
+        check(write_response_cycle > taken.taken_cycle, "TABLE_DATA answered before it was taken");
       end
       code = (code == 8'd191) ? 8'd0 : code + 1'b1;
       read_expect(`HL_REG_TABLE_SELECT, {16'd0, code, 2'd0, 2'd3, 4'(channel)}, "TABLE_SELECT after TABLE_DATA");
@@ -620,7 +620,7 @@ module tb_hl_reg #(
               $sformatf("window write W %0d G %0d line %0d, expected W %0d G %0d", taken.window, taken.guard,
                         taken.line, expected, guard));
       end else begin
-        check(0, "WINDOW_DATA answered lower it was taken");
+        check(0, "WINDOW_DATA answered before it was taken");
       end
       written = table_writes.size();
     end
@@ -676,7 +676,7 @@ module tb_hl_reg #(
       end
     join
     check(dma_resets_seen == 1, $sformatf("dma_soft_reset pulsed %0d times, expected once", dma_resets_seen));
-    check(write_response_cycle > dma_done_cycle, "SOFT_RESET answered lower soft_reset_done");
+    check(write_response_cycle > dma_done_cycle, "SOFT_RESET answered before soft_reset_done");
     read_expect(`HL_REG_RING_TAIL, 32'h0, "RING_TAIL after a DMA reset");
     model[`HL_REG_RING_TAIL] = 0;
     read_expect(`HL_REG_IRQ_STATUS, 32'h100, "RESET_DONE after a DMA reset");
@@ -692,7 +692,7 @@ module tb_hl_reg #(
       end
     join
     check(table_resets_seen == 1, "table_reset not pulsed once");
-    check(&table_ready, "SOFT_RESET answered lower every table was ready");
+    check(&table_ready, "SOFT_RESET answered before every table was ready");
     read_expect(`HL_REG_IRQ_STATUS, 32'h100, "RESET_DONE after a table reset");
     write(`HL_REG_IRQ_STATUS, 32'h100);
 
