@@ -54,6 +54,12 @@ module hl_mrg_node (
   wire [   TOP_WIDTH-1:0] top_difference;
   wire [   TOP_WIDTH-1:0] top_difference_borrowed;
   wire                    a_first;
+  wire [   LOW_PARTS-1:0] part_less;
+  wire [     LOW_PARTS:0] part_reverse_carry;
+  wire                    low_reverse_carry;
+  wire [   TOP_WIDTH-1:0] top_reverse_difference;
+  wire [   TOP_WIDTH-1:0] top_reverse_difference_borrowed;
+  wire                    b_ahead;
 
   wire                    space;
   wire                    pop_a;
@@ -97,10 +103,30 @@ module hl_mrg_node (
   assign top_difference_borrowed = a_key[KEY_WIDTH-1:LOW_KEY_WIDTH] + ~b_key[KEY_WIDTH-1:LOW_KEY_WIDTH];
   assign a_first = low_carry ? top_difference[TOP_WIDTH-1] : top_difference_borrowed[TOP_WIDTH-1];
 
+  // Decide the pops from a second compare. b_ahead is the sign of {b} - {a},
+  // which equals !a_first for every key pair, but with the operands swapped
+  // synthesis keeps it as its own logic. The pops, and behind them the head
+  // loads of both inputs, then do not wait for the buffering of the 177-bit
+  // select.
+  assign part_reverse_carry[0] = 1'b1;
+
+  generate
+    for (part = 0; part < LOW_PARTS; part = part + 1) begin : g_reverse_part
+      assign part_less[part] = (a_key[part*PART_WIDTH+:PART_WIDTH] < b_key[part*PART_WIDTH+:PART_WIDTH]);
+      assign part_reverse_carry[part+1] = part_less[part] || (part_equal[part] && part_reverse_carry[part]);
+    end
+  endgenerate
+
+  assign low_reverse_carry = part_reverse_carry[LOW_PARTS];
+  assign top_reverse_difference = b_key[KEY_WIDTH-1:LOW_KEY_WIDTH] - a_key[KEY_WIDTH-1:LOW_KEY_WIDTH];
+  assign top_reverse_difference_borrowed = b_key[KEY_WIDTH-1:LOW_KEY_WIDTH] + ~a_key[KEY_WIDTH-1:LOW_KEY_WIDTH];
+  assign b_ahead = low_reverse_carry ? top_reverse_difference[TOP_WIDTH-1] :
+      top_reverse_difference_borrowed[TOP_WIDTH-1];
+
   // Pop the first input when its head is valid and the FIFO has room
   assign space = (count_reg != COUNT_FULL);
-  assign pop_a = s_a_valid && a_first && space;
-  assign pop_b = s_b_valid && !a_first && space;
+  assign pop_a = s_a_valid && !b_ahead && space;
+  assign pop_b = s_b_valid && b_ahead && space;
   assign push = pop_a || pop_b;
 
   assign select_record = a_first ? s_a_record : s_b_record;
