@@ -25,8 +25,9 @@ exist yet. The README's known-issues list names every test that fails.
        every seven clocks or more and the queues overflow.
      - high
      - Buffered two-input nodes with a two-entry output FIFO that decide each pop
-       in one clock from registered keys. The compare is two 29-bit halves in
-       parallel.
+       in one clock from registered keys. The compare is one subtract of the
+       ``{time, source}`` keys in 16-bit parts, and a second copy with the
+       operands swapped decides the pops.
      - ``mrg`` (winner alternating every clock, one record per clock) and
        ``top-stream``.
    * - DR2
