@@ -37,7 +37,7 @@ def candidate_lines(path):
     for number, text in enumerate(path.read_text().splitlines(), start=1):
         if SKIP.match(text) or "<=" not in text and "=" not in text and "if" not in text:
             continue
-        if "rst_n" in text or CONSTANT_LOAD.search(text):
+        if "rst_n" in text or CONSTANT_LOAD.search(text) or re.match(r"^\s*for\s*\(", text):
             continue
         for old, new in OPERATORS:
             index = text.find(old)

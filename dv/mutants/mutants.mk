@@ -1,6 +1,28 @@
-# Mutant runs
+# Mutant draw and runs
 
-.PHONY: mutants
+MUTANT_MACRO := dv/models/fakeregfile_128x64.v
+MUTANT_RAM := rtl/hl_ram_1r1w.v,$(MUTANT_MACRO)
+
+# unit:catching test:top:files drawn from:other files of the build
+MUTANT_UNITS := \
+	ram:test-ram-sim:hl_ram_1r1w:rtl/hl_ram_1r1w.v:$(MUTANT_MACRO) \
+	cap:test-cap-sim:hl_cap:rtl/hl_cap.v,rtl/hl_cap_line.v,rtl/hl_priority_encoder.v: \
+	crs:test-fin-sim:hl_crs:rtl/hl_crs.v,rtl/hl_crs_counter.v: \
+	fin:test-fin-sim:hl_fin:rtl/hl_fin.v,rtl/hl_fin_linear.v,rtl/hl_fin_table.v,rtl/hl_fin_time.v:$(MUTANT_RAM) \
+	chq:test-chq-sim:hl_chq:rtl/hl_chq.v,rtl/hl_chq_queue.v,rtl/hl_chq_count_fifo.v,rtl/hl_chq_counter.v:$(MUTANT_RAM) \
+	mrg:test-mrg-sim:hl_mrg:rtl/hl_mrg.v,rtl/hl_mrg_node.v: \
+	dma:test-dma-sim:hl_dma:rtl/hl_dma.v,rtl/hl_dma_data.v,rtl/hl_dma_irq.v:$(MUTANT_RAM) \
+	reg:test-reg-sim:hl_reg:rtl/hl_reg.v,rtl/hl_reg_read.v,rtl/hl_reg_channel.v:
+
+MUTANT_SEED ?= handloom
+
+.PHONY: mutants mutants-draw
+
+# Draw once; a later draw only adds rows, with MUTANT_FIRST past the last id
+mutants-draw:
+	python3 dv/mutants/draw.py --count $(or $(MUTANT_COUNT),30) --seed $(MUTANT_SEED) \
+		--first-id $(or $(MUTANT_FIRST),1) --table dv/mutants/mutants.tsv \
+		$(foreach unit,$(MUTANT_UNITS),--unit "$(unit)")
 
 mutants:
 	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --units dv/mutants/units.txt
