@@ -96,7 +96,12 @@ module hl_chq #(
   wire                                gate_polarity_now;
   wire    [           GATE_WIDTH-1:0] gate_channel_now;
   wire    [           DEAD_WIDTH-1:0] dead_time_now;
-  reg                                 gate_source;
+  reg                                 gate_source_active;
+  reg                                 gate_source_pending;
+  wire                                gate_source;
+  wire                                dead_over_active;
+  wire                                dead_over_pending;
+  wire                                dead_over;
   reg                                 gate_level_reg;
   reg     [             DEAD_WIDTH:0] elapsed_reg;
   wire                                edge_pass;
@@ -294,22 +299,35 @@ module hl_chq #(
     end
   end
 
-  // Select the gate channel, low for a channel not built
+  // Select the gate level for the settings in force and for the pending
+  // ones, low for a channel not built. The token only picks between the two
+  // results, so it stays off the compare and the channel mux.
   always @* begin
-    gate_source = 1'b0;
+    gate_source_active = 1'b0;
+    gate_source_pending = 1'b0;
     for (index = 0; index < CHANNELS; index = index + 1) begin
-      if (gate_channel_now == index[GATE_WIDTH-1:0]) begin
-        gate_source = gate_levels[index];
+      if (gate_channel_reg == index[GATE_WIDTH-1:0]) begin
+        gate_source_active = gate_levels[index];
+      end
+      if (pending_gate_channel_reg == index[GATE_WIDTH-1:0]) begin
+        gate_source_pending = gate_levels[index];
       end
     end
   end
+
+  assign gate_source = filter_token_reg ? gate_source_pending : gate_source_active;
+
+  // Compare the elapsed clocks with both dead times
+  assign dead_over_active = (dead_time_reg == {DEAD_WIDTH{1'b0}}) || (elapsed_reg > {1'b0, dead_time_reg});
+  assign dead_over_pending = (pending_dead_time_reg == {DEAD_WIDTH{1'b0}})
+                             || (elapsed_reg > {1'b0, pending_dead_time_reg});
+  assign dead_over = filter_token_reg ? dead_over_pending : dead_over_active;
 
   // Apply edge select, gate and dead time
   assign edge_pass = filter_falling_reg ? falling_now : rising_now;
   assign gate_pass = !gate_enable_now || (gate_source == gate_polarity_now);
   assign dead_reached = filter_valid_reg && edge_pass && gate_pass;
-  assign dead_pass = dead_reached
-                     && ((dead_time_now == {DEAD_WIDTH{1'b0}}) || (elapsed_reg > {1'b0, dead_time_now}));
+  assign dead_pass = dead_reached && dead_over;
   assign filter_drop = filter_valid_reg && !dead_pass;
 
   // Count clocks since the last tag that passed the dead time, up to a value
