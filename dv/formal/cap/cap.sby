@@ -3,6 +3,7 @@
 # or token leaves within six clocks of busy being low. Unbounded proof by PDR.
 
 [options]
+timeout 1800
 mode prove
 
 [engines]

@@ -7,6 +7,7 @@
 # read, so every table value is covered without holding any table state.
 
 [options]
+timeout 1800
 mode prove
 depth 30
 

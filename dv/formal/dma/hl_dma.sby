@@ -3,6 +3,7 @@ space
 order
 
 [options]
+timeout 1800
 space: mode prove
 space: depth 4
 order: mode bmc

@@ -12,6 +12,7 @@ order_middle
 delivery
 
 [options]
+timeout 1800
 mode prove
 depth 8
 
