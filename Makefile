@@ -17,14 +17,20 @@ SYNTH_CELL_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nl
 SYNTH_MACRO_LIBS := $(foreach cell,$(MACRO_CELLS),$(PLATFORM)/lib/NLDM/$(cell).lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-REQUIRED_TOOLS := verilator slang
+REQUIRED_TOOLS := verilator slang sby yosys-abc python3 gcc shuf
 
 include tools/tools.mk
 include $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk)
 
-.PHONY: all lint lint-full lint-no-hst lint-no-wnd test elab synth check-tools versions clean
+.PHONY: all check lint lint-full lint-no-hst lint-no-wnd test elab synth check-tools versions clean
 
 all: lint test elab
+
+# Everything CI runs, with the proofs side by side
+check:
+	$(MAKE) --no-print-directory lint test elab
+	$(MAKE) --no-print-directory -j 4 formal
+	$(MAKE) --no-print-directory mutants
 
 # Lint
 LINT_TOP ?= hl_tdc
