@@ -59,6 +59,56 @@ queue comes from a sample taken less than ``HL_WM_LAG - 2`` clocks before, and
 its time is at least ``(C - 2) * 4096 + 1 + offset``, so the watermark is a lower
 bound of every later key. The rollover source presents ``wm_base`` too.
 
+Stage plans
+-----------
+
+The tables give the register stages of the channel pipeline. Sample ``n`` is on
+``tap_data`` in cycle ``n``, and a stage is named by the cycle in which its
+register holds the sample or the edge.
+
+======  ==========================================================================
+Cycle   ``hl_cap``
+======  ==========================================================================
+n + 1   Taps, window and guard per line, version, ready, enable and token
+n + 2   Filtered taps, and the effective window from the previous sample's
+        transitions below the guard
+n + 3   Transition vectors, window masks and the first encoder level (12 groups
+        of 16), and the flag of a transition at or above ``W``
+n + 4   Candidate and lowest code per line and polarity, and the per-line miss
+n + 5   Acceptance and dead time, window misses per polarity, calibration hits
+n + 6   Line contributions from sample ``n`` or ``n + 1``, substitution of
+        missing lines
+n + 7   Order key and compare, first edge on the outputs, second edge held
+======  ==========================================================================
+
+======  ==========================================================================
+Cycle   ``hl_fin``, edge on its input in cycle ``x``
+======  ==========================================================================
+x       Table read address ``{version, code[7:2]}`` and the edge's offset
+x + 1   Lane select, ``v - 4096 * late``, substitution
+x + 2   Two pair sums, with the rounding constant in the second
+x + 3   ``S + 2`` and ``A``
+x + 4   Period choice from the count copies and the fraction
+x + 5   Low 16 bits of the offset add, carry and sign registered
+x + 6   Bits 36:16 adjusted by the carry and sign
+x + 7   Bits 57:37 adjusted, tag on the outputs in cycle ``x + 8``
+======  ==========================================================================
+
+``hl_chq`` takes a tag from ``hl_fin`` into its input register and order clamp
+(ACCEPTED, MISSING and MISS count here), runs edge select, gate and dead time in
+the next stage, the divider and the stream enable in the one after, and decides
+the queue write (drop, flag or tagless entry) in the fourth, which also drives
+the analysis lane and ``token_out``. The RAM write follows, and a record can
+reach ``queue_valid`` four clocks after its decision. An edge of sample ``k``
+reaches the filter stage in cycle ``k + 17``, or ``k + 18`` when held, which
+leaves nine clocks of margin under ``HL_WM_LAG``.
+
+A record moves through ``hl_mrg`` in one clock per tree level plus one for the
+input buffer, five or six clocks with seventeen inputs. Every node compares the
+two presented keys as one subtract over ``{time, source}``, built from 16-bit
+parts, and a second compare with the operands swapped drives only the pop
+decisions, so the 177-bit select and the pops do not share a net.
+
 Unit ports
 ----------
 

@@ -54,7 +54,7 @@ make check
 It runs `make lint test elab`, then the proofs (`make formal`) and the mutants
 (`make mutants`). `lint` runs Verilator `-Wall` and slang on each shipped build,
 with the waivers and their reasons in `rtl/lint_waivers.vlt`. `test` runs every
-test in `dv/testlist.txt`, each under the simulator and under Verilator.
+test in `dv/testlist.txt`, and every RTL test runs under the simulator and under Verilator.
 `elab` reads the whole design in synthesis and refuses latches, combinational
 loops and undriven or multiply driven nets. `make synth` synthesizes the
 sixteen-channel build for the ASAP7 slow corner at 480 MHz (see
