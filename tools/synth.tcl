@@ -64,6 +64,9 @@ set_design_rules -same_polarity
 
 read_sdc [env_or SYNTH_SDC syn/hl_tdc.sdc]
 
+# Aim every path at 95% of the period, so the layout keeps a margin past the estimate
+set_layout_estimate -figures {aim 0.95}
+
 # Build and report
 synthesize
 report_results > $out/results.txt
