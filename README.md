@@ -69,7 +69,7 @@ eight cores, most of it the Verilator build of the sixteen-channel top.
 | Stream rate, 2^20 tags, write latency 100 to 400 clocks | 1.0000 tags per clock, no loss, no overflow record | 1 tag per clock | `make test-top-stream-long` |
 | Stream rate, 2^16 tags | 0.9997 tags per clock, no loss | 1 tag per clock | `make test-top-stream` |
 | Ring held full for 10,000 clocks at one tag per clock | every loss reported with its exact count, order kept | | `make test-top-corners` |
-| Sixteen-channel build, slow corner | 113,807 um2, 446,901 cells, 194 macros, worst slack +13 ps (+19 ps by the layout estimate) | 480 MHz | `make synth` |
+| Sixteen-channel build, slow corner | 113,800 um2, 446,277 cells, 194 macros, worst slack +58 ps (about +117 ps by the layout estimate) | 480 MHz | `make synth` |
 | Simulator speed, sixteen-channel top | 5,500 to 16,700 clocks per second under the simulator, 2,100 to 2,460 under Verilator | | `make test-top-stream` |
 | Mutants | 29 of 30 killed, 1 waived as equivalent | | `make mutants` |
 
@@ -89,8 +89,8 @@ the known issues for its time window), and the stream writer's tail rule
   filters undelayed.
 - Coverage (`make coverage`, 90% of lines and branches) and place and route
   (`make pnr`) are not set up yet and have not been run.
-- The full build meets 480 MHz with 13 ps of slack, less than layout can take
-  away. The merge tree holds the worst paths.
+- The full build meets 480 MHz with 58 ps of slack before layout. No layout
+  has been run, and the merge tree holds the worst paths.
 - The merge proof takes times from two fixed bases plus a 6-bit offset, one
   base just below the wrap. Other times are covered by simulation only. The
   stream writer's order proof is bounded at depth 18, three steps short of the
