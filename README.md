@@ -59,7 +59,7 @@ test in `dv/testlist.txt`, and every RTL test runs under the simulator and under
 loops and undriven or multiply driven nets. `make synth` synthesizes the
 sixteen-channel build for the ASAP7 slow corner at 480 MHz (see
 `syn/README.rst`). The tools, their versions and the step each one runs are
-listed in `tools/README.rst`. A full `make check` takes about 40 minutes on
+listed in `tools/README.rst`. A full `make check` takes about 25 minutes on
 eight cores, most of it the Verilator build of the sixteen-channel top.
 
 ## Measured results
@@ -109,5 +109,5 @@ the known issues for its time window), and the stream writer's tail rule
 - Tags still in the channel pipelines at a channel soft reset, and records
   waiting for a burst at a DMA soft reset, are discarded without an overflow
   record.
-- `make check` takes about 40 minutes, over the ten-minute aim for lint, test
+- `make check` takes about 25 minutes, over the ten-minute aim for lint, test
   and elab.
