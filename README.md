@@ -101,7 +101,8 @@ the known issues for its time window), and the stream writer's tail rule
   and swaps or the calibration source. Those are covered by the unit tests only.
 - The top-level checker works out merge order, loss accounting and ring layout
   itself instead of calling the reference model's stream module, so those rules
-  exist twice in the testbench code.
+  exist twice in the testbench code. There are also two AXI4 write memory
+  models, one for the stream writer's unit test and one for the top level.
 - Uncalibrated tags read about one tap delay plus the line skew late (12 to
   47 ps at PVT scale 1.0), and on the reset table an edge first seen in a
   sample that could not accept it is accepted from a later sample. Both are
