@@ -34,10 +34,12 @@ def run_one(row, args):
     lines = path.read_text().splitlines()
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        # Take the nearest line with the same text; two equally near are ambiguous
+        matches = sorted((abs(index + 1 - number), index + 1)
+                         for index, text in enumerate(lines) if text.strip() == row["old"])
+        if not matches or len(matches) > 1 and matches[0][0] == matches[1][0]:
             return identifier, "error", f"ERROR {identifier}: {row['file']} no longer has the line '{row['old']}'"
-        number = matches[0]
+        number = matches[0][1]
 
     # Apply the fault to a copy
     work = pathlib.Path(args.work) / identifier
