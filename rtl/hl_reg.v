@@ -249,6 +249,7 @@ module hl_reg #(
   wire                         reset_finished;
   wire                         load_request;
   wire                         load_allowed;
+  wire                         load_accepted;
   wire                         load_refused;
   wire [         CHANNELS-1:0] token_seen_next;
   wire [           CAUSES-1:0] irq_set;
@@ -355,6 +356,7 @@ module hl_reg #(
   assign reset_request = write_execute & write_soft_reset & (|write_bits[RESET_BITS-1:0]);
   assign load_request = write_execute & write_load & write_bits[0];
   assign load_allowed = (&channel_idle) & merge_empty & dma_empty;
+  assign load_accepted = load_request & load_allowed;
   assign load_refused = load_request & ~load_allowed;
   assign table_target_valid = ({1'b0, table_channel_reg} < TABLE_CHANNEL_LIMIT) &&
                               (write_window_data || (table_code_reg <= LAST_TABLE_CODE));
@@ -382,7 +384,7 @@ module hl_reg #(
           write_state_next = WRITE_RESET;
         end else if (table_request) begin
           write_state_next = WRITE_TABLE;
-        end else if (load_request & load_allowed) begin
+        end else if (load_accepted) begin
           write_state_next = WRITE_LOAD;
         end else begin
           write_state_next = WRITE_RESPOND;
@@ -520,8 +522,8 @@ module hl_reg #(
     end else begin
       dma_flush_reg <= write_execute & write_dma_ctrl & write_bits[DMA_CTRL_FLUSH];
       table_swap_reg <= (write_execute & write_table_swap) ? write_bits[CHANNELS-1:0] : {CHANNELS{1'b0}};
-      load_valid_reg <= load_request & load_allowed;
-      if (load_request & load_allowed) begin
+      load_valid_reg <= load_accepted;
+      if (load_accepted) begin
         load_settle_reg <= LOAD_SETTLE[LOAD_SETTLE_WIDTH-1:0];
       end else if (load_settle_reg != {LOAD_SETTLE_WIDTH{1'b0}}) begin
         load_settle_reg <= load_settle_reg - 1'b1;
