@@ -75,14 +75,17 @@ def main():
     args = parser.parse_args()
 
     pool = {"control": [], "data": []}
+    faults = {}
     builds = {}
     for spec in args.unit:
         unit, target, top, drawn, others = spec.split(":")
         builds[unit] = (top, ",".join(name for name in drawn.split(",") + others.split(",") if name))
         for name in drawn.split(","):
             path = pathlib.Path(name)
-            for number, _, _, kind in candidate_lines(path):
-                pool[kind].append(f"{unit}\t{target}\t{name}\t{number}\t{kind}")
+            for number, old_text, new_text, kind in candidate_lines(path):
+                key = f"{unit}\t{target}\t{name}\t{number}\t{kind}"
+                pool[kind].append(key)
+                faults[key] = (old_text.strip(), new_text.strip())
 
     # Draw half in control logic, half in data path
     half = args.count // 2
@@ -99,14 +102,13 @@ def main():
             handle.write("id\tunit\ttest\ttop\tfiles\tfile\tline\tkind\told\tnew\twaiver\n")
         for offset, row in enumerate(sorted(drawn)):
             unit, target, name, number, kind = row.split("\t")
-            old_text, new_text = next((old, new) for line, old, new, _ in candidate_lines(pathlib.Path(name))
-                                      if line == int(number))
+            old_text, new_text = faults[row]
             top, files = builds[unit]
             handle.write("\t".join([
                 f"M{args.first_id + offset:02d}", unit, target, top, files, name, number, kind,
-                old_text.strip(), new_text.strip(), "",
+                old_text, new_text, "",
             ]) + "\n")
-            print(f"drew {name}:{number} ({kind}) {old_text.strip()}")
+            print(f"drew {name}:{number} ({kind}) {old_text}")
     return 0
 
 
