@@ -642,39 +642,48 @@ Offset apply and a live channel        The offset is unchanged, see `Offset rule
 Analysis units
 --------------
 
-These units read the analysis bus and are not built yet. Their registers are
-reserved above 0x00800. Each channel's analysis lane carries its filtered tags,
-delayed by ``(offset + 32768) >> 12`` clocks, the whole-clock part of the
-channel's offset measured from the lowest offset the register can hold. A lane's
-delay therefore changes only while its own channel is disabled, and the lanes
-arrive in corrected-time order to within two clocks.
+The calibration unit writes tables and offsets. The measurement, histogram and
+wander units read the analysis bus. Their registers lie in these ranges, and an
+access to the range of a unit that is not built returns SLVERR.
+
+=====================  ===========================================
+Range                  Unit
+=====================  ===========================================
+0x00800 to 0x008FF     Calibration
+0x01000 to 0x017FF     Measurement, context ``c`` at 0x01000 + 0x100 * ``c``
+0x02000 to 0x02FFF     Histogram banks and coincidence counters
+0x03000 to 0x030FF     Wander
+0x40000 to 0x7FFFF     Histogram bins, bank ``b`` at 0x40000 + 0x10000 * ``b``
+=====================  ===========================================
+
+Analysis bus
+~~~~~~~~~~~~
+
+Each channel's analysis lane carries its filtered tags, delayed by
+``(offset + 32768) >> 12`` clocks, the whole-clock part of the channel's offset
+measured from the lowest offset the register can hold. A lane's delay therefore
+changes only while its own channel is disabled. The analysis units apply their
+rules to the tag times (corrected time), and their results do not depend on the
+order in which the lanes deliver tags.
+
+.. @analysis-bus@
 
 Calibration
 ~~~~~~~~~~~
 
-The calibration unit takes ``N = 2^K`` hits per line (``K`` from 14 to 24) of one
-channel and polarity, from live data or from the calibration source, which it
-selects through ``cal_select``. Each line's histogram stops at ``N`` hits, and the
-run ends when all four have. With ``S_c`` the sum of bins below code ``c`` and
-``h_c`` bin ``c``, the table is
+.. @calibration@
 
-    v(c) = (2 * S_c + h_c + 2^(K - 12)) >> (K - 11)
+Measurement
+~~~~~~~~~~~
 
-and ``W`` is one past the highest non-empty bin plus the guard ``G`` (default
-8), capped at 192. The unit writes the inactive version and swaps. In background
-mode it then moves to the next enabled channel. A per-channel time limit in
-clocks ends a run that has not finished: the partial histogram is discarded, the
-table is kept, ``CAL_TIMEOUT`` is raised, and the unit moves on.
+.. @measurement@
 
-Measurement, histograms and wander
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Histograms and coincidences
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The measurement unit has eight contexts (time interval start-stop and
-start-ready-stop, pulse width, period, reciprocal frequency over N periods,
-totalize within a gate) with exact count, sum and sum of squares of signed 48-bit
-results over up to 2^24 results. The histogram unit has ``HST_BANKS`` banks of
-16,384 32-bit bins with ``bin = (stop - start - offset) >> k`` and sixteen
-coincidence counters over channel masks and one window. The wander unit samples
-TE at tau0 presets of 1, 2, 5, 10, 20 ms and 1/30 s, keeps a 4,096-sample ring and
-computes TIE, MTIE and the TDEV sums for n of 1, 2, 5, 10, 20, 50, 100, 200, 500
-and 1,000 samples.
+.. @histogram@
+
+Wander
+~~~~~~
+
+.. @wander@

@@ -305,3 +305,157 @@ code, value, window and guard), ``table_swap`` per channel, ``table_reset``,
 registered channel mux), ``load_valid``, the DMA settings and ``cal_select``. It
 returns the write response of ``APPLY`` when ``token_out`` of every channel has
 been seen after the token was sent.
+
+Calibration and analysis units
+------------------------------
+
+``hl_tdc`` also contains ``hl_cdt``, ``hl_lane``, ``hl_msr``, ``hl_hst``
+(when ``HAS_HST = 1``) and ``hl_wnd`` (when ``HAS_WND = 1``).
+
+::
+
+   hl_reg --table port--> hl_cdt --table port--> hl_channel x N
+   hl_channel --cal hits, cal tags--> hl_cdt --cal_enable, cal_source--> hl_channel
+   hl_channel --lane--> hl_lane --analysis bus--> hl_msr, hl_hst, hl_wnd
+   hl_reg --unit register port--> hl_cdt, hl_msr, hl_hst, hl_wnd
+
+Analysis bus
+~~~~~~~~~~~~
+
+``hl_lane`` delays each channel's lane by ``(active_offset + 32768) >> 12``
+clocks and drives the bus, one ``{valid, falling, time}`` lane per channel,
+together with ``bus_horizon``. The horizon is derived from ``wm_base``, so it
+advances by 4096 every clock, and it gives the consumers two guarantees:
+
+* Every event on the bus in a cycle after ``t`` has a time at or after
+  ``bus_horizon`` of cycle ``t``. An event whose time is before the horizon
+  therefore has no earlier event still to come.
+* Every event on the bus in cycle ``t`` has a time before ``bus_horizon`` of
+  cycle ``t + HL_BUS_SETTLE``.
+
+A consumer keeps each event until the horizon has passed its time and only
+then applies its time rules, so its results do not depend on arrival order.
+``HL_BUS_SETTLE`` bounds how long that is and sizes the consumers' buffers. A
+channel soft reset empties ``hl_lane``. After a counter load the horizon jumps
+with the count, and analysis state from before the load must be cleared with the
+analysis soft reset.
+
+Unit register port
+~~~~~~~~~~~~~~~~~~
+
+``hl_reg`` decodes the unit ranges of the register map and forwards each access
+in them to the unit as one request. Only one request is outstanding at a time
+over all units, and a write that waits for the port goes first. An access to the
+range of a unit that is not built is answered with SLVERR by ``hl_reg`` and never
+reaches the port.
+
+======================  ===  ==========  ==================================================
+Port                    Dir  Width       Meaning
+======================  ===  ==========  ==================================================
+``unit_request``        out  4           One-clock pulse to unit ``HL_UNIT_*``
+``unit_write``          out  1           Write (1) or read (0), held until done
+``unit_address``        out  20          Byte address, word aligned, held until done
+``unit_write_data``     out  32          Held until done
+``unit_write_strobe``   out  4           Held until done
+``unit_done``           in   4           One-clock pulse, at least one clock after the request
+``unit_read_data``      in   4 x 32      Valid with ``unit_done``
+``unit_error``          in   4           With ``unit_done``: answer SLVERR
+======================  ===  ==========  ==================================================
+
+A unit answers every request within ``HL_UNIT_ANSWER_LIMIT`` clocks, except
+while its soft reset runs, when it answers after the reset has ended. Each unit
+ties the bits of ``unit_done``, ``unit_read_data`` and ``unit_error`` that are
+not its own to nothing: ``hl_tdc`` connects one slice per unit.
+
+Every unit also has ``soft_reset``, a one-clock pulse from ``SOFT_RESET``
+(calibration bit for ``hl_cdt``, analysis bit for the others), and
+``reset_busy``, which it raises within one clock of the pulse and holds until
+its reset has finished. The ``SOFT_RESET`` write response waits for it.
+Interrupt causes are one-clock pulses into ``hl_reg``.
+
+hl_lane
+~~~~~~~
+
+======================  ===  ==============  ==============================================
+``flush``               in   1               Channel soft reset
+``lane_valid``          in   CHANNELS        From ``hl_channel``, undelayed
+``lane_falling``        in   CHANNELS
+``lane_time``           in   CHANNELS x 58
+``active_offset``       in   CHANNELS x 16   From ``hl_channel``
+``wm_base``             in   58              From ``hl_crs``
+``bus_valid``           out  CHANNELS        Analysis bus
+``bus_falling``         out  CHANNELS
+``bus_time``            out  CHANNELS x 58
+``bus_horizon``         out  58              See `Analysis bus`_
+======================  ===  ==============  ==============================================
+
+hl_msr, hl_hst and hl_wnd
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three analysis units share these ports. ``hl_wnd`` also takes
+``coarse_count`` from ``hl_crs``.
+
+======================  ===  ==============  ==============================================
+``unit_*``              \-   \-              Unit register port, own slice
+``soft_reset``          in   1               Analysis soft reset
+``reset_busy``          out  1
+``irq_event``           out  1               ``MEASURE``, ``HISTOGRAM`` or ``WANDER`` cause
+``bus_valid``           in   CHANNELS        Analysis bus
+``bus_falling``         in   CHANNELS
+``bus_time``            in   CHANNELS x 58
+``bus_horizon``         in   58
+======================  ===  ==============  ==============================================
+
+hl_cdt
+~~~~~~
+
+``hl_cdt`` sits between the table port of ``hl_reg`` and the channels, so that it
+can order host and calibration writes, and it drives the calibration source
+selection.
+
+=========================  ===  ==============  ==========================================
+``unit_*``                 \-   \-              Unit register port, own slice
+``soft_reset``             in   1               Calibration soft reset
+``reset_busy``             out  1
+``done_event``             out  1               ``CAL_DONE`` cause
+``timeout_event``          out  1               ``CAL_TIMEOUT`` cause
+``channel_enabled``        in   CHANNELS        Enable in force per channel
+``cal_enable``             out  CHANNELS        Search calibration hits (one-hot or 0)
+``cal_falling``            out  1               Polarity under calibration
+``cal_hit_valid``          in   CHANNELS x 4    From ``hl_cap``
+``cal_hit_code``           in   CHANNELS x 32
+``host_cal_select``        in   CHANNELS        ``CAL_SELECT`` register
+``cal_select``             out  CHANNELS        Block port
+``cal_source``             out  CHANNELS        Tags of the channel go to ``cal_tag_*`` only
+``cal_tag_valid``          in   CHANNELS        From ``hl_chq``
+``cal_tag_falling``        in   CHANNELS
+``cal_tag_time``           in   CHANNELS x 58
+``host_table_write_valid``  in  CHANNELS        Table port from ``hl_reg``
+``host_window_write_valid`` in  CHANNELS
+``host_table_write_ready``  out CHANNELS
+``host_table_write_line``  in   2
+``host_table_write_code``  in   8
+``host_table_write_value``  in  13
+``host_window_write_window`` in 8
+``host_window_write_guard`` in  5
+``host_table_swap``        in   CHANNELS
+``table_write_valid``      out  CHANNELS        Table port to the channels
+``window_write_valid``     out  CHANNELS
+``table_write_ready``      in   CHANNELS
+``table_write_line``       out  2
+``table_write_code``       out  8
+``table_write_value``      out  13
+``window_write_window``    out  8
+``window_write_guard``     out  5
+``table_swap``             out  CHANNELS
+``table_busy``             in   CHANNELS
+``active_version``         in   CHANNELS
+``offset_load``            out  1               Pulse: copy proposals into ``CH_OFFSET``
+``offset_load_mask``       out  CHANNELS        Channels with a proposal
+``proposed_offset``        out  CHANNELS x 16
+=========================  ===  ==============  ==========================================
+
+``hl_channel`` adds ``cal_source`` (in), ``cal_tag_valid``, ``cal_tag_falling``,
+``cal_tag_time``, ``active_offset`` and ``channel_enabled`` (out). A tag of a
+channel with ``cal_source`` set leaves ``hl_chq`` on ``cal_tag_*`` after the order
+clamp and never reaches the filters, the lane or the queue.

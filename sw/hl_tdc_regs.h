@@ -129,7 +129,10 @@
 #define HL_TDC_IRQ_CAUSE_RESET_DONE        (1u << 8)
 #define HL_TDC_IRQ_CAUSE_CAL_DONE          (1u << 9)
 #define HL_TDC_IRQ_CAUSE_CAL_TIMEOUT       (1u << 10)
-#define HL_TDC_IRQ_CAUSE_ALL               0x000007FFu
+#define HL_TDC_IRQ_CAUSE_MEASURE           (1u << 11)
+#define HL_TDC_IRQ_CAUSE_HISTOGRAM         (1u << 12)
+#define HL_TDC_IRQ_CAUSE_WANDER            (1u << 13)
+#define HL_TDC_IRQ_CAUSE_ALL               0x00003FFFu
 
 /* ERROR */
 #define HL_TDC_ERROR_OFFSET                (1u << 0)
@@ -212,5 +215,17 @@
 #define HL_TDC_REC_LOST_COUNT_MASK         ((1ull << 48) - 1u)
 #define HL_TDC_TIME_FRACTION_BITS          12
 #define HL_TDC_RECORD_BYTES                8u
+
+/* Calibration registers */
+/* @calibration-registers@ */
+
+/* Measurement registers */
+/* @measurement-registers@ */
+
+/* Histogram and coincidence registers */
+/* @histogram-registers@ */
+
+/* Wander registers */
+/* @wander-registers@ */
 
 #endif

@@ -3,6 +3,7 @@
 
 import argparse
 import bisect
+import importlib.util
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -840,6 +841,21 @@ def accuracy(line_log, settings, expected, report):
     report.note(f"{checked} tags checked against their true edges")
 
 
+def unit_checkers():
+    """Import every check_*.py beside this script that has handles() and check()."""
+    folder = Path(__file__).resolve().parent
+    modules = []
+    for path in sorted(folder.glob("check_*.py")):
+        if path.stem == "check_top":
+            continue
+        spec = importlib.util.spec_from_file_location(path.stem, path)
+        module = importlib.util.module_from_spec(spec)
+        spec.loader.exec_module(module)
+        if hasattr(module, "handles") and hasattr(module, "check"):
+            modules.append(module)
+    return modules
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Check a top-level run against the reference model.")
     parser.add_argument("run", help="output folder of the testbench run")
@@ -889,6 +905,11 @@ def main(argv=None):
     compare_counters(events, settings, expected, accepted, window_misses, summary, report)
     compare_errors(events, settings, report)
     accuracy(line_log, settings, expected, report)
+
+    # Unit checks of the calibration, analysis and wander tests
+    for module in unit_checkers():
+        if module.handles(events.test):
+            module.check(run, events, settings, expected, report)
 
     # Clock rate of the run
     try:

@@ -1,3 +1,4 @@
++incdir+dv/top
 -f
 rtl/hl_tdc.f
 -f

@@ -888,6 +888,11 @@ module tb_hl_tdc;
     segment("after_rst", first, edge_now(), "exact", ring_epoch, ring_epoch);
   endtask
 
+  // Calibration, analysis and wander tests
+  `include "tb_hl_tdc_cal.svh"
+  `include "tb_hl_tdc_analysis.svh"
+  `include "tb_hl_tdc_wander.svh"
+
   // Run
   longint wall_clocks = 0;
 
@@ -920,7 +925,13 @@ module tb_hl_tdc;
       "stream": test_stream();
       "corners": test_corners();
       "resets": test_resets();
-      default: fail($sformatf("unknown test %s", test_name));
+      default: begin
+        bit found = 0;
+        run_cal_test(test_name, found);
+        if (!found) run_analysis_test(test_name, found);
+        if (!found) run_wander_test(test_name, found);
+        if (!found) fail($sformatf("unknown test %s", test_name));
+      end
     endcase
 
     consumer_pause();

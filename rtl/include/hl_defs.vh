@@ -194,7 +194,7 @@
 `define HL_RESET_ANALYSIS       4
 
 // Interrupt causes
-`define HL_IRQ_CAUSES           11
+`define HL_IRQ_CAUSES           14
 `define HL_IRQ_THRESHOLD        0
 `define HL_IRQ_TIMER            1
 `define HL_IRQ_DMA_ERROR        2
@@ -206,10 +206,36 @@
 `define HL_IRQ_RESET_DONE       8
 `define HL_IRQ_CAL_DONE         9
 `define HL_IRQ_CAL_TIMEOUT      10
+`define HL_IRQ_MEASURE          11
+`define HL_IRQ_HISTOGRAM        12
+`define HL_IRQ_WANDER           13
 
 // Error register bits
 `define HL_ERROR_OFFSET         0
 `define HL_ERROR_LOAD           1
 `define HL_ERROR_TABLE          2
+
+// Analysis bus
+`define HL_BUS_SETTLE           8
+
+// Unit register port: one request at a time to one unit
+`define HL_UNITS                4
+`define HL_UNIT_CDT             0
+`define HL_UNIT_MSR             1
+`define HL_UNIT_HST             2
+`define HL_UNIT_WND             3
+`define HL_UNIT_ANSWER_LIMIT    64
+
+// Unit register ranges, base and log2 of the size in bytes
+`define HL_REG_CDT_BASE         20'h00800
+`define HL_REG_CDT_SPAN         8
+`define HL_REG_MSR_BASE         20'h01000
+`define HL_REG_MSR_SPAN         11
+`define HL_REG_HST_BASE         20'h02000
+`define HL_REG_HST_SPAN         12
+`define HL_REG_WND_BASE         20'h03000
+`define HL_REG_WND_SPAN         8
+`define HL_REG_BIN_BASE         20'h40000
+`define HL_REG_BIN_SPAN         18
 
 `endif
