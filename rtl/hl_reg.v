@@ -103,7 +103,32 @@ module hl_reg #(
     input  [ `HL_AXI_ADDR_WIDTH-1:0] dma_error_address,
     input                            dma_threshold_event,
     input                            dma_timer_event,
-    input                            dma_error_event
+    input                            dma_error_event,
+
+    // Unit register port
+    output [                  `HL_UNITS-1:0] unit_request,
+    output                                   unit_write,
+    output [        `HL_AXIL_ADDR_WIDTH-1:0] unit_address,
+    output [        `HL_AXIL_DATA_WIDTH-1:0] unit_write_data,
+    output [      `HL_AXIL_DATA_WIDTH/8-1:0] unit_write_strobe,
+    input  [                  `HL_UNITS-1:0] unit_done,
+    input  [`HL_UNITS*`HL_AXIL_DATA_WIDTH-1:0] unit_read_data,
+    input  [                  `HL_UNITS-1:0] unit_error,
+
+    // Unit resets and interrupt causes
+    output                 cal_soft_reset,
+    output                 analysis_soft_reset,
+    input  [`HL_UNITS-1:0] unit_reset_busy,
+    input                  cal_done_event,
+    input                  cal_timeout_event,
+    input                  measure_event,
+    input                  histogram_event,
+    input                  wander_event,
+
+    // Offsets proposed by calibration
+    input                                 offset_load,
+    input  [                CHANNELS-1:0] offset_load_mask,
+    input  [CHANNELS*`HL_OFFSET_WIDTH-1:0] proposed_offset
 );
 
   localparam integer ADDR_WIDTH = `HL_AXIL_ADDR_WIDTH;
@@ -141,6 +166,7 @@ module hl_reg #(
   localparam [2:0] WRITE_RESET = 3'd4;
   localparam [2:0] WRITE_RESPOND = 3'd5;
   localparam [2:0] WRITE_LOAD = 3'd6;
+  localparam [2:0] WRITE_UNIT = 3'd7;
 
   // Hold the load response until the count copies hold only loaded counts
   localparam integer LOAD_SETTLE = `HL_LOAD_DELAY + `HL_CHOICE_COPIES + 1;
@@ -201,6 +227,9 @@ module hl_reg #(
   reg                          table_reset_reg;
   reg                          dma_reset_wait_reg;
   reg                          table_reset_wait_reg;
+  reg                          unit_reset_wait_reg;
+  reg                          cal_soft_reset_reg;
+  reg                          analysis_soft_reset_reg;
   reg  [                  1:0] reset_settle_reg;
 
   // Write decode
@@ -260,6 +289,19 @@ module hl_reg #(
   wire [CHANNELS*`HL_OFFSET_WIDTH-1:0] shadow_offset;
   wire [CHANNELS*`HL_DEAD_TIME_WIDTH-1:0] shadow_dead_time;
   wire [CHANNELS*`HL_DIVIDER_WIDTH-1:0] shadow_divider;
+  wire                         write_unit_hit;
+  wire                         write_unit_built;
+  wire                         write_unit_request;
+  wire                         write_unit_done;
+  wire                         write_unit_error;
+  wire [       ADDR_WIDTH-1:0] read_unit_address;
+  wire                         read_unit_hit;
+  wire                         read_unit_built;
+  wire                         read_unit_request;
+  wire                         read_unit_done;
+  wire [       DATA_WIDTH-1:0] read_unit_data;
+  wire                         read_unit_error;
+  wire                         unit_access;
 
   // Handshakes
   assign aw_handshake = s_axil_awvalid & aw_ready_reg;
@@ -341,7 +383,7 @@ module hl_reg #(
       `HL_REG_TABLE_DATA: write_table_data = 1'b1;
       `HL_REG_WINDOW_DATA: write_window_data = 1'b1;
       `HL_REG_TABLE_SWAP: write_table_swap = 1'b1;
-      default: write_mapped = write_channel_hit;
+      default: write_mapped = write_channel_hit | (write_unit_hit & write_unit_built);
     endcase
   end
 
@@ -366,7 +408,9 @@ module hl_reg #(
                          (|write_strobe_reg[1:0]) & ~table_target_valid;
   assign table_taken = |((table_write_valid_reg | window_write_valid_reg) & table_write_ready);
   assign token_seen_next = token_seen_reg | token_out;
-  assign reset_finished = ~flush_reg & ~dma_reset_wait_reg & ~table_reset_wait_reg;
+  assign reset_finished = ~flush_reg & ~dma_reset_wait_reg & ~table_reset_wait_reg & ~unit_reset_wait_reg;
+  assign unit_access = write_unit_hit & write_unit_built;
+  assign write_unit_request = (write_state_reg == WRITE_UNIT);
 
   // Sequence the write
   always @* begin
@@ -386,6 +430,8 @@ module hl_reg #(
           write_state_next = WRITE_TABLE;
         end else if (load_accepted) begin
           write_state_next = WRITE_LOAD;
+        end else if (unit_access) begin
+          write_state_next = WRITE_UNIT;
         end else begin
           write_state_next = WRITE_RESPOND;
         end
@@ -407,6 +453,11 @@ module hl_reg #(
       end
       WRITE_LOAD: begin
         if (load_settle_reg == {LOAD_SETTLE_WIDTH{1'b0}}) begin
+          write_state_next = WRITE_RESPOND;
+        end
+      end
+      WRITE_UNIT: begin
+        if (write_unit_done) begin
           write_state_next = WRITE_RESPOND;
         end
       end
@@ -436,6 +487,8 @@ module hl_reg #(
       w_ready_reg <= (write_state_next == WRITE_IDLE) & ~w_full_next;
       if (write_execute) begin
         bresp_reg <= (!write_mapped || table_refused) ? `HL_RESP_SLVERR : `HL_RESP_OKAY;
+      end else if (write_unit_done) begin
+        bresp_reg <= write_unit_error ? `HL_RESP_SLVERR : `HL_RESP_OKAY;
       end
       if (b_handshake) begin
         bvalid_reg <= 1'b0;
@@ -552,11 +605,16 @@ module hl_reg #(
       table_reset_reg <= 1'b0;
       dma_reset_wait_reg <= 1'b0;
       table_reset_wait_reg <= 1'b0;
+      unit_reset_wait_reg <= 1'b0;
+      cal_soft_reset_reg <= 1'b0;
+      analysis_soft_reset_reg <= 1'b0;
       reset_settle_reg <= 2'd0;
     end else begin
       flush_reg <= reset_request & write_bits[`HL_RESET_CHANNELS];
       dma_soft_reset_reg <= reset_request & write_bits[`HL_RESET_DMA];
       table_reset_reg <= reset_request & write_bits[`HL_RESET_TABLES];
+      cal_soft_reset_reg <= reset_request & write_bits[`HL_RESET_CALIBRATION];
+      analysis_soft_reset_reg <= reset_request & write_bits[`HL_RESET_ANALYSIS];
 
       if (reset_request && write_bits[`HL_RESET_DMA]) begin
         dma_reset_wait_reg <= 1'b1;
@@ -564,14 +622,24 @@ module hl_reg #(
         dma_reset_wait_reg <= 1'b0;
       end
 
-      // Ignore table_ready for a few clocks, until the channels have seen the pulse
-      if (reset_request && write_bits[`HL_RESET_TABLES]) begin
-        table_reset_wait_reg <= 1'b1;
+      // Ignore table_ready and the unit busy flags for a few clocks, until the
+      // channels and units have seen the pulse
+      if (reset_request) begin
         reset_settle_reg <= RESET_SETTLE;
       end else if (reset_settle_reg != 2'd0) begin
         reset_settle_reg <= reset_settle_reg - 2'd1;
-      end else if (&table_ready) begin
+      end
+
+      if (reset_request && write_bits[`HL_RESET_TABLES]) begin
+        table_reset_wait_reg <= 1'b1;
+      end else if (reset_settle_reg == 2'd0 && (&table_ready)) begin
         table_reset_wait_reg <= 1'b0;
+      end
+
+      if (reset_request && (write_bits[`HL_RESET_CALIBRATION] || write_bits[`HL_RESET_ANALYSIS])) begin
+        unit_reset_wait_reg <= 1'b1;
+      end else if (reset_settle_reg == 2'd0 && !(|unit_reset_busy)) begin
+        unit_reset_wait_reg <= 1'b0;
       end
     end
   end
@@ -640,8 +708,11 @@ module hl_reg #(
   assign irq_set[`HL_IRQ_WINDOW_MISS] = |miss_event;
   assign irq_set[`HL_IRQ_ROLLOVER] = rollover_event;
   assign irq_set[`HL_IRQ_RESET_DONE] = (write_state_reg == WRITE_RESET) & reset_finished;
-  assign irq_set[`HL_IRQ_CAL_DONE] = 1'b0;
-  assign irq_set[`HL_IRQ_CAL_TIMEOUT] = 1'b0;
+  assign irq_set[`HL_IRQ_CAL_DONE] = cal_done_event;
+  assign irq_set[`HL_IRQ_CAL_TIMEOUT] = cal_timeout_event;
+  assign irq_set[`HL_IRQ_MEASURE] = measure_event;
+  assign irq_set[`HL_IRQ_HISTOGRAM] = histogram_event;
+  assign irq_set[`HL_IRQ_WANDER] = wander_event;
 
   assign irq_clear = (write_execute && write_irq_status) ? write_bits[CAUSES-1:0] : {CAUSES{1'b0}};
 
@@ -679,6 +750,8 @@ module hl_reg #(
           .write_data       (write_data_reg),
           .write_strobe     (write_strobe_reg),
           .apply            (apply_request),
+          .offset_load      (offset_load & offset_load_mask[channel]),
+          .offset_load_value(proposed_offset[channel*`HL_OFFSET_WIDTH+:`HL_OFFSET_WIDTH]),
           .shadow_ctrl      (shadow_ctrl[channel*CTRL_WIDTH+:CTRL_WIDTH]),
           .shadow_offset    (shadow_offset[channel*`HL_OFFSET_WIDTH+:`HL_OFFSET_WIDTH]),
           .shadow_dead_time (shadow_dead_time[channel*`HL_DEAD_TIME_WIDTH+:`HL_DEAD_TIME_WIDTH]),
@@ -751,7 +824,47 @@ module hl_reg #(
       .loss_pending        (loss_pending),
       .queue_level         (queue_level),
       .counter_select      (counter_select),
-      .counter_value       (counter_value)
+      .counter_value       (counter_value),
+      .unit_address        (read_unit_address),
+      .unit_hit            (read_unit_hit),
+      .unit_built          (read_unit_built),
+      .unit_request        (read_unit_request),
+      .unit_done           (read_unit_done),
+      .unit_read_data      (read_unit_data),
+      .unit_error          (read_unit_error)
+  );
+
+  // Unit register port
+
+  hl_reg_unit #(
+      .HAS_HST(HAS_HST),
+      .HAS_WND(HAS_WND)
+  ) u_unit (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write_address    (write_word),
+      .write_hit        (write_unit_hit),
+      .write_built      (write_unit_built),
+      .read_address     (read_unit_address),
+      .read_hit         (read_unit_hit),
+      .read_built       (read_unit_built),
+      .write_request    (write_unit_request),
+      .write_data       (write_data_reg),
+      .write_strobe     (write_strobe_reg),
+      .write_done       (write_unit_done),
+      .write_error      (write_unit_error),
+      .read_request     (read_unit_request),
+      .read_done        (read_unit_done),
+      .read_data        (read_unit_data),
+      .read_error       (read_unit_error),
+      .unit_request     (unit_request),
+      .unit_write       (unit_write),
+      .unit_address     (unit_address),
+      .unit_write_data  (unit_write_data),
+      .unit_write_strobe(unit_write_strobe),
+      .unit_done        (unit_done),
+      .unit_read_data   (unit_read_data),
+      .unit_error       (unit_error)
   );
 
   // Outputs
@@ -788,6 +901,8 @@ module hl_reg #(
   assign irq_timer = irq_timer_reg;
   assign flush_timeout = flush_timeout_reg;
   assign dma_soft_reset = dma_soft_reset_reg;
+  assign cal_soft_reset = cal_soft_reset_reg;
+  assign analysis_soft_reset = analysis_soft_reset_reg;
 
   wire unused_inputs = ^{s_axil_awprot, s_axil_arprot, write_address_reg[1:0]};
 

@@ -10,6 +10,8 @@ module hl_reg_channel (
     input  [   `HL_AXIL_DATA_WIDTH-1:0] write_data,
     input  [ `HL_AXIL_DATA_WIDTH/8-1:0] write_strobe,
     input                               apply,
+    input                               offset_load,
+    input  [     `HL_OFFSET_WIDTH-1:0]  offset_load_value,
     output [                      15:0] shadow_ctrl,
     output [     `HL_OFFSET_WIDTH-1:0]  shadow_offset,
     output [  `HL_DEAD_TIME_WIDTH-1:0]  shadow_dead_time,
@@ -77,6 +79,8 @@ module hl_reg_channel (
         `HL_CH_DIVIDER: shadow_divider_reg <= divider_merged[`HL_DIVIDER_WIDTH-1:0];
         default: ;
       endcase
+    end else if (offset_load) begin
+      shadow_offset_reg <= offset_load_value;
     end
   end
 

@@ -69,7 +69,16 @@ module hl_reg_read #(
 
     // Counter read bus
     output [  `HL_COUNTER_SELECT_WIDTH-1:0] counter_select,
-    input  [CHANNELS*`HL_COUNTER_WIDTH-1:0] counter_value
+    input  [CHANNELS*`HL_COUNTER_WIDTH-1:0] counter_value,
+
+    // Unit register port
+    output [`HL_AXIL_ADDR_WIDTH-1:0] unit_address,
+    input                            unit_hit,
+    input                            unit_built,
+    output                           unit_request,
+    input                            unit_done,
+    input  [`HL_AXIL_DATA_WIDTH-1:0] unit_read_data,
+    input                            unit_error
 );
 
   localparam integer ADDR_WIDTH = `HL_AXIL_ADDR_WIDTH;
@@ -129,6 +138,8 @@ module hl_reg_read #(
   reg  [`HL_COUNTER_SELECT_WIDTH-1:0] counter_select_reg;
   reg  [    COUNTER_WIDTH-1:0] counter_mux_reg;
   reg  [   SNAPSHOT_WIDTH-1:0] snapshot_reg;
+  reg                          read_unit_reg;
+  reg                          unit_request_reg;
   reg                          rvalid_reg;
   reg  [                  1:0] rresp_reg;
   reg  [       DATA_WIDTH-1:0] rdata_reg;
@@ -294,6 +305,8 @@ module hl_reg_read #(
       if (read_word == `HL_REG_COARSE_HI) begin
         read_kind = READ_SNAPSHOT;
       end
+    end else if (unit_hit && unit_built) begin
+      read_kind = READ_DATA;
     end else if (read_channel_hit) begin
       case (read_word[CHANNEL_SHIFT-1:0])
         `HL_CH_ACCEPTED_LO, `HL_CH_FILTERED_LO, `HL_CH_LOST_LO, `HL_CH_MISS_LO, `HL_CH_MISSING_LO: begin
@@ -316,9 +329,11 @@ module hl_reg_read #(
       read_kind_reg <= READ_DATA;
       read_coarse_reg <= 1'b0;
       read_channel_reg <= {CHANNEL_WIDTH{1'b0}};
+      read_unit_reg <= 1'b0;
     end else if (read_stage_reg[0]) begin
       counter_select_reg <= counter_select_next;
       read_kind_reg <= read_kind;
+      read_unit_reg <= ~read_global & unit_hit & unit_built;
       read_coarse_reg <= read_coarse;
       read_channel_reg <= read_channel;
     end
@@ -348,11 +363,17 @@ module hl_reg_read #(
     end else begin
       if (r_handshake) begin
         rvalid_reg <= 1'b0;
-      end else if (read_stage_reg[READ_STAGES-1]) begin
+      end else if ((read_stage_reg[READ_STAGES-1] && !read_unit_reg) || unit_done) begin
         rvalid_reg <= 1'b1;
       end
 
-      if (read_stage_reg[READ_STAGES-1]) begin
+      // Answer a unit read when the unit does
+      if (unit_done) begin
+        rresp_reg <= unit_error ? `HL_RESP_SLVERR : `HL_RESP_OKAY;
+        rdata_reg <= unit_read_data;
+      end
+
+      if (read_stage_reg[READ_STAGES-1] && !read_unit_reg) begin
         rresp_reg <= (read_kind_reg == READ_ERROR) ? `HL_RESP_SLVERR : `HL_RESP_OKAY;
         case (read_kind_reg)
           READ_DATA: rdata_reg <= read_data_reg;
@@ -369,12 +390,25 @@ module hl_reg_read #(
     end
   end
 
+  // Hold the unit request until the unit answers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unit_request_reg <= 1'b0;
+    end else if (unit_done) begin
+      unit_request_reg <= 1'b0;
+    end else if (read_stage_reg[1] && read_unit_reg) begin
+      unit_request_reg <= 1'b1;
+    end
+  end
+
   // Outputs
   assign s_axil_arready = ar_ready_reg;
   assign s_axil_rvalid = rvalid_reg;
   assign s_axil_rdata = rdata_reg;
   assign s_axil_rresp = rresp_reg;
   assign counter_select = counter_select_reg;
+  assign unit_address = read_word;
+  assign unit_request = unit_request_reg;
 
   wire unused_address = ^read_address_reg[1:0];
 

@@ -62,7 +62,13 @@
 #define HL_TDC_CH_MISSING_HI               0x3Cu
 
 /* Analysis units, reserved and answered with SLVERR until built */
-#define HL_TDC_ANALYSIS_BASE               0x00800u
+#define HL_TDC_CAL_BASE                    0x00800u
+#define HL_TDC_MSR_BASE                    0x01000u
+#define HL_TDC_MSR_STRIDE                  0x00100u
+#define HL_TDC_HST_BASE                    0x02000u
+#define HL_TDC_WND_BASE                    0x03000u
+#define HL_TDC_BIN_BASE                    0x40000u
+#define HL_TDC_BIN_BANK_STRIDE             0x10000u
 
 /* Reset values */
 #define HL_TDC_SCRATCH_RESET               0x00000000u

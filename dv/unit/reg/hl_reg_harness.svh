@@ -98,6 +98,27 @@
   logic                              dma_timer_event = 0;
   logic                              dma_error_event = 0;
 
+  // Unit register port, resets and causes
+  logic [`HL_UNITS-1:0]              unit_request;
+  logic                              unit_write;
+  logic [19:0]                       unit_address;
+  logic [31:0]                       unit_write_data;
+  logic [3:0]                        unit_write_strobe;
+  logic [`HL_UNITS-1:0]              unit_done = '0;
+  logic [`HL_UNITS*32-1:0]           unit_read_data = '0;
+  logic [`HL_UNITS-1:0]              unit_error = '0;
+  logic                              cal_soft_reset;
+  logic                              analysis_soft_reset;
+  logic [`HL_UNITS-1:0]              unit_reset_busy = '0;
+  logic                              cal_done_event = 0;
+  logic                              cal_timeout_event = 0;
+  logic                              measure_event = 0;
+  logic                              histogram_event = 0;
+  logic                              wander_event = 0;
+  logic                              offset_load = 0;
+  logic [CHANNELS-1:0]               offset_load_mask = '0;
+  logic [CHANNELS*16-1:0]            proposed_offset = '0;
+
   hl_reg #(
     .CHANNELS (CHANNELS),
     .HAS_HST  (HAS_HST),
@@ -181,8 +202,119 @@
     .dma_error_address   (dma_error_address),
     .dma_threshold_event (dma_threshold_event),
     .dma_timer_event     (dma_timer_event),
-    .dma_error_event     (dma_error_event)
+    .dma_error_event     (dma_error_event),
+    .unit_request        (unit_request),
+    .unit_write          (unit_write),
+    .unit_address        (unit_address),
+    .unit_write_data     (unit_write_data),
+    .unit_write_strobe   (unit_write_strobe),
+    .unit_done           (unit_done),
+    .unit_read_data      (unit_read_data),
+    .unit_error          (unit_error),
+    .cal_soft_reset      (cal_soft_reset),
+    .analysis_soft_reset (analysis_soft_reset),
+    .unit_reset_busy     (unit_reset_busy),
+    .cal_done_event      (cal_done_event),
+    .cal_timeout_event   (cal_timeout_event),
+    .measure_event       (measure_event),
+    .histogram_event     (histogram_event),
+    .wander_event        (wander_event),
+    .offset_load         (offset_load),
+    .offset_load_mask    (offset_load_mask),
+    .proposed_offset     (proposed_offset)
   );
+
+  // Unit models: a word store per unit, a random answer delay, SLVERR on
+  // word offsets that end in 0xFC, and a busy time after each soft reset
+  typedef struct {
+    int unit;
+    bit write;
+    logic [19:0] address;
+    logic [31:0] data;
+    logic [3:0] strobe;
+  } unit_access_t;
+
+  logic [31:0] unit_store[`HL_UNITS][logic [19:0]];
+  unit_access_t unit_log[$];
+  int unit_delay_max = 6;
+  int unit_reset_clocks = 30;
+  int unit_requests_seen = 0;
+  int cal_resets_seen = 0;
+  int analysis_resets_seen = 0;
+  longint unit_reset_done_cycle = 0;
+
+  function automatic bit unit_refuses(logic [19:0] address);
+    return address[7:0] == 8'hFC;
+  endfunction
+
+  for (genvar unit = 0; unit < `HL_UNITS; unit++) begin : g_unit_model
+    int countdown = 0;
+    int reset_countdown = 0;
+    bit answered_write;
+    logic [19:0] answered_address;
+
+    always @(posedge clk) begin
+      unit_done[unit] <= 1'b0;
+      if (rst_n && unit_request[unit]) begin
+        unit_access_t access;
+        if (countdown != 0) begin
+          errors++;
+          $display("FAIL unit %0d: a request while one is outstanding", unit);
+        end
+        if ($countones(unit_request) != 1) begin
+          errors++;
+          $display("FAIL unit port: request not one-hot (%b)", unit_request);
+        end
+        access.unit = unit;
+        access.write = unit_write;
+        access.address = unit_address;
+        access.data = unit_write_data;
+        access.strobe = unit_write_strobe;
+        unit_log.push_back(access);
+        unit_requests_seen++;
+        answered_write = unit_write;
+        answered_address = unit_address;
+        countdown = 1 + ($urandom % unit_delay_max);
+      end else if (countdown > 0 && reset_countdown == 0) begin
+        countdown--;
+        if (countdown == 0) begin
+          unit_done[unit] <= 1'b1;
+          unit_error[unit] <= unit_refuses(answered_address);
+          if (answered_write) begin
+            logic [31:0] old;
+            logic [31:0] mask;
+            old = unit_store[unit].exists(answered_address) ? unit_store[unit][answered_address] : 0;
+            mask = {{8{unit_write_strobe[3]}}, {8{unit_write_strobe[2]}}, {8{unit_write_strobe[1]}},
+                    {8{unit_write_strobe[0]}}};
+            if (!unit_refuses(answered_address)) unit_store[unit][answered_address] = (old & ~mask) | (unit_write_data & mask);
+            unit_read_data[unit*32+:32] <= $urandom;
+          end else begin
+            unit_read_data[unit*32+:32] <= unit_store[unit].exists(answered_address) ?
+                                           unit_store[unit][answered_address] : 32'h0;
+          end
+        end
+      end
+    end
+
+    // Stay busy for a while after the unit's soft reset
+    always @(posedge clk) begin
+      if ((unit == `HL_UNIT_CDT) ? cal_soft_reset : analysis_soft_reset) begin
+        reset_countdown = unit_reset_clocks + unit;
+        unit_reset_busy[unit] <= 1'b1;
+      end else if (reset_countdown > 0) begin
+        reset_countdown--;
+        if (reset_countdown == 0) begin
+          unit_reset_busy[unit] <= 1'b0;
+          unit_reset_done_cycle = cycle;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cal_soft_reset) cal_resets_seen++;
+    if (analysis_soft_reset) analysis_resets_seen++;
+  end
 
   always #1 clk = ~clk;
 

@@ -20,6 +20,8 @@ test-reg-narrow:
 	$(call SIM_RUN,$(REG_TB),tb_hl_reg,$(SEED),-G CHANNELS=4)
 	@echo "test-reg: simulator, 2 channels, seed $(SEED)"
 	$(call SIM_RUN,$(REG_TB),tb_hl_reg,$(SEED),-G CHANNELS=2)
+	@echo "test-reg: simulator, 2 channels, no histogram or wander unit, seed $(SEED)"
+	$(call SIM_RUN,$(REG_TB),tb_hl_reg,$(SEED),-G CHANNELS=2 -G HAS_HST=0 -G HAS_WND=0)
 
 test-reg-random-start:
 	@echo "test-reg: simulator, random start state, seed $(SEED)"

@@ -59,7 +59,7 @@ module tb_hl_reg #(
   function automatic void build_map();
     registers = {};
     registers.push_back('{"SCRATCH", 20'h00004, ACCESS_RW, 32'h0, 32'hFFFF_FFFF});
-    registers.push_back('{"IRQ_ENABLE", 20'h00018, ACCESS_RW, 32'h0, 32'h0000_07FF});
+    registers.push_back('{"IRQ_ENABLE", 20'h00018, ACCESS_RW, 32'h0, 32'h0000_3FFF});
     registers.push_back('{"LOAD_LO", 20'h00028, ACCESS_RW, 32'h0, 32'hFFFF_FFFF});
     registers.push_back('{"LOAD_HI", 20'h0002C, ACCESS_RW, 32'h0, 32'h0000_3FFF});
     registers.push_back('{"CAL_SELECT", 20'h00038, ACCESS_RW, 32'h0, channel_mask()});
@@ -80,7 +80,7 @@ module tb_hl_reg #(
     registers.push_back('{"DMA_ERROR_LO", 20'h00068, ACCESS_RO, 32'h0, 32'h0});
     registers.push_back('{"DMA_ERROR_HI", 20'h0006C, ACCESS_RO, 32'h0, 32'h0});
     registers.push_back('{"TABLE_STATUS", 20'h00090, ACCESS_RO, 32'h0, 32'h0});
-    registers.push_back('{"IRQ_STATUS", 20'h00014, ACCESS_W1C, 32'h0, 32'h0000_07FF});
+    registers.push_back('{"IRQ_STATUS", 20'h00014, ACCESS_W1C, 32'h0, 32'h0000_3FFF});
     registers.push_back('{"ERROR", 20'h0003C, ACCESS_W1C, 32'h0, 32'h0000_0003});
     for (int channel = 0; channel < CHANNELS; channel++) begin
       registers.push_back('{$sformatf("CH%0d_CTRL", channel), channel_address(channel, 6'h00), ACCESS_RW,
@@ -286,8 +286,8 @@ module tb_hl_reg #(
     logic [19:0] addresses[$];
     logic [31:0] data;
     $display("test: SLVERR on unmapped, analysis and absent channel addresses");
-    addresses = '{20'h0001C, 20'h00070, 20'h00074, 20'h0007C, 20'h00094, 20'h000FC, 20'h00800, 20'h00A00,
-                  20'h01000, 20'h7FFFC, 20'hFFFFC};
+    addresses = '{20'h0001C, 20'h00070, 20'h00074, 20'h0007C, 20'h00094, 20'h000FC, 20'h00A00, 20'h00900,
+                  20'h01800, 20'h03100, 20'h04000, 20'h80000, 20'hFFFFC};
     for (int channel = CHANNELS; channel < 16; channel++) begin
       addresses.push_back(channel_address(channel, 6'h00));
       addresses.push_back(channel_address(channel, 6'h18));
@@ -306,13 +306,143 @@ module tb_hl_reg #(
       end
     end
     check(apply_tokens_seen == 0 && flush_pulses == 0, "an unmapped write had an effect");
+    check(unit_requests_seen == 0, "an unmapped access reached a unit");
+  endtask
+
+  // Unit register port
+  task automatic unit_expect(int unit, bit write_access, logic [19:0] address, logic [31:0] data,
+                             logic [3:0] strobe, string what);
+    unit_access_t access;
+    if (unit_log.size() != 1) begin
+      check(0, $sformatf("%s: %0d unit requests, expected 1", what, unit_log.size()));
+      unit_log.delete();
+      return;
+    end
+    access = unit_log.pop_front();
+    check(access.unit == unit && access.write == write_access && access.address == {address[19:2], 2'b00} &&
+          (!write_access || (access.data == data && access.strobe == strobe)),
+          $sformatf("%s: unit %0d %s 0x%05h 0x%08h/%h, expected unit %0d %s 0x%05h 0x%08h/%h", what, access.unit,
+                    access.write ? "write" : "read", access.address, access.data, access.strobe, unit,
+                    write_access ? "write" : "read", address, data, strobe));
+  endtask
+
+  task automatic test_units();
+    logic [19:0] bases[`HL_UNITS][$];
+    bit built[`HL_UNITS];
+    logic [31:0] data;
+    $display("test: unit ranges reach their unit, absent units answer SLVERR");
+    bases[`HL_UNIT_CDT] = '{`HL_REG_CDT_BASE};
+    bases[`HL_UNIT_MSR] = '{`HL_REG_MSR_BASE};
+    bases[`HL_UNIT_HST] = '{`HL_REG_HST_BASE, `HL_REG_BIN_BASE};
+    bases[`HL_UNIT_WND] = '{`HL_REG_WND_BASE};
+    built = '{1, 1, HAS_HST != 0, HAS_WND != 0};
+    unit_log.delete();
+    for (int round = 0; round < 40; round++) begin
+      int unit;
+      logic [19:0] base;
+      int span;
+      logic [19:0] address;
+      logic [31:0] value;
+      logic [3:0] strobe;
+      logic [1:0] response;
+      unit = $urandom % `HL_UNITS;
+      base = bases[unit][$urandom % bases[unit].size()];
+      span = (base == `HL_REG_BIN_BASE) ? `HL_REG_BIN_SPAN :
+             (unit == `HL_UNIT_CDT) ? `HL_REG_CDT_SPAN : (unit == `HL_UNIT_MSR) ? `HL_REG_MSR_SPAN :
+             (unit == `HL_UNIT_HST) ? `HL_REG_HST_SPAN : `HL_REG_WND_SPAN;
+      address = base | (20'($urandom) & ((20'd1 << span) - 1) & ~20'h3);
+      value = $urandom;
+      strobe = 4'($urandom) | 4'h1;
+      if (round % 8 == 0) address[7:0] = 8'hFC;
+      response = (!built[unit] || unit_refuses(address)) ? `HL_RESP_SLVERR : `HL_RESP_OKAY;
+      write(address, value, strobe, response);
+      if (built[unit]) unit_expect(unit, 1, address, value, strobe, "unit write");
+      else check(unit_log.size() == 0, "a write reached an absent unit");
+      read(address, data, response);
+      if (built[unit]) begin
+        unit_expect(unit, 0, address, 0, 0, "unit read");
+        if (response == `HL_RESP_OKAY) begin
+          check(data == unit_store[unit][{address[19:2], 2'b00}],
+                $sformatf("unit read 0x%05h returned 0x%08h, expected 0x%08h", address, data,
+                          unit_store[unit][{address[19:2], 2'b00}]));
+        end
+      end else begin
+        check(unit_log.size() == 0, "a read reached an absent unit");
+      end
+    end
+
+    // A write and a read to the units at once, each answered once
+    unit_log.delete();
+    fork
+      write(`HL_REG_MSR_BASE | 20'h10, 32'h1234_5678);
+      read(`HL_REG_CDT_BASE | 20'h10, data);
+    join
+    check(unit_log.size() == 2, $sformatf("%0d unit requests for a write and a read at once", unit_log.size()));
+    unit_log.delete();
+
+    // Interrupt causes of the units
+    write(`HL_REG_IRQ_STATUS, 32'h3FFF);
+    @(posedge clk);
+    cal_done_event <= 1;
+    cal_timeout_event <= 1;
+    measure_event <= 1;
+    histogram_event <= 1;
+    wander_event <= 1;
+    @(posedge clk);
+    cal_done_event <= 0;
+    cal_timeout_event <= 0;
+    measure_event <= 0;
+    histogram_event <= 0;
+    wander_event <= 0;
+    read_expect(`HL_REG_IRQ_STATUS, 32'h3E00, "IRQ_STATUS after the unit causes");
+    write(`HL_REG_IRQ_STATUS, 32'h3E00);
+
+    // Proposed offsets land in the shadow offsets of the masked channels
+    @(posedge clk);
+    offset_load <= 1;
+    offset_load_mask <= CHANNELS'(1);
+    for (int channel = 0; channel < CHANNELS; channel++) proposed_offset[channel*16+:16] <= 16'hA000 + 16'(channel);
+    @(posedge clk);
+    offset_load <= 0;
+    read_expect(channel_address(0, `HL_CH_OFFSET), 32'hA000, "CH_OFFSET of channel 0 after an offset load");
+    model[channel_address(0, `HL_CH_OFFSET)] = 32'hA000;
+    if (CHANNELS > 1) begin
+      read_expect(channel_address(1, `HL_CH_OFFSET), model[channel_address(1, `HL_CH_OFFSET)],
+                  "CH_OFFSET of an unmasked channel after an offset load");
+    end
+
+    // Calibration and analysis resets wait for their units
+    cal_resets_seen = 0;
+    analysis_resets_seen = 0;
+    write(`HL_REG_SOFT_RESET, 32'h8);
+    check(cal_resets_seen == 1 && analysis_resets_seen == 0, "calibration soft reset pulses");
+    check(write_response_cycle > unit_reset_done_cycle, "SOFT_RESET answered before the calibration unit was done");
+    write(`HL_REG_SOFT_RESET, 32'h10);
+    check(cal_resets_seen == 1 && analysis_resets_seen == 1, "analysis soft reset pulses");
+    check(write_response_cycle > unit_reset_done_cycle, "SOFT_RESET answered before the analysis units were done");
+    read_expect(`HL_REG_IRQ_STATUS, 32'h100, "RESET_DONE after the unit resets");
+    write(`HL_REG_IRQ_STATUS, 32'h100);
+
+    // An access in the first cycle after the reset ends
+    fork
+      write(`HL_REG_SOFT_RESET, 32'h10);
+      begin
+        wait (analysis_soft_reset);
+        @(posedge clk);
+        wait (!(|unit_reset_busy));
+        read(`HL_REG_MSR_BASE | 20'h10, data);
+      end
+    join
+    check(data == 32'h1234_5678, "unit read after the analysis reset");
+    unit_log.delete();
+    write(`HL_REG_IRQ_STATUS, 32'h100);
   endtask
 
   task automatic test_interrupts();
     logic [31:0] data;
     $display("test: interrupt status, enable and same-clock set and clear");
     write(`HL_REG_IRQ_ENABLE, 32'h0);
-    write(`HL_REG_IRQ_STATUS, 32'h7FF);
+    write(`HL_REG_IRQ_STATUS, 32'h3FFF);
 
     // Set each cause from its source
     @(posedge clk);
@@ -382,7 +512,7 @@ module tb_hl_reg #(
     read_expect(`HL_REG_ERROR, 32'h1, "ERROR.OFFSET set in the clock of its clear");
     write(`HL_REG_ERROR, 32'h3);
     read_expect(`HL_REG_ERROR, 32'h0, "ERROR after clear");
-    write(`HL_REG_IRQ_STATUS, 32'h7FF);
+    write(`HL_REG_IRQ_STATUS, 32'h3FFF);
     read_expect(`HL_REG_IRQ_STATUS, 32'h000, "IRQ_STATUS after clear");
     write(`HL_REG_IRQ_ENABLE, 32'h0);
     model[`HL_REG_IRQ_ENABLE] = 32'h0;
@@ -656,7 +786,7 @@ module tb_hl_reg #(
   task automatic test_soft_reset();
     logic [31:0] data;
     $display("test: soft resets hold their response until done");
-    write(`HL_REG_IRQ_STATUS, 32'h7FF);
+    write(`HL_REG_IRQ_STATUS, 32'h3FFF);
 
     // Channels
     flush_pulses = 0;
@@ -786,6 +916,7 @@ module tb_hl_reg #(
     test_orders();
     test_outputs();
     test_unmapped();
+    test_units();
     test_interrupts();
     test_snapshots();
     test_apply();

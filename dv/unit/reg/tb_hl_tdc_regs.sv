@@ -164,8 +164,16 @@ module tb_hl_tdc_regs #(
         write(address, 32'hFFFF_FFFF, 4'hF, `HL_RESP_SLVERR);
       end
     end
-    read(20'(header("ANALYSIS_BASE")), data, `HL_RESP_SLVERR);
-    write(20'(header("ANALYSIS_BASE")), 32'h1, 4'hF, `HL_RESP_SLVERR);
+    $display("test: unit bases reach their units, the gaps between them answer SLVERR");
+    read(20'(header("CAL_BASE")), data, `HL_RESP_OKAY);
+    read(20'(header("MSR_BASE") + 7 * header("MSR_STRIDE")), data, `HL_RESP_OKAY);
+    read(20'(header("HST_BASE")), data, HAS_HST != 0 ? `HL_RESP_OKAY : `HL_RESP_SLVERR);
+    read(20'(header("BIN_BASE") + 3 * header("BIN_BANK_STRIDE")), data,
+         HAS_HST != 0 ? `HL_RESP_OKAY : `HL_RESP_SLVERR);
+    read(20'(header("WND_BASE")), data, HAS_WND != 0 ? `HL_RESP_OKAY : `HL_RESP_SLVERR);
+    read(20'(header("CAL_BASE") + 32'h100), data, `HL_RESP_SLVERR);
+    write(20'(header("CAL_BASE") + 32'h100), 32'h1, 4'hF, `HL_RESP_SLVERR);
+    read(20'(header("WND_BASE") + 32'h100), data, `HL_RESP_SLVERR);
   endtask
 
   task automatic test_build_id();
