@@ -216,7 +216,7 @@
 `define HL_ERROR_TABLE          2
 
 // Analysis bus
-`define HL_BUS_SETTLE           8
+`define HL_BUS_SETTLE           4
 
 // Unit register port: one request at a time to one unit
 `define HL_UNITS                4

@@ -10,4 +10,5 @@ rtl/hl_fin.v
 dv/sim_models.f
 dv/bind/hl_crs_checker.sv
 dv/bind/hl_fin_checker.sv
+dv/bind/hl_swap_checker.sv
 dv/unit/fin/tb_hl_fin.sv

@@ -1,0 +1,1 @@
+rtl/hl_lane.v
