@@ -1,0 +1,40 @@
+# Table swap: no tag mixes old and new tables. Every lookup reads the version
+# latched with its edge, and no table write lands in a version between the
+# latch of an edge and its lookup, or while an edge of that version is inside
+# hl_fin. The host write port, swaps, flushes and edges are free, with edges
+# latched as capture latches them. The table RAMs return free data, so no
+# table content is held and the unit runs at its full size.
+#
+# The proof task is unbounded, by PDR. The cover task reaches a held edge of the
+# freed version and a write landing while the freed version drains, within 120
+# steps of reset (the reset sequence takes the first 96), to show that the
+# assumptions leave those cases open.
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 120
+timeout 1800
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+prove: read_slang -I . --top swap_harness hl_ram_1r1w.v free_regfile.v hl_fin_table.v hl_fin_linear.v hl_fin_time.v hl_fin.v swap_harness.sv
+cover: read_slang -I . -D SWAP_COVER --top swap_harness hl_ram_1r1w.v free_regfile.v hl_fin_table.v hl_fin_linear.v hl_fin_time.v hl_fin.v swap_harness.sv
+prep -top swap_harness
+
+[files]
+rtl/include/hl_defs.vh
+rtl/hl_ram_1r1w.v
+dv/formal/coarse/free_regfile.v
+rtl/hl_fin_table.v
+rtl/hl_fin_linear.v
+rtl/hl_fin_time.v
+rtl/hl_fin.v
+dv/formal/swap/swap_harness.sv
