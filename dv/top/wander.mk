@@ -1,0 +1,35 @@
+# Top-level wander tests
+
+WANDER_ABSENT_CHANNELS := 2
+WANDER_ABSENT_BUILD := $(TOP_LEVEL_BUILD)/wander-absent
+WANDER_ABSENT_TB := $(WANDER_ABSENT_BUILD)/tb_hl_tdc_no_wnd.f
+
+.PHONY: test-top-wander-absent test-top-wander-absent-sim test-top-wander-absent-verilator wander-absent-files
+
+# Sixteen channels at the minimum tau0, checked against the model's tags
+$(eval $(call TOP_TEST_RULES,wander,+TIMEOUT=1500000))
+
+# The build without the wander unit, at two channels to keep the Verilator build short
+test-top-wander-absent: test-top-wander-absent-sim test-top-wander-absent-verilator
+
+# The top-level file list with the build's RTL list in place of the full one
+wander-absent-files:
+	mkdir -p $(WANDER_ABSENT_BUILD)
+	{ echo "+define+HL_TB_NO_WND"; sed 's#^rtl/hl_tdc.f$$#rtl/hl_tdc_no_wnd.f#' $(TOP_TB); } > $(WANDER_ABSENT_TB)
+	grep -qx 'rtl/hl_tdc_no_wnd.f' $(WANDER_ABSENT_TB)
+
+test-top-wander-absent-sim: wander-absent-files
+	@echo "test-top-wander-absent: simulator, $(WANDER_ABSENT_CHANNELS) channels, seed $(SEED)"
+	mkdir -p $(WANDER_ABSENT_BUILD)/sim-$(SEED)
+	$(call SIM_RUN,$(WANDER_ABSENT_TB),tb_hl_tdc,$(SEED),-GCHANNELS=$(WANDER_ABSENT_CHANNELS) +TEST=wander-absent \
+		+SEED=$(SEED) +OUT=$(WANDER_ABSENT_BUILD)/sim-$(SEED) +TARGET=test-top-wander-absent-sim \
+		$(call SIM_TWO_STATE,$(SEED),hl_tdc))
+	python3 dv/top/check_top.py --channels $(WANDER_ABSENT_CHANNELS) --simulator simulator $(WANDER_ABSENT_BUILD)/sim-$(SEED)
+
+test-top-wander-absent-verilator: wander-absent-files
+	@echo "test-top-wander-absent: Verilator, $(WANDER_ABSENT_CHANNELS) channels, seed $(SEED)"
+	mkdir -p $(WANDER_ABSENT_BUILD)/verilator-$(SEED)
+	$(call VERILATOR_RUN,$(WANDER_ABSENT_TB),tb_hl_tdc,$(WANDER_ABSENT_BUILD)/verilator,-GCHANNELS=$(WANDER_ABSENT_CHANNELS)) \
+		+TEST=wander-absent +SEED=$(SEED) +verilator+error+limit+1000 +OUT=$(WANDER_ABSENT_BUILD)/verilator-$(SEED) \
+		+TARGET=test-top-wander-absent-verilator
+	python3 dv/top/check_top.py --channels $(WANDER_ABSENT_CHANNELS) --simulator Verilator $(WANDER_ABSENT_BUILD)/verilator-$(SEED)

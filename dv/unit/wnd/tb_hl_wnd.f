@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/hl_ram_1r1w.v
+-f
+rtl/hl_wnd.f
+-f
+dv/sim_models.f
+dv/bind/hl_wnd_checker.sv
+dv/bind/hl_wnd_bind.sv
+dv/unit/wnd/tb_hl_wnd.sv
