@@ -13,7 +13,7 @@ from hl_model import wander  # noqa: E402
 PERIOD = wander.PERIOD
 COUNT_MASK = wander.COUNT_MASK
 CLOSE_MARGIN = 128
-ENGINE_CLOCKS = 4816
+ENGINE_CLOCKS = 6724
 # Clocks from a snapshot's copy to its interrupt pulse, either way
 IRQ_SLACK = 2
 

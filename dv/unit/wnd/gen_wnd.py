@@ -17,7 +17,7 @@ SPAN_CLOCK = wander.PERIOD
 LAG_MAX_CLOCKS = 55
 # Clocks after the horizon passes a tick by which the window is surely closed
 CLOSE_MARGIN = 128
-ENGINE_CLOCKS = 4816
+ENGINE_CLOCKS = 6724
 FIRST_EVENT = 24
 
 
