@@ -25,6 +25,7 @@ module hl_channel #(
     output                         offset_error,
     input                          cal_enable,
     input                          cal_falling,
+    input                          cal_source,
 
     // Tables
     input                         table_reset,
@@ -60,9 +61,14 @@ module hl_channel #(
     output                      lane_falling,
     output [`HL_TIME_WIDTH-1:0] lane_time,
 
-    // Calibration hits
+    // Calibration hits and tags
     output [             `HL_LINES-1:0] cal_hit_valid,
     output [`HL_LINES*`HL_CODE_WIDTH-1:0] cal_hit_code,
+    output                              cal_tag_valid,
+    output                              cal_tag_falling,
+    output [      `HL_TIME_WIDTH-1:0]   cal_tag_time,
+    output [    `HL_OFFSET_WIDTH-1:0]   active_offset,
+    output                              channel_enabled,
 
     // Counters and status
     input  [`HL_COUNTER_SELECT_WIDTH-1:0] counter_select,
@@ -95,7 +101,6 @@ module hl_channel #(
   wire [         `HL_TIME_WIDTH-1:0] tag_time;
   wire                               tag_missing;
   wire                               time_token;
-  wire [       `HL_OFFSET_WIDTH-1:0] active_offset;
   wire [`HL_LINES*`HL_CODE_WIDTH-1:0] active_window;
   wire [`HL_LINES*`HL_GUARD_WIDTH-1:0] active_guard;
   wire                               time_busy;
@@ -190,6 +195,7 @@ module hl_channel #(
       .token_in         (time_token),
       .miss_count       (miss_count),
       .active_enable    (active_enable),
+      .cal_source       (cal_source),
       .pending_ctrl     (pending_ctrl),
       .pending_dead_time(pending_dead_time),
       .pending_divider  (pending_divider),
@@ -204,6 +210,9 @@ module hl_channel #(
       .lane_valid       (lane_valid),
       .lane_falling     (lane_falling),
       .lane_time        (lane_time),
+      .cal_tag_valid    (cal_tag_valid),
+      .cal_tag_falling  (cal_tag_falling),
+      .cal_tag_time     (cal_tag_time),
       .counter_select   (counter_select),
       .counter_value    (counter_value),
       .queue_level      (queue_level),
@@ -238,5 +247,6 @@ module hl_channel #(
   end
 
   assign channel_idle = channel_idle_reg;
+  assign channel_enabled = active_enable;
 
 endmodule

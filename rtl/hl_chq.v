@@ -17,6 +17,7 @@ module hl_chq #(
     input                                 token_in,
     input  [                         1:0] miss_count,
     input                                 active_enable,
+    input                                 cal_source,
     input  [                        15:0] pending_ctrl,
     input  [     `HL_DEAD_TIME_WIDTH-1:0] pending_dead_time,
     input  [       `HL_DIVIDER_WIDTH-1:0] pending_divider,
@@ -31,6 +32,9 @@ module hl_chq #(
     output                                lane_valid,
     output                                lane_falling,
     output [          `HL_TIME_WIDTH-1:0] lane_time,
+    output                                cal_tag_valid,
+    output                                cal_tag_falling,
+    output [          `HL_TIME_WIDTH-1:0] cal_tag_time,
     input  [`HL_COUNTER_SELECT_WIDTH-1:0] counter_select,
     output [       `HL_COUNTER_WIDTH-1:0] counter_value,
     output [   $clog2(`HL_QUEUE_DEPTH):0] queue_level,
@@ -53,6 +57,12 @@ module hl_chq #(
   localparam [DEAD_WIDTH:0] ELAPSED_NONE = {1'b1, {DEAD_WIDTH{1'b0}}};
   localparam [DIVIDER_WIDTH-1:0] DIVIDER_ONE = 1;
 
+  // A tag in the input stage in cycle x has capture cycle x - 16. It goes to
+  // calibration when cal_source was high in any of the capture cycles j - 5
+  // to j, which the history holds one clock ahead in bits 14 to 19.
+  localparam integer SOURCE_HISTORY = 20;
+  localparam integer SOURCE_NEWEST = 14;
+
   // Input stage and order clamp
   reg                                 in_valid_reg;
   reg                                 in_falling_reg;
@@ -67,6 +77,11 @@ module hl_chq #(
   wire                                low_less;
   wire                                before_last;
   wire    [           TIME_WIDTH-1:0] clamp_time;
+
+  // Calibration source routing
+  reg     [       SOURCE_HISTORY-1:0] source_history_reg;
+  reg                                 route_reg;
+  reg                                 cal_valid_reg;
 
   // Pending set
   reg                                 pending_stream_reg;
@@ -220,12 +235,26 @@ module hl_chq #(
     end
   end
 
-  // Advance to the filter stage
+  // Follow cal_source over the capture window
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      source_history_reg <= {SOURCE_HISTORY{1'b0}};
+      route_reg <= 1'b0;
+    end else begin
+      source_history_reg <= {source_history_reg[SOURCE_HISTORY-2:0], cal_source};
+      route_reg <= |source_history_reg[SOURCE_HISTORY-1:SOURCE_NEWEST];
+    end
+  end
+
+  // Advance to the filter stage, or to calibration. A routed tag shares the
+  // filter-stage time and edge registers.
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       filter_valid_reg <= 1'b0;
+      cal_valid_reg <= 1'b0;
     end else begin
-      filter_valid_reg <= in_valid_reg;
+      filter_valid_reg <= in_valid_reg && !route_reg;
+      cal_valid_reg <= in_valid_reg && route_reg;
     end
   end
 
@@ -566,10 +595,13 @@ module hl_chq #(
   assign lane_valid = lane_valid_reg;
   assign lane_falling = lane_falling_reg;
   assign lane_time = lane_time_reg;
+  assign cal_tag_valid = cal_valid_reg;
+  assign cal_tag_falling = filter_falling_reg;
+  assign cal_tag_time = filter_time_reg;
   assign queue_watermark = watermark_reg;
   assign counter_value = counter_value_reg;
   assign miss_event = miss_event_reg;
   assign token_out = token_out_reg;
-  assign busy = in_valid_reg || filter_valid_reg || divide_valid_reg || enqueue_valid_reg || queue_busy;
+  assign busy = in_valid_reg || filter_valid_reg || cal_valid_reg || divide_valid_reg || enqueue_valid_reg || queue_busy;
 
 endmodule

@@ -1,0 +1,113 @@
+// Calibration unit checker
+
+`include "hl_defs.vh"
+`include "hl_cdt_defs.vh"
+
+module hl_cdt_checker #(
+  parameter int CHANNELS = 16
+) (
+  input logic                                          clk,
+  input logic                                          rst_n,
+  input logic                                          unit_request,
+  input logic                                          unit_done,
+  input logic                                          soft_reset,
+  input logic                                          reset_busy,
+  input logic [CHANNELS-1:0]                           cal_enable,
+  input logic [CHANNELS-1:0]                           host_table_write_valid,
+  input logic [CHANNELS-1:0]                           host_window_write_valid,
+  input logic [CHANNELS-1:0]                           host_table_write_ready,
+  input logic [CHANNELS-1:0]                           table_write_valid,
+  input logic [CHANNELS-1:0]                           window_write_valid,
+  input logic [CHANNELS-1:0]                           table_write_ready,
+  input logic [1:0]                                    table_write_line,
+  input logic [`HL_CODE_WIDTH-1:0]                     table_write_code,
+  input logic [`HL_TABLE_WIDTH-1:0]                    table_write_value,
+  input logic [CHANNELS-1:0]                           table_swap,
+  input logic [CHANNELS-1:0]                           table_busy,
+  input logic [CHANNELS-1:0]                           active_version,
+  input logic                                          own_port,
+  input logic [CHANNELS-1:0]                           run_mask,
+  input logic [`HL_LINES*`HL_CDT_BIN_WIDTH-1:0]        line_count,
+  input logic [`HL_CDT_BIN_WIDTH-1:0]                  count_last,
+  input logic [`HL_LINES-1:0]                          bin_write,
+  input logic [`HL_LINES*`HL_CDT_BIN_WIDTH-1:0]        bin_value
+);
+
+  localparam int BIN_WIDTH = `HL_CDT_BIN_WIDTH;
+
+  int unsigned waiting;
+  logic        request_open;
+
+  // Follow the open register request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_open <= 1'b0;
+      waiting <= 0;
+    end else begin
+      if (unit_request) begin
+        request_open <= 1'b1;
+        waiting <= 0;
+      end else if (unit_done) begin
+        request_open <= 1'b0;
+      end else if (request_open && !reset_busy) begin
+        waiting <= waiting + 1;
+      end
+    end
+  end
+
+  a_done_answers: assert property (@(posedge clk) disable iff (!rst_n)
+    unit_done |-> request_open)
+    else $error("hl_cdt: unit_done without a request");
+
+  a_answer_limit: assert property (@(posedge clk) disable iff (!rst_n)
+    request_open |-> (waiting < `HL_UNIT_ANSWER_LIMIT))
+    else $error("hl_cdt: request not answered within the limit");
+
+  a_reset_busy_rises: assert property (@(posedge clk) disable iff (!rst_n)
+    soft_reset |=> reset_busy)
+    else $error("hl_cdt: reset_busy not raised after the soft reset");
+
+  a_enable_one_hot: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(cal_enable))
+    else $error("hl_cdt: cal_enable not one-hot");
+
+  // Histograms never pass N
+  for (genvar line = 0; line < `HL_LINES; line++) begin : g_line
+    a_count_bound: assert property (@(posedge clk) disable iff (!rst_n)
+      {1'b0, line_count[line*BIN_WIDTH+:BIN_WIDTH]} <= {1'b0, count_last} + 1'b1)
+      else $error("hl_cdt: line %0d counted past N", line);
+
+    a_bin_bound: assert property (@(posedge clk) disable iff (!rst_n)
+      bin_write[line] |-> ({1'b0, bin_value[line*BIN_WIDTH+:BIN_WIDTH]} <= {1'b0, count_last} + 1'b1))
+      else $error("hl_cdt: line %0d bin past N", line);
+  end
+
+  // Table port
+  a_no_write_busy: assert property (@(posedge clk) disable iff (!rst_n)
+    ((table_write_valid | window_write_valid) & table_write_ready & table_busy) == '0)
+    else $error("hl_cdt: table write taken while the freed version is in use");
+
+  a_own_one_channel: assert property (@(posedge clk) disable iff (!rst_n)
+    own_port |-> (((table_write_valid | window_write_valid) & ~run_mask) == '0))
+    else $error("hl_cdt: calibration write to another channel");
+
+  a_host_waits: assert property (@(posedge clk) disable iff (!rst_n)
+    own_port |-> (host_table_write_ready == '0))
+    else $error("hl_cdt: host write taken during a calibration write phase");
+
+  a_own_held: assert property (@(posedge clk) disable iff (!rst_n)
+    own_port && |(table_write_valid & ~table_write_ready) && !soft_reset
+    |=> own_port && $stable(table_write_valid) && $stable(table_write_line) && $stable(table_write_code)
+        && $stable(table_write_value))
+    else $error("hl_cdt: calibration table write dropped or changed before it was taken");
+
+  a_inactive_version: assert property (@(posedge clk) disable iff (!rst_n)
+    own_port && $past(own_port) |-> ((active_version & run_mask) == ($past(active_version) & run_mask)))
+    else $error("hl_cdt: version changed under a calibration write phase");
+
+  a_pass_through: assert property (@(posedge clk) disable iff (!rst_n)
+    !own_port |-> (table_write_valid == host_table_write_valid) && (window_write_valid == host_window_write_valid)
+                  && (host_table_write_ready == table_write_ready))
+    else $error("hl_cdt: host table port not passed through");
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/hl_cdt_histogram.v
+rtl/hl_cdt_build.v
+rtl/hl_cdt_offset.v
+rtl/hl_cdt.v

@@ -1,0 +1,810 @@
+// Code-density and offset calibration
+
+`include "hl_defs.vh"
+`include "hl_cdt_defs.vh"
+
+module hl_cdt #(
+    parameter integer CHANNELS = 16
+) (
+    input clk,
+    input rst_n,
+
+    // Unit register port
+    input                                 unit_request,
+    input                                 unit_write,
+    input  [    `HL_AXIL_ADDR_WIDTH-1:0]  unit_address,
+    input  [    `HL_AXIL_DATA_WIDTH-1:0]  unit_write_data,
+    input  [`HL_AXIL_DATA_WIDTH/8-1:0]    unit_write_strobe,
+    output                                unit_done,
+    output [    `HL_AXIL_DATA_WIDTH-1:0]  unit_read_data,
+    output                                unit_error,
+    input                                 soft_reset,
+    output                                reset_busy,
+    output                                done_event,
+    output                                timeout_event,
+
+    // Channels. The hits of sample k arrive in cycle k + HL_CAP_LATENCY, and a
+    // tag of capture cycle j in cycle j + 17.
+    input  [                     CHANNELS-1:0] channel_enabled,
+    input  [    CHANNELS*`HL_OFFSET_WIDTH-1:0] active_offset,
+    output [                     CHANNELS-1:0] cal_enable,
+    output                                     cal_falling,
+    input  [           CHANNELS*`HL_LINES-1:0] cal_hit_valid,
+    input  [CHANNELS*`HL_LINES*`HL_CODE_WIDTH-1:0] cal_hit_code,
+    input  [                     CHANNELS-1:0] host_cal_select,
+    output [                     CHANNELS-1:0] cal_select,
+    output [                     CHANNELS-1:0] cal_source,
+    input  [                     CHANNELS-1:0] cal_tag_valid,
+    input  [                     CHANNELS-1:0] cal_tag_falling,
+    input  [      CHANNELS*`HL_TIME_WIDTH-1:0] cal_tag_time,
+
+    // Table port from the register block
+    input  [         CHANNELS-1:0] host_table_write_valid,
+    input  [         CHANNELS-1:0] host_window_write_valid,
+    output [         CHANNELS-1:0] host_table_write_ready,
+    input  [                  1:0] host_table_write_line,
+    input  [  `HL_CODE_WIDTH-1:0]  host_table_write_code,
+    input  [ `HL_TABLE_WIDTH-1:0]  host_table_write_value,
+    input  [  `HL_CODE_WIDTH-1:0]  host_window_write_window,
+    input  [ `HL_GUARD_WIDTH-1:0]  host_window_write_guard,
+    input  [         CHANNELS-1:0] host_table_swap,
+
+    // Table port to the channels
+    output [         CHANNELS-1:0] table_write_valid,
+    output [         CHANNELS-1:0] window_write_valid,
+    input  [         CHANNELS-1:0] table_write_ready,
+    output [                  1:0] table_write_line,
+    output [  `HL_CODE_WIDTH-1:0]  table_write_code,
+    output [ `HL_TABLE_WIDTH-1:0]  table_write_value,
+    output [  `HL_CODE_WIDTH-1:0]  window_write_window,
+    output [ `HL_GUARD_WIDTH-1:0]  window_write_guard,
+    output [         CHANNELS-1:0] table_swap,
+    input  [         CHANNELS-1:0] table_busy,
+    input  [         CHANNELS-1:0] active_version,
+
+    // Proposed offsets
+    output                                 offset_load,
+    output [                  CHANNELS-1:0] offset_load_mask,
+    output [ CHANNELS*`HL_OFFSET_WIDTH-1:0] proposed_offset
+);
+
+  localparam integer LINES = `HL_LINES;
+  localparam integer DATA_WIDTH = `HL_AXIL_DATA_WIDTH;
+  localparam integer CHANNEL_WIDTH = `HL_CHANNEL_WIDTH;
+  localparam integer CODE_WIDTH = `HL_CODE_WIDTH;
+  localparam integer OFFSET_WIDTH = `HL_OFFSET_WIDTH;
+  localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
+  localparam integer BIN_WIDTH = `HL_CDT_BIN_WIDTH;
+  localparam integer ADDR_WIDTH = `HL_CDT_BIN_ADDR_WIDTH;
+  localparam integer K_WIDTH = `HL_CDT_K_WIDTH;
+  localparam integer M_WIDTH = `HL_CDT_M_WIDTH;
+  localparam integer SETTLE_WIDTH = `HL_CDT_SETTLE_WIDTH;
+  localparam integer LIMIT_WIDTH = `HL_CDT_LIMIT_WIDTH;
+  localparam integer RAW_WIDTH = `HL_CDT_RAW_WIDTH;
+  localparam integer HIT_DELAY = `HL_CDT_HIT_DELAY;
+  localparam integer STABLE_WIDTH = SETTLE_WIDTH + 1;
+  localparam integer DRAIN_WIDTH = 3;
+  localparam integer LAST_INDEX = CHANNELS - 1;
+  localparam [CHANNEL_WIDTH-1:0] LAST_CHANNEL = LAST_INDEX[CHANNEL_WIDTH-1:0];
+  localparam [CHANNEL_WIDTH:0] CHANNEL_COUNT = CHANNELS[CHANNEL_WIDTH:0];
+  localparam [ADDR_WIDTH-1:0] LAST_CODE = `HL_CODES - 1;
+  localparam [LIMIT_WIDTH-1:0] ELAPSED_ONE = 1;
+  localparam [BIN_WIDTH-1:0] COUNT_ONE = 1;
+  localparam [DRAIN_WIDTH-1:0] DRAIN_CLOCKS = 3'd4;
+
+  // The hits of sample b + LIMIT - 1 are counted by b + LIMIT + 9
+  localparam [LIMIT_WIDTH:0] TIMEOUT_MARGIN = 16;
+
+  localparam [3:0] STATE_IDLE = 4'd0;
+  localparam [3:0] STATE_CLEAR = 4'd1;
+  localparam [3:0] STATE_CHOOSE = 4'd2;
+  localparam [3:0] STATE_COUNT = 4'd3;
+  localparam [3:0] STATE_DRAIN = 4'd4;
+  localparam [3:0] STATE_PORT = 4'd5;
+  localparam [3:0] STATE_BUILD = 4'd6;
+  localparam [3:0] STATE_SWAP = 4'd7;
+  localparam [3:0] STATE_OFFSET = 4'd8;
+
+  // Register port
+  reg                          request_pending_reg;
+  reg                          unit_done_reg;
+  reg                          unit_error_reg;
+  reg  [       DATA_WIDTH-1:0] unit_read_data_reg;
+  wire                         answer;
+  wire [                  7:0] register_offset;
+  wire [       DATA_WIDTH-1:0] write_mask;
+  wire [       DATA_WIDTH-1:0] write_bits;
+  reg  [       DATA_WIDTH-1:0] read_value;
+  reg                          read_error;
+  wire                         access_write;
+  wire                         proposed_hit;
+  wire [    CHANNEL_WIDTH-1:0] proposed_channel;
+  wire [DATA_WIDTH-1:0] proposed_value;
+  wire                         command_start;
+  wire                         command_abort;
+  wire                         command_offset;
+  wire                         command_load;
+
+  // Settings
+  reg  [       DATA_WIDTH-1:0] config_reg;
+  reg  [     SETTLE_WIDTH-1:0] settle_reg;
+  reg  [      LIMIT_WIDTH-1:0] limit_reg;
+  reg  [       DATA_WIDTH-1:0] offset_config_reg;
+  wire [          K_WIDTH-1:0] config_k;
+  wire [          M_WIDTH-1:0] config_m;
+
+  // Settings of the run
+  reg  [    CHANNEL_WIDTH-1:0] run_channel_reg;
+  reg                          run_falling_reg;
+  reg                          run_source_reg;
+  reg                          run_background_reg;
+  reg  [          K_WIDTH-1:0] run_k_reg;
+  reg  [  `HL_GUARD_WIDTH-1:0] run_guard_reg;
+  reg  [     SETTLE_WIDTH-1:0] run_settle_reg;
+  reg  [      LIMIT_WIDTH-1:0] run_limit_reg;
+  reg  [    CHANNEL_WIDTH-1:0] run_reference_reg;
+  reg  [          M_WIDTH-1:0] run_m_reg;
+  reg                          run_auto_load_reg;
+  reg  [        BIN_WIDTH-1:0] count_last_reg;
+
+  // Control
+  reg  [                  3:0] state_reg;
+  reg  [                  3:0] state_next;
+  reg                          busy_reg;
+  reg                          offset_mode_reg;
+  reg                          stop_reg;
+  reg                          reset_active_reg;
+  reg  [       ADDR_WIDTH-1:0] clear_code_reg;
+  reg  [      DRAIN_WIDTH-1:0] drain_reg;
+  reg  [    CHANNEL_WIDTH-1:0] next_channel_reg;
+  reg  [         CHANNELS-1:0] cal_enable_reg;
+  reg  [         CHANNELS-1:0] select_reg;
+  reg  [         CHANNELS-1:0] cal_select_reg;
+  reg  [         CHANNELS-1:0] select_next;
+  reg  [         CHANNELS-1:0] enable_next;
+  reg                          found;
+  reg  [    CHANNEL_WIDTH-1:0] chosen;
+  reg  [    CHANNEL_WIDTH-1:0] candidate;
+  reg                          found_reg;
+  reg  [    CHANNEL_WIDTH-1:0] chosen_reg;
+  reg  [      LIMIT_WIDTH:0] timeout_at_reg;
+  wire [         CHANNELS-1:0] chosen_mask;
+  wire                         enter_count;
+  wire                         enter_offset;
+  wire                         run_done;
+  wire                         run_timeout;
+  wire                         run_abandon;
+  wire                         host_waiting;
+  wire                         build_start;
+  wire                         build_finished;
+
+  // Hit counting
+  reg  [      LIMIT_WIDTH-1:0] elapsed_reg;
+  reg  [     STABLE_WIDTH-1:0] stable_reg;
+  reg  [        HIT_DELAY-1:0] use_pipe_reg;
+  wire                         source_match;
+  wire                         use_now;
+  reg  [            LINES-1:0] hit_valid_reg;
+  reg  [LINES*CODE_WIDTH-1:0] hit_code_reg;
+  reg  [            LINES-1:0] selected_valid;
+  reg  [LINES*CODE_WIDTH-1:0] selected_code;
+  wire [            LINES-1:0] accept;
+  reg  [            LINES-1:0] count_valid_reg;
+  reg  [LINES*CODE_WIDTH-1:0] count_code_reg;
+  reg  [ LINES*BIN_WIDTH-1:0] line_count_reg;
+  reg  [            LINES-1:0] line_done_reg;
+  wire [            LINES-1:0] histogram_busy;
+  wire [            LINES-1:0] walk_read;
+  wire [       ADDR_WIDTH-1:0] walk_code;
+  wire [ LINES*BIN_WIDTH-1:0] walk_data;
+  wire                         clearing;
+  wire                         clear_write;
+
+  // Table port
+  reg                          own_port_reg;
+  reg                          swap_hold_reg;
+  reg                          done_event_reg;
+  reg                          timeout_event_reg;
+  reg                          offset_load_reg;
+  reg                          timeout_flag_reg;
+  reg  [      DATA_WIDTH-1:0] run_count_reg;
+  reg  [         CHANNELS-1:0] done_mask_reg;
+  reg  [         CHANNELS-1:0] timeout_mask_reg;
+  wire                         build_table_valid;
+  wire                         build_window_valid;
+  wire [                  1:0] build_line;
+  wire [       CODE_WIDTH-1:0] build_code;
+  wire [  `HL_TABLE_WIDTH-1:0] build_value;
+  wire [       CODE_WIDTH-1:0] build_window;
+  wire [  `HL_GUARD_WIDTH-1:0] build_guard;
+  wire                         own_ready;
+  wire                         own_swap;
+  wire                         swap_release;
+  wire [         CHANNELS-1:0] run_mask;
+
+  // Offsets
+  wire                         offset_finished;
+  wire                         offset_timed_out;
+  wire [         CHANNELS-1:0] offset_missing;
+  wire [         CHANNELS-1:0] offset_mask;
+  wire [CHANNELS*RAW_WIDTH-1:0] tag_raw_time;
+
+  integer index;
+  genvar channel;
+  genvar line;
+
+  // Decode the register port
+  assign answer = (unit_request || request_pending_reg) && !reset_active_reg;
+  assign register_offset = unit_address[7:0];
+  assign access_write = answer && unit_write;
+  assign write_mask = {{8{unit_write_strobe[3]}}, {8{unit_write_strobe[2]}}, {8{unit_write_strobe[1]}},
+                       {8{unit_write_strobe[0]}}};
+  assign write_bits = unit_write_data & write_mask;
+  assign proposed_hit = (register_offset >= `HL_CDT_REG_PROPOSED) && (register_offset <= `HL_CDT_REG_PROPOSED_LAST)
+                        && ({1'b0, register_offset[5:2]} < CHANNEL_COUNT);
+  assign proposed_channel = register_offset[5:2];
+
+  assign command_start = access_write && (register_offset == `HL_CDT_REG_CTRL) && unit_write_strobe[0]
+                         && unit_write_data[`HL_CDT_CTRL_START];
+  assign command_abort = access_write && (register_offset == `HL_CDT_REG_CTRL) && unit_write_strobe[0]
+                         && unit_write_data[`HL_CDT_CTRL_ABORT];
+  assign command_offset = access_write && (register_offset == `HL_CDT_REG_CTRL) && unit_write_strobe[0]
+                          && unit_write_data[`HL_CDT_CTRL_OFFSET_START] && !unit_write_data[`HL_CDT_CTRL_START];
+  assign command_load = access_write && (register_offset == `HL_CDT_REG_CTRL) && unit_write_strobe[0]
+                        && unit_write_data[`HL_CDT_CTRL_LOAD_OFFSETS];
+
+  // Hold a request that arrives during the soft reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      request_pending_reg <= 1'b0;
+      unit_done_reg <= 1'b0;
+      unit_error_reg <= 1'b0;
+    end else begin
+      request_pending_reg <= (unit_request || request_pending_reg) && reset_active_reg;
+      unit_done_reg <= answer;
+      unit_error_reg <= answer && read_error;
+    end
+  end
+
+  // Read the registers
+  assign proposed_value = {{(DATA_WIDTH - OFFSET_WIDTH) {1'b0}},
+                           proposed_offset[proposed_channel*OFFSET_WIDTH+:OFFSET_WIDTH]};
+
+  always @* begin
+    read_value = {DATA_WIDTH{1'b0}};
+    read_error = 1'b0;
+    case (register_offset)
+      `HL_CDT_REG_CTRL: read_value = {DATA_WIDTH{1'b0}};
+      `HL_CDT_REG_CONFIG: read_value = config_reg;
+      `HL_CDT_REG_SETTLE: read_value = {{(DATA_WIDTH - SETTLE_WIDTH) {1'b0}}, settle_reg};
+      `HL_CDT_REG_TIME_LIMIT: read_value = limit_reg;
+      `HL_CDT_REG_OFFSET_CONFIG: read_value = offset_config_reg;
+      `HL_CDT_REG_STATUS: begin
+        read_value[`HL_CDT_STATUS_BUSY] = busy_reg;
+        read_value[`HL_CDT_STATUS_WRITING] = own_port_reg;
+        read_value[`HL_CDT_STATUS_OFFSET] = (state_reg == STATE_OFFSET);
+        read_value[`HL_CDT_STATUS_TIMEOUT] = timeout_flag_reg;
+        read_value[`HL_CDT_STATUS_CLEARING] = clearing;
+        read_value[`HL_CDT_STATUS_LINES_LSB+:LINES] = line_done_reg;
+        read_value[`HL_CDT_STATUS_CHANNEL_LSB+:CHANNEL_WIDTH] = run_channel_reg;
+      end
+      `HL_CDT_REG_LINE_COUNT0: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count_reg[0*BIN_WIDTH+:BIN_WIDTH]};
+      `HL_CDT_REG_LINE_COUNT1: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count_reg[1*BIN_WIDTH+:BIN_WIDTH]};
+      `HL_CDT_REG_LINE_COUNT2: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count_reg[2*BIN_WIDTH+:BIN_WIDTH]};
+      `HL_CDT_REG_LINE_COUNT3: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count_reg[3*BIN_WIDTH+:BIN_WIDTH]};
+      `HL_CDT_REG_RUN_COUNT: read_value = run_count_reg;
+      `HL_CDT_REG_DONE_MASK: read_value[CHANNELS-1:0] = done_mask_reg;
+      `HL_CDT_REG_TIMEOUT_MASK: read_value[CHANNELS-1:0] = timeout_mask_reg;
+      `HL_CDT_REG_OFFSET_MASK: read_value[CHANNELS-1:0] = offset_mask;
+      default: begin
+        if (proposed_hit) begin
+          read_value = proposed_value;
+        end else begin
+          read_error = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unit_read_data_reg <= {DATA_WIDTH{1'b0}};
+    end else if (answer) begin
+      unit_read_data_reg <= unit_write ? {DATA_WIDTH{1'b0}} : read_value;
+    end
+  end
+
+  // Write the settings
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      config_reg <= `HL_CDT_CONFIG_RESET;
+      settle_reg <= `HL_CDT_SETTLE_RESET;
+      limit_reg <= {LIMIT_WIDTH{1'b0}};
+      offset_config_reg <= `HL_CDT_OFFSET_CONFIG_RESET;
+    end else if (access_write) begin
+      case (register_offset)
+        `HL_CDT_REG_CONFIG: config_reg <= ((config_reg & ~write_mask) | write_bits) & `HL_CDT_CONFIG_MASK;
+        `HL_CDT_REG_SETTLE: settle_reg <= (settle_reg & ~write_mask[SETTLE_WIDTH-1:0]) | write_bits[SETTLE_WIDTH-1:0];
+        `HL_CDT_REG_TIME_LIMIT: limit_reg <= (limit_reg & ~write_mask) | write_bits;
+        `HL_CDT_REG_OFFSET_CONFIG:
+        offset_config_reg <= ((offset_config_reg & ~write_mask) | write_bits) & `HL_CDT_OFFSET_CONFIG_MASK;
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Clamp K and M to their ranges
+  assign config_k = (config_reg[`HL_CDT_CONFIG_K_MSB:`HL_CDT_CONFIG_K_LSB] < `HL_CDT_K_MIN) ? `HL_CDT_K_MIN
+                    : (config_reg[`HL_CDT_CONFIG_K_MSB:`HL_CDT_CONFIG_K_LSB] > `HL_CDT_K_MAX) ? `HL_CDT_K_MAX
+                    : config_reg[`HL_CDT_CONFIG_K_MSB:`HL_CDT_CONFIG_K_LSB];
+  assign config_m = (offset_config_reg[`HL_CDT_OFFSET_M_MSB:`HL_CDT_OFFSET_M_LSB] > `HL_CDT_M_MAX) ? `HL_CDT_M_MAX
+                    : offset_config_reg[`HL_CDT_OFFSET_M_MSB:`HL_CDT_OFFSET_M_LSB];
+
+  // Take the settings with a start command
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_falling_reg <= 1'b0;
+      run_source_reg <= 1'b0;
+      run_background_reg <= 1'b0;
+      run_k_reg <= `HL_CDT_K_MIN;
+      run_guard_reg <= `HL_GUARD_DEFAULT;
+      run_settle_reg <= `HL_CDT_SETTLE_RESET;
+      run_limit_reg <= {LIMIT_WIDTH{1'b0}};
+      run_reference_reg <= {CHANNEL_WIDTH{1'b0}};
+      run_m_reg <= {M_WIDTH{1'b0}};
+      run_auto_load_reg <= 1'b0;
+      count_last_reg <= {BIN_WIDTH{1'b0}};
+      timeout_at_reg <= {(LIMIT_WIDTH + 1) {1'b0}};
+    end else if ((command_start || command_offset) && !busy_reg) begin
+      run_falling_reg <= config_reg[`HL_CDT_CONFIG_FALLING];
+      run_source_reg <= config_reg[`HL_CDT_CONFIG_SOURCE];
+      run_background_reg <= config_reg[`HL_CDT_CONFIG_BACKGROUND];
+      run_k_reg <= config_k;
+      run_guard_reg <= config_reg[`HL_CDT_CONFIG_GUARD_MSB:`HL_CDT_CONFIG_GUARD_LSB];
+      run_settle_reg <= settle_reg;
+      run_limit_reg <= limit_reg;
+      run_reference_reg <= offset_config_reg[`HL_CDT_OFFSET_REFERENCE_MSB:0];
+      run_m_reg <= config_m;
+      run_auto_load_reg <= offset_config_reg[`HL_CDT_OFFSET_AUTO_LOAD];
+      count_last_reg <= (COUNT_ONE << config_k) - COUNT_ONE;
+      timeout_at_reg <= {1'b0, limit_reg} + TIMEOUT_MARGIN;
+    end
+  end
+
+  // Pick the channel of the next run: the configured one, or in background
+  // mode the first enabled channel from the pointer on
+  always @* begin
+    found = 1'b0;
+    chosen = next_channel_reg;
+    candidate = next_channel_reg;
+    if (!run_background_reg) begin
+      found = 1'b1;
+    end else begin
+      for (index = 0; index < CHANNELS; index = index + 1) begin
+        candidate = (index[CHANNEL_WIDTH-1:0] > LAST_CHANNEL - next_channel_reg)
+                    ? next_channel_reg + index[CHANNEL_WIDTH-1:0] - LAST_CHANNEL - 1'b1
+                    : next_channel_reg + index[CHANNEL_WIDTH-1:0];
+        if (!found && |(channel_enabled & ({{(CHANNELS - 1) {1'b0}}, 1'b1} << candidate))) begin
+          found = 1'b1;
+          chosen = candidate;
+        end
+      end
+    end
+  end
+
+  // Register the choice, which is only used a clock or more after the pointer moves
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      found_reg <= 1'b0;
+      chosen_reg <= {CHANNEL_WIDTH{1'b0}};
+    end else begin
+      found_reg <= found;
+      chosen_reg <= chosen;
+    end
+  end
+
+  assign chosen_mask = {{(CHANNELS - 1) {1'b0}}, 1'b1} << chosen_reg;
+  assign run_mask = {{(CHANNELS - 1) {1'b0}}, 1'b1} << run_channel_reg;
+
+  // Judge the counting run
+  assign run_done = &line_done_reg;
+  assign run_timeout = (run_limit_reg != {LIMIT_WIDTH{1'b0}}) && ({1'b0, elapsed_reg} == timeout_at_reg);
+  assign run_abandon = run_background_reg && !(|(channel_enabled & run_mask));
+  assign host_waiting = |{host_table_write_valid, host_window_write_valid};
+
+  // Sequence the runs
+  always @* begin
+    state_next = state_reg;
+    select_next = select_reg;
+    enable_next = cal_enable_reg;
+    case (state_reg)
+      STATE_IDLE: begin
+        if (busy_reg && offset_mode_reg) begin
+          state_next = STATE_OFFSET;
+          select_next = {CHANNELS{1'b1}};
+        end else if (busy_reg) begin
+          state_next = STATE_CHOOSE;
+        end
+      end
+      STATE_CLEAR: begin
+        if (clear_write && (clear_code_reg == LAST_CODE)) begin
+          state_next = STATE_IDLE;
+        end
+      end
+      STATE_CHOOSE: begin
+        if (!busy_reg) begin
+          state_next = STATE_IDLE;
+        end else if (found_reg) begin
+          state_next = STATE_COUNT;
+          enable_next = chosen_mask;
+          select_next = run_source_reg ? chosen_mask : {CHANNELS{1'b0}};
+        end
+      end
+      STATE_COUNT: begin
+        if (run_done) begin
+          state_next = STATE_DRAIN;
+          enable_next = {CHANNELS{1'b0}};
+          select_next = {CHANNELS{1'b0}};
+        end else if (run_timeout || run_abandon || command_abort) begin
+          state_next = STATE_CLEAR;
+          enable_next = {CHANNELS{1'b0}};
+          select_next = {CHANNELS{1'b0}};
+        end
+      end
+      STATE_DRAIN: begin
+        if ((drain_reg == {DRAIN_WIDTH{1'b0}}) && !(|histogram_busy)) begin
+          state_next = STATE_PORT;
+        end
+      end
+      STATE_PORT: begin
+        if (!host_waiting && !(|(table_busy & run_mask))) begin
+          state_next = STATE_BUILD;
+        end
+      end
+      STATE_BUILD: begin
+        if (build_finished) begin
+          state_next = STATE_SWAP;
+        end
+      end
+      STATE_SWAP: begin
+        state_next = (run_background_reg && busy_reg && !stop_reg) ? STATE_CHOOSE : STATE_IDLE;
+      end
+      STATE_OFFSET: begin
+        if (offset_finished || offset_timed_out || command_abort) begin
+          state_next = STATE_IDLE;
+          select_next = {CHANNELS{1'b0}};
+        end
+      end
+      default: begin
+        state_next = STATE_IDLE;
+      end
+    endcase
+    if (soft_reset) begin
+      state_next = STATE_CLEAR;
+      select_next = {CHANNELS{1'b0}};
+      enable_next = {CHANNELS{1'b0}};
+    end
+  end
+
+  assign enter_count = (state_reg == STATE_CHOOSE) && (state_next == STATE_COUNT);
+  assign enter_offset = (state_reg == STATE_IDLE) && (state_next == STATE_OFFSET);
+  assign build_start = (state_reg == STATE_PORT) && (state_next == STATE_BUILD);
+  assign own_swap = (state_reg == STATE_SWAP) && !soft_reset;
+  assign clearing = (state_reg == STATE_CLEAR);
+
+  // Clear only once the increments still in flight have been written, since
+  // they share the RAM write port
+  assign clear_write = clearing && !(|histogram_busy) && !(|count_valid_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= STATE_CLEAR;
+      cal_enable_reg <= {CHANNELS{1'b0}};
+      select_reg <= {CHANNELS{1'b0}};
+      cal_select_reg <= {CHANNELS{1'b0}};
+      clear_code_reg <= {ADDR_WIDTH{1'b0}};
+      drain_reg <= {DRAIN_WIDTH{1'b0}};
+      reset_active_reg <= 1'b0;
+    end else begin
+      state_reg <= state_next;
+      cal_enable_reg <= enable_next;
+      select_reg <= select_next;
+      cal_select_reg <= host_cal_select | select_next;
+      if (soft_reset || (state_reg != STATE_CLEAR)) begin
+        clear_code_reg <= {ADDR_WIDTH{1'b0}};
+      end else if (clear_write) begin
+        clear_code_reg <= clear_code_reg + 1'b1;
+      end
+      drain_reg <= (state_reg == STATE_DRAIN) ? drain_reg - {{(DRAIN_WIDTH - 1) {1'b0}}, (drain_reg != 0)}
+                   : DRAIN_CLOCKS;
+      if (soft_reset) begin
+        reset_active_reg <= 1'b1;
+      end else if ((state_reg == STATE_CLEAR) && (state_next == STATE_IDLE)) begin
+        reset_active_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Keep the busy flag, the mode and a pending stop
+  always @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      busy_reg <= 1'b0;
+      offset_mode_reg <= 1'b0;
+      stop_reg <= 1'b0;
+      next_channel_reg <= {CHANNEL_WIDTH{1'b0}};
+      run_channel_reg <= {CHANNEL_WIDTH{1'b0}};
+    end else begin
+      if ((command_start || command_offset) && !busy_reg) begin
+        busy_reg <= 1'b1;
+        offset_mode_reg <= command_offset;
+        stop_reg <= 1'b0;
+        next_channel_reg <= config_reg[`HL_CDT_CONFIG_CHANNEL_MSB:0];
+      end else begin
+        if (command_abort) begin
+          stop_reg <= 1'b1;
+          if ((state_reg != STATE_DRAIN) && (state_reg != STATE_PORT) && (state_reg != STATE_BUILD)
+              && (state_reg != STATE_SWAP)) begin
+            busy_reg <= 1'b0;
+          end
+        end
+        if ((state_reg == STATE_SWAP) && (state_next == STATE_IDLE)) begin
+          busy_reg <= 1'b0;
+        end
+        if ((state_reg == STATE_COUNT) && (state_next == STATE_CLEAR) && !run_background_reg) begin
+          busy_reg <= 1'b0;
+        end
+        if ((state_reg == STATE_OFFSET) && (state_next == STATE_IDLE)) begin
+          busy_reg <= 1'b0;
+        end
+      end
+      if (enter_count) begin
+        run_channel_reg <= chosen_reg;
+      end
+      if ((state_reg == STATE_COUNT) && (state_next != STATE_COUNT)) begin
+        next_channel_reg <= (run_channel_reg == LAST_CHANNEL) ? {CHANNEL_WIDTH{1'b0}} : run_channel_reg + 1'b1;
+      end
+    end
+  end
+
+  // Count clocks of the run and cycles on the right source
+  assign source_match = (|(cal_select_reg & run_mask)) == run_source_reg;
+  assign use_now = (state_reg == STATE_COUNT) && source_match
+                   && (stable_reg >= {1'b0, run_settle_reg})
+                   && ((run_limit_reg == {LIMIT_WIDTH{1'b0}}) || (elapsed_reg < run_limit_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n || enter_count) begin
+      elapsed_reg <= {LIMIT_WIDTH{1'b0}};
+      stable_reg <= {STABLE_WIDTH{1'b0}};
+    end else begin
+      if (elapsed_reg != {LIMIT_WIDTH{1'b1}}) begin
+        elapsed_reg <= elapsed_reg + ELAPSED_ONE;
+      end
+      if (!source_match) begin
+        stable_reg <= {STABLE_WIDTH{1'b0}};
+      end else if (!stable_reg[STABLE_WIDTH-1]) begin
+        stable_reg <= stable_reg + 1'b1;
+      end
+    end
+  end
+
+  // Delay the verdict on each sample to the clock its hits arrive
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      use_pipe_reg <= {HIT_DELAY{1'b0}};
+    end else begin
+      use_pipe_reg <= {use_pipe_reg[HIT_DELAY-2:0], use_now && !soft_reset};
+    end
+  end
+
+  // Take the hits of the channel under calibration
+  always @* begin
+    selected_valid = {LINES{1'b0}};
+    selected_code = {(LINES * CODE_WIDTH) {1'b0}};
+    for (index = 0; index < CHANNELS; index = index + 1) begin
+      if (run_channel_reg == index[CHANNEL_WIDTH-1:0]) begin
+        selected_valid = cal_hit_valid[index*LINES+:LINES];
+        selected_code = cal_hit_code[index*LINES*CODE_WIDTH+:LINES*CODE_WIDTH];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hit_valid_reg <= {LINES{1'b0}};
+    end else begin
+      hit_valid_reg <= selected_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    hit_code_reg <= selected_code;
+  end
+
+  // Count each line up to N
+  assign accept = hit_valid_reg & ~line_done_reg & {LINES{use_pipe_reg[HIT_DELAY-1] && (state_reg == STATE_COUNT)}};
+
+  generate
+    for (line = 0; line < LINES; line = line + 1) begin : g_line
+      always @(posedge clk) begin
+        if (!rst_n || soft_reset || enter_count) begin
+          line_count_reg[line*BIN_WIDTH+:BIN_WIDTH] <= {BIN_WIDTH{1'b0}};
+          line_done_reg[line] <= 1'b0;
+        end else if (accept[line]) begin
+          line_count_reg[line*BIN_WIDTH+:BIN_WIDTH] <= line_count_reg[line*BIN_WIDTH+:BIN_WIDTH] + COUNT_ONE;
+          line_done_reg[line] <= (line_count_reg[line*BIN_WIDTH+:BIN_WIDTH] == count_last_reg);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || soft_reset) begin
+          count_valid_reg[line] <= 1'b0;
+        end else begin
+          count_valid_reg[line] <= accept[line];
+        end
+      end
+
+      always @(posedge clk) begin
+        count_code_reg[line*CODE_WIDTH+:CODE_WIDTH] <= hit_code_reg[line*CODE_WIDTH+:CODE_WIDTH];
+      end
+
+      hl_cdt_histogram u_histogram (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .hit_valid  (count_valid_reg[line]),
+          .hit_code   (count_code_reg[line*CODE_WIDTH+:CODE_WIDTH]),
+          .walk_read  (walk_read[line]),
+          .walk_code  (walk_code),
+          .clear_write(clear_write || walk_read[line]),
+          .clear_code (clearing ? clear_code_reg : walk_code),
+          .walk_data  (walk_data[line*BIN_WIDTH+:BIN_WIDTH]),
+          .busy       (histogram_busy[line])
+      );
+    end
+  endgenerate
+
+  // Build the tables and windows
+  hl_cdt_build u_build (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (soft_reset),
+      .start       (build_start),
+      .k           (run_k_reg),
+      .guard       (run_guard_reg),
+      .walk_read   (walk_read),
+      .walk_code   (walk_code),
+      .walk_data   (walk_data),
+      .table_valid (build_table_valid),
+      .window_valid(build_window_valid),
+      .write_ready (own_ready),
+      .write_line  (build_line),
+      .write_code  (build_code),
+      .write_value (build_value),
+      .write_window(build_window),
+      .write_guard (build_guard),
+      .finished    (build_finished)
+  );
+
+  // Own the table port from the first write to the swap, and hold a host
+  // swap of the same channel until after the calibration swap
+  always @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      own_port_reg <= 1'b0;
+    end else if (build_start) begin
+      own_port_reg <= 1'b1;
+    end else if (state_reg == STATE_SWAP) begin
+      own_port_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      swap_hold_reg <= 1'b0;
+    end else if (own_port_reg) begin
+      swap_hold_reg <= swap_hold_reg || (|(host_table_swap & run_mask));
+    end else begin
+      swap_hold_reg <= 1'b0;
+    end
+  end
+
+  assign swap_release = swap_hold_reg && !own_port_reg;
+  assign own_ready = |(table_write_ready & run_mask);
+
+  assign table_write_valid = own_port_reg ? (run_mask & {CHANNELS{build_table_valid}}) : host_table_write_valid;
+  assign window_write_valid = own_port_reg ? (run_mask & {CHANNELS{build_window_valid}}) : host_window_write_valid;
+  assign host_table_write_ready = own_port_reg ? {CHANNELS{1'b0}} : table_write_ready;
+  assign table_write_line = own_port_reg ? build_line : host_table_write_line;
+  assign table_write_code = own_port_reg ? build_code : host_table_write_code;
+  assign table_write_value = own_port_reg ? build_value : host_table_write_value;
+  assign window_write_window = own_port_reg ? build_window : host_window_write_window;
+  assign window_write_guard = own_port_reg ? build_guard : host_window_write_guard;
+  assign table_swap = (host_table_swap & ~(run_mask & {CHANNELS{own_port_reg}}))
+                      | (run_mask & {CHANNELS{own_swap || swap_release}});
+
+  // Raise events and keep the status
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_event_reg <= 1'b0;
+      timeout_event_reg <= 1'b0;
+      offset_load_reg <= 1'b0;
+      timeout_flag_reg <= 1'b0;
+      run_count_reg <= {DATA_WIDTH{1'b0}};
+      done_mask_reg <= {CHANNELS{1'b0}};
+      timeout_mask_reg <= {CHANNELS{1'b0}};
+    end else begin
+      done_event_reg <= own_swap || ((state_reg == STATE_OFFSET) && offset_finished && !soft_reset);
+      timeout_event_reg <= !soft_reset && (((state_reg == STATE_COUNT) && !run_done && run_timeout)
+                                           || ((state_reg == STATE_OFFSET) && !offset_finished && offset_timed_out));
+      offset_load_reg <= command_load
+                         || ((state_reg == STATE_OFFSET) && offset_finished && run_auto_load_reg && !soft_reset);
+      if (soft_reset || enter_count || enter_offset) begin
+        timeout_flag_reg <= 1'b0;
+      end else if ((state_reg == STATE_COUNT) && !run_done && run_timeout) begin
+        timeout_flag_reg <= 1'b1;
+      end else if ((state_reg == STATE_OFFSET) && !offset_finished && offset_timed_out) begin
+        timeout_flag_reg <= 1'b1;
+      end
+      if (own_swap) begin
+        run_count_reg <= run_count_reg + 1'b1;
+      end
+      done_mask_reg <= (done_mask_reg & ~((access_write && (register_offset == `HL_CDT_REG_DONE_MASK))
+                                          ? write_bits[CHANNELS-1:0] : {CHANNELS{1'b0}}))
+                       | (run_mask & {CHANNELS{own_swap}});
+      timeout_mask_reg <= (timeout_mask_reg & ~((access_write && (register_offset == `HL_CDT_REG_TIMEOUT_MASK))
+                                                ? write_bits[CHANNELS-1:0] : {CHANNELS{1'b0}}))
+                          | (run_mask & {CHANNELS{(state_reg == STATE_COUNT) && !run_done && run_timeout
+                                                  && !soft_reset}})
+                          | (offset_missing & {CHANNELS{(state_reg == STATE_OFFSET) && !offset_finished
+                                                        && offset_timed_out && !soft_reset}});
+    end
+  end
+
+  // Pair channel tags with the reference on raw time
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_raw
+      assign tag_raw_time[channel*RAW_WIDTH+:RAW_WIDTH] = cal_tag_time[channel*TIME_WIDTH+:RAW_WIDTH];
+    end
+  endgenerate
+
+  hl_cdt_offset #(
+      .CHANNELS(CHANNELS)
+  ) u_offset (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (enter_offset),
+      .run              (state_reg == STATE_OFFSET),
+      .reference_channel(run_reference_reg),
+      .m                (run_m_reg),
+      .falling          (run_falling_reg),
+      .settle           (run_settle_reg),
+      .limit            (run_limit_reg),
+      .channel_enabled  (channel_enabled),
+      .active_offset    (active_offset),
+      .cal_tag_valid    (cal_tag_valid),
+      .cal_tag_falling  (cal_tag_falling),
+      .cal_tag_time     (tag_raw_time),
+      .finished         (offset_finished),
+      .timed_out        (offset_timed_out),
+      .missing          (offset_missing),
+      .proposal_mask    (offset_mask),
+      .proposed_offset  (proposed_offset)
+  );
+
+  assign unit_done = unit_done_reg;
+  assign unit_read_data = unit_read_data_reg;
+  assign unit_error = unit_error_reg;
+  assign reset_busy = reset_active_reg;
+  assign done_event = done_event_reg;
+  assign timeout_event = timeout_event_reg;
+  assign cal_enable = cal_enable_reg;
+  assign cal_falling = run_falling_reg;
+  assign cal_select = cal_select_reg;
+  assign cal_source = cal_select_reg;
+  assign offset_load = offset_load_reg;
+  assign offset_load_mask = offset_mask;
+
+  // The unit sees only its own range, and the active version is for the bound checker
+  wire unused_inputs = ^{unit_address[`HL_AXIL_ADDR_WIDTH-1:8], cal_tag_time, active_version};
+
+endmodule

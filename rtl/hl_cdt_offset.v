@@ -1,0 +1,374 @@
+// Channel offset calibration
+
+`include "hl_defs.vh"
+`include "hl_cdt_defs.vh"
+
+module hl_cdt_offset #(
+    parameter integer CHANNELS = 16
+) (
+    input                                     clk,
+    input                                     rst_n,
+    input                                     start,
+    input                                     run,
+    input  [          `HL_CHANNEL_WIDTH-1:0]  reference_channel,
+    input  [             `HL_CDT_M_WIDTH-1:0] m,
+    input                                     falling,
+    input  [        `HL_CDT_SETTLE_WIDTH-1:0] settle,
+    input  [         `HL_CDT_LIMIT_WIDTH-1:0] limit,
+    input  [                    CHANNELS-1:0] channel_enabled,
+    input  [   CHANNELS*`HL_OFFSET_WIDTH-1:0] active_offset,
+    input  [                    CHANNELS-1:0] cal_tag_valid,
+    input  [                    CHANNELS-1:0] cal_tag_falling,
+    input  [  CHANNELS*`HL_CDT_RAW_WIDTH-1:0] cal_tag_time,
+    output                                    finished,
+    output                                    timed_out,
+    output [                    CHANNELS-1:0] missing,
+    output [                    CHANNELS-1:0] proposal_mask,
+    output [   CHANNELS*`HL_OFFSET_WIDTH-1:0] proposed_offset
+);
+
+  localparam integer RAW_WIDTH = `HL_CDT_RAW_WIDTH;
+  localparam integer DIFF_WIDTH = `HL_CDT_DIFF_WIDTH;
+  localparam integer SUM_WIDTH = `HL_CDT_SUM_WIDTH;
+  localparam integer OFFSET_WIDTH = `HL_OFFSET_WIDTH;
+  localparam integer LIMIT_WIDTH = `HL_CDT_LIMIT_WIDTH;
+  localparam integer SETTLE_WIDTH = `HL_CDT_SETTLE_WIDTH;
+  localparam integer CHANNEL_WIDTH = `HL_CHANNEL_WIDTH;
+  localparam integer COUNT_WIDTH = 21;
+  localparam integer DELAY = `HL_CDT_TAG_DELAY;
+  localparam integer SPAN = `HL_CDT_PAIR_SPAN;
+  localparam integer SLOTS = 2 * SPAN + 1;
+  localparam integer WIDE_WIDTH = SUM_WIDTH + 1;
+  localparam integer PROPOSAL_WIDTH = OFFSET_WIDTH + 2;
+  localparam signed [RAW_WIDTH-1:0] PAIR_HIGH = `HL_CDT_PAIR_LIMIT;
+  localparam signed [RAW_WIDTH-1:0] PAIR_LOW = -`HL_CDT_PAIR_LIMIT;
+  localparam signed [PROPOSAL_WIDTH-1:0] OFFSET_HIGH = 32767;
+  localparam signed [PROPOSAL_WIDTH-1:0] OFFSET_LOW = -32768;
+
+  // The last pair of capture cycle b + LIMIT - 1 is summed 24 clocks later and
+  // its proposal written within another CHANNELS + 3. Judge the time-out past both.
+  localparam [LIMIT_WIDTH:0] TIMEOUT_MARGIN = 56;
+  localparam integer LAST_INDEX = CHANNELS - 1;
+  localparam [CHANNEL_WIDTH-1:0] LAST_CHANNEL = LAST_INDEX[CHANNEL_WIDTH-1:0];
+  localparam [LIMIT_WIDTH-1:0] ELAPSED_ONE = 1;
+  localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
+
+  // Run timing
+  reg  [          LIMIT_WIDTH-1:0] elapsed_reg;
+  reg  [                DELAY-1:0] use_pipe_reg;
+  wire                             use_now;
+  reg                              timed_out_reg;
+  reg  [            LIMIT_WIDTH:0] timeout_at_reg;
+  reg                              first_reg;
+  reg  [             CHANNELS-1:0] participants_reg;
+
+  // Tags
+  reg  [             CHANNELS-1:0] in_valid_reg;
+  reg  [             CHANNELS-1:0] in_falling_reg;
+  reg  [   CHANNELS*RAW_WIDTH-1:0] in_raw_reg;
+  reg  [             CHANNELS-1:0] used_reg;
+  reg  [   CHANNELS*RAW_WIDTH-1:0] used_raw_reg;
+  reg  [             CHANNELS-1:0] wait1_reg;
+  reg  [             CHANNELS-1:0] wait2_reg;
+  reg  [             CHANNELS-1:0] wait3_reg;
+  reg  [   CHANNELS*RAW_WIDTH-1:0] wait1_raw_reg;
+  reg  [   CHANNELS*RAW_WIDTH-1:0] wait2_raw_reg;
+  reg  [   CHANNELS*RAW_WIDTH-1:0] wait3_raw_reg;
+  reg  [                SLOTS-1:0] reference_valid_reg;
+  reg  [      SLOTS*RAW_WIDTH-1:0] reference_raw_reg;
+  reg                              reference_used;
+  reg  [            RAW_WIDTH-1:0] reference_raw;
+
+  // Pairs and sums
+  reg  [             CHANNELS-1:0] pair_valid_reg;
+  reg  [  CHANNELS*DIFF_WIDTH-1:0] pair_difference_reg;
+  reg  [   CHANNELS*SUM_WIDTH-1:0] sum_reg;
+  reg  [ CHANNELS*COUNT_WIDTH-1:0] count_reg;
+  reg  [             CHANNELS-1:0] complete_reg;
+  wire [          COUNT_WIDTH-1:0] count_last;
+
+  // Proposals
+  reg  [        CHANNEL_WIDTH-1:0] scan_reg;
+  reg  [             CHANNELS-1:0] issued_reg;
+  reg                              mean_valid_reg;
+  reg  [        CHANNEL_WIDTH-1:0] mean_channel_reg;
+  reg  signed [   WIDE_WIDTH-1:0] rounded_reg;
+  reg                              shift_valid_reg;
+  reg  [        CHANNEL_WIDTH-1:0] shift_channel_reg;
+  reg  signed [PROPOSAL_WIDTH-1:0] mean_reg;
+  wire signed [   WIDE_WIDTH-1:0] mean_wide;
+  reg  [             CHANNELS-1:0] mask_reg;
+  reg  [CHANNELS*OFFSET_WIDTH-1:0] proposal_reg;
+  reg  [         OFFSET_WIDTH-1:0] reference_offset;
+  reg  signed [   WIDE_WIDTH-1:0] scan_sum;
+  wire [      WIDE_WIDTH-1:0] round_constant;
+  wire signed [PROPOSAL_WIDTH-1:0] proposal_wide;
+  wire [         OFFSET_WIDTH-1:0] proposal;
+  wire                             scan_issue;
+  wire [             CHANNELS-1:0] scan_mask;
+  wire [             CHANNELS-1:0] shift_mask;
+
+  integer index;
+  genvar channel;
+
+  // Count clocks from the start of the run
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      elapsed_reg <= {LIMIT_WIDTH{1'b0}};
+    end else if (run && (elapsed_reg != {LIMIT_WIDTH{1'b1}})) begin
+      elapsed_reg <= elapsed_reg + ELAPSED_ONE;
+    end
+  end
+
+  // Use tags of capture cycles past the settle time and inside the limit
+  assign use_now = run && ({{(LIMIT_WIDTH - SETTLE_WIDTH) {1'b0}}, settle} <= elapsed_reg)
+                   && ((limit == {LIMIT_WIDTH{1'b0}}) || (elapsed_reg < limit));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      use_pipe_reg <= {DELAY{1'b0}};
+    end else begin
+      use_pipe_reg <= {use_pipe_reg[DELAY-2:0], use_now};
+    end
+  end
+
+  // Take the participants in the first cycle of the run
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_reg <= 1'b0;
+      participants_reg <= {CHANNELS{1'b0}};
+    end else begin
+      first_reg <= start;
+      if (first_reg) begin
+        participants_reg <= channel_enabled & ~({{(CHANNELS - 1) {1'b0}}, 1'b1} << reference_channel);
+      end
+    end
+  end
+
+  // Register the tags with their raw times
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= {CHANNELS{1'b0}};
+    end else begin
+      in_valid_reg <= cal_tag_valid;
+    end
+  end
+
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_input
+      always @(posedge clk) begin
+        in_falling_reg[channel] <= cal_tag_falling[channel];
+        in_raw_reg[channel*RAW_WIDTH+:RAW_WIDTH] <= cal_tag_time[channel*RAW_WIDTH+:RAW_WIDTH]
+            - active_offset[channel*OFFSET_WIDTH+:OFFSET_WIDTH];
+      end
+    end
+  endgenerate
+
+  // Keep tags of the calibrated polarity from used capture cycles
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      used_reg <= {CHANNELS{1'b0}};
+    end else begin
+      used_reg <= in_valid_reg & ~(in_falling_reg ^ {CHANNELS{falling}}) & {CHANNELS{use_pipe_reg[DELAY-1]}};
+    end
+  end
+
+  always @(posedge clk) begin
+    used_raw_reg <= in_raw_reg;
+  end
+
+  // Hold the reference tags of the last five capture cycles
+  always @* begin
+    reference_used = 1'b0;
+    reference_raw = {RAW_WIDTH{1'b0}};
+    for (index = 0; index < CHANNELS; index = index + 1) begin
+      if (reference_channel == index[CHANNEL_WIDTH-1:0]) begin
+        reference_used = used_reg[index];
+        reference_raw = used_raw_reg[index*RAW_WIDTH+:RAW_WIDTH];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reference_valid_reg <= {SLOTS{1'b0}};
+    end else begin
+      reference_valid_reg <= {reference_valid_reg[SLOTS-2:0], reference_used};
+    end
+  end
+
+  always @(posedge clk) begin
+    reference_raw_reg <= {reference_raw_reg[(SLOTS-1)*RAW_WIDTH-1:0], reference_raw};
+  end
+
+  // Delay channel tags until the reference tags two capture cycles later are
+  // in. Slot i then holds the reference tag of capture cycle j + 2 - i.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait1_reg <= {CHANNELS{1'b0}};
+      wait2_reg <= {CHANNELS{1'b0}};
+      wait3_reg <= {CHANNELS{1'b0}};
+    end else begin
+      wait1_reg <= used_reg;
+      wait2_reg <= wait1_reg;
+      wait3_reg <= wait2_reg & participants_reg & {CHANNELS{run}};
+    end
+  end
+
+  always @(posedge clk) begin
+    wait1_raw_reg <= used_raw_reg;
+    wait2_raw_reg <= wait1_raw_reg;
+    wait3_raw_reg <= wait2_raw_reg;
+  end
+
+  // Pair each channel tag with the earliest reference tag in reach
+  assign count_last = ({{(COUNT_WIDTH - 1) {1'b0}}, 1'b1} << m) - COUNT_ONE;
+
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_pair
+      reg                         found;
+      reg  signed [RAW_WIDTH-1:0] difference;
+      reg  [DIFF_WIDTH-1:0]       chosen;
+      integer                     slot;
+      wire [RAW_WIDTH-1:0] channel_raw;
+      wire [COUNT_WIDTH-1:0] count;
+      wire signed [SUM_WIDTH-1:0] sum;
+      wire signed [DIFF_WIDTH-1:0] pair_difference;
+
+      assign channel_raw = wait3_raw_reg[channel*RAW_WIDTH+:RAW_WIDTH];
+
+      always @* begin
+        found = 1'b0;
+        chosen = {DIFF_WIDTH{1'b0}};
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+          difference = channel_raw - reference_raw_reg[slot*RAW_WIDTH+:RAW_WIDTH];
+          if (reference_valid_reg[slot] && (difference <= PAIR_HIGH) && (difference >= PAIR_LOW)) begin
+            found = 1'b1;
+            chosen = difference[DIFF_WIDTH-1:0];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || start) begin
+          pair_valid_reg[channel] <= 1'b0;
+        end else begin
+          pair_valid_reg[channel] <= wait3_reg[channel] && run && found;
+        end
+      end
+
+      always @(posedge clk) begin
+        pair_difference_reg[channel*DIFF_WIDTH+:DIFF_WIDTH] <= chosen;
+      end
+
+      // Sum the first 2^M differences
+      assign count = count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH];
+      assign sum = sum_reg[channel*SUM_WIDTH+:SUM_WIDTH];
+      assign pair_difference = pair_difference_reg[channel*DIFF_WIDTH+:DIFF_WIDTH];
+
+      always @(posedge clk) begin
+        if (!rst_n || start) begin
+          sum_reg[channel*SUM_WIDTH+:SUM_WIDTH] <= {SUM_WIDTH{1'b0}};
+          count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH] <= {COUNT_WIDTH{1'b0}};
+          complete_reg[channel] <= 1'b0;
+        end else if (pair_valid_reg[channel] && run && !complete_reg[channel]) begin
+          sum_reg[channel*SUM_WIDTH+:SUM_WIDTH] <= sum + {{(SUM_WIDTH - DIFF_WIDTH) {pair_difference[DIFF_WIDTH-1]}},
+                                                         pair_difference};
+          count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH] <= count + COUNT_ONE;
+          complete_reg[channel] <= (count == count_last);
+        end
+      end
+    end
+  endgenerate
+
+  // Visit the channels in turn and turn each completed sum into a proposal
+  assign scan_mask = {{(CHANNELS - 1) {1'b0}}, 1'b1} << scan_reg;
+  assign shift_mask = {{(CHANNELS - 1) {1'b0}}, 1'b1} << shift_channel_reg;
+  assign scan_issue = |(complete_reg & ~issued_reg & scan_mask);
+  assign round_constant = (m == {`HL_CDT_M_WIDTH{1'b0}}) ? {WIDE_WIDTH{1'b0}}
+                          : ({{(WIDE_WIDTH - 1) {1'b0}}, 1'b1} << (m - 1'b1));
+
+  always @* begin
+    scan_sum = {WIDE_WIDTH{1'b0}};
+    reference_offset = {OFFSET_WIDTH{1'b0}};
+    for (index = 0; index < CHANNELS; index = index + 1) begin
+      if (scan_reg == index[CHANNEL_WIDTH-1:0]) begin
+        scan_sum = {sum_reg[index*SUM_WIDTH+SUM_WIDTH-1], sum_reg[index*SUM_WIDTH+:SUM_WIDTH]};
+      end
+      if (reference_channel == index[CHANNEL_WIDTH-1:0]) begin
+        reference_offset = active_offset[index*OFFSET_WIDTH+:OFFSET_WIDTH];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_reg <= {CHANNEL_WIDTH{1'b0}};
+      issued_reg <= {CHANNELS{1'b0}};
+      mean_valid_reg <= 1'b0;
+      shift_valid_reg <= 1'b0;
+    end else begin
+      scan_reg <= (scan_reg == LAST_CHANNEL) ? {CHANNEL_WIDTH{1'b0}} : scan_reg + 1'b1;
+      if (start) begin
+        issued_reg <= {CHANNELS{1'b0}};
+      end else if (scan_issue) begin
+        issued_reg <= issued_reg | scan_mask;
+      end
+      mean_valid_reg <= scan_issue && !start;
+      shift_valid_reg <= mean_valid_reg && !start;
+    end
+  end
+
+  always @(posedge clk) begin
+    mean_channel_reg <= scan_reg;
+    rounded_reg <= scan_sum + $signed(round_constant);
+    shift_channel_reg <= mean_channel_reg;
+    mean_reg <= mean_wide[PROPOSAL_WIDTH-1:0];
+  end
+
+  assign mean_wide = rounded_reg >>> m;
+
+  // The mean lies within the pair limit, so its top bits only repeat the sign
+  wire unused_mean = ^mean_wide[WIDE_WIDTH-1:PROPOSAL_WIDTH];
+
+  // Subtract the mean from the reference offset and saturate
+  assign proposal_wide = $signed({{2{reference_offset[OFFSET_WIDTH-1]}}, reference_offset})
+                         - mean_reg;
+  assign proposal = (proposal_wide > OFFSET_HIGH) ? OFFSET_HIGH[OFFSET_WIDTH-1:0]
+                    : (proposal_wide < OFFSET_LOW) ? OFFSET_LOW[OFFSET_WIDTH-1:0]
+                    : proposal_wide[OFFSET_WIDTH-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      mask_reg <= {CHANNELS{1'b0}};
+      proposal_reg <= {(CHANNELS * OFFSET_WIDTH) {1'b0}};
+    end else if (shift_valid_reg) begin
+      mask_reg <= mask_reg | shift_mask;
+      proposal_reg[shift_channel_reg*OFFSET_WIDTH+:OFFSET_WIDTH] <= proposal;
+    end
+  end
+
+  // Time out once the last usable pair has been summed and proposed
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_at_reg <= {(LIMIT_WIDTH + 1) {1'b0}};
+    end else if (start) begin
+      timeout_at_reg <= {1'b0, limit} + TIMEOUT_MARGIN;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      timed_out_reg <= 1'b0;
+    end else begin
+      timed_out_reg <= run && (limit != {LIMIT_WIDTH{1'b0}}) && ({1'b0, elapsed_reg} == timeout_at_reg);
+    end
+  end
+
+  assign finished = run && !first_reg && (&(mask_reg | ~participants_reg));
+  assign timed_out = timed_out_reg && !finished;
+  assign missing = participants_reg & ~mask_reg;
+  assign proposal_mask = mask_reg;
+  assign proposed_offset = proposal_reg;
+
+endmodule
