@@ -1,0 +1,81 @@
+// Histogram and coincidence checker bindings
+
+bind hl_hst hl_hst_checker #(
+  .CHANNELS(CHANNELS),
+  .BINS    (BINS)
+) u_hl_hst_checker (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .unit_request(unit_request),
+  .unit_done   (unit_done),
+  .unit_error  (unit_error),
+  .soft_reset  (soft_reset),
+  .reset_busy  (reset_busy),
+  .bus_valid   (bus_valid),
+  .bus_time    (bus_time),
+  .bus_horizon (bus_horizon)
+);
+
+bind hl_hst_fifo hl_hst_fifo_checker #(
+  .DEPTH(DEPTH),
+  .WIDTH(WIDTH)
+) u_hl_hst_fifo_checker (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .flush     (flush),
+  .push      (push),
+  .push_data (push_data),
+  .pop       (pop),
+  .valid     (valid_reg),
+  .head_valid(head_valid),
+  .head_data (head_data),
+  .full      (full),
+  .drop      (drop)
+);
+
+bind hl_hst_rmw hl_hst_bin_checker #(
+  .BIN_BITS   (BIN_BITS),
+  .VALUE_WIDTH(VALUE_WIDTH)
+) u_hl_hst_bin_checker (
+  .clk        (clk),
+  .rst_n      (rst_n),
+  .flush      (flush),
+  .clear_start(clear_start),
+  .clearing   (clearing),
+  .hit_enter  (hit_valid),
+  .hit_bin    (hit_bin),
+  .write_valid(w1_valid_reg),
+  .write_bin  (w1_bin_reg),
+  .write_value(w1_value_reg),
+  .read_done  (read_done),
+  .read_bin   (m_bin_reg),
+  .read_data  (read_data)
+);
+
+bind hl_hst_pair hl_hst_pair_checker #(
+  .CHANNELS(CHANNELS)
+) u_hl_hst_pair_checker (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .flush        (flush),
+  .request      (request),
+  .grant        (grant),
+  .retire       (retire),
+  .start_settled(head_settled),
+  .pair_valid   (pair_valid),
+  .pair_stop    (pair_stop),
+  .pair_start   (pair_start),
+  .pair_no_start(pair_no_start)
+);
+
+bind hl_hst_step hl_hst_step_checker #(
+  .CHANNELS  (CHANNELS),
+  .NEAR_WIDTH(NEAR_WIDTH)
+) u_hl_hst_step_checker (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .chosen    (chosen),
+  .head_valid(head_valid),
+  .head_time (head_time),
+  .horizon   (horizon)
+);

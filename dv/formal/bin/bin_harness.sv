@@ -1,0 +1,128 @@
+// Histogram bin proof harness
+
+module bin_harness #(
+  parameter int BINS = 8,
+  parameter int VALUE_WIDTH = 2
+) (
+  input logic                        clk,
+  input logic                        rst_n,
+  input logic                        flush,
+  input logic                        clear_start,
+  input logic                        hit_valid,
+  input logic [$clog2(BINS)-1:0]     hit_bin,
+  input logic                        read_request,
+  input logic [$clog2(BINS)-1:0]     read_bin,
+  input logic [$clog2(BINS)-1:0]     watch
+);
+
+  localparam int BIN_BITS = $clog2(BINS);
+  localparam logic [VALUE_WIDTH-1:0] TOP = '1;
+
+  logic                   read_done;
+  logic [VALUE_WIDTH-1:0] read_data;
+  logic                   hit;
+  logic                   saturated;
+  logic                   clearing;
+  logic                   clear_done;
+  logic                   busy;
+
+  hl_hst_rmw #(
+    .BINS       (BINS),
+    .VALUE_WIDTH(VALUE_WIDTH)
+  ) u_rmw (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .clear_start (clear_start),
+    .hit_valid   (hit_valid),
+    .hit_bin     (hit_bin),
+    .read_request(read_request),
+    .read_bin    (read_bin),
+    .read_done   (read_done),
+    .read_data   (read_data),
+    .hit         (hit),
+    .saturated   (saturated),
+    .clearing    (clearing),
+    .clear_done  (clear_done),
+    .busy        (busy)
+  );
+
+  // Reset in the first step only, and hold the watched bin
+  logic                first_step = 1'b1;
+  logic [BIN_BITS-1:0] watch_reg;
+
+  always_ff @(posedge clk) begin
+    first_step <= 1'b0;
+    watch_reg <= watch;
+  end
+
+  // Drive the unit as the bank does: no hit while it clears, a host read only
+  // with nothing in flight and no hit until it returns, and a clear command
+  // only when idle. The soft reset (flush) may come at any time and always
+  // starts a clear.
+  always_comb begin
+    assume (rst_n == !first_step);
+    if (!first_step) begin
+      assume (watch == watch_reg);
+    end
+    if (flush) begin
+      assume (clear_start);
+    end
+    if (clear_start && !flush) begin
+      assume (!busy && !clearing && !hit_valid && !read_request && !u_rmw.r_host_reg);
+    end
+    if (clearing) begin
+      assume (!hit_valid && !read_request);
+    end
+    if (read_request) begin
+      assume (!busy && !hit_valid);
+    end
+    if (u_rmw.r_host_reg) begin
+      assume (!hit_valid);
+    end
+  end
+
+  // Count the hits of the watched bin since the last clear, stopping at the top
+  logic                   watched;
+  logic [VALUE_WIDTH-1:0] count_reg;
+  logic [VALUE_WIDTH-1:0] count_next;
+  logic [2:0]             expect_valid_reg;
+  logic [VALUE_WIDTH-1:0] expect_0_reg;
+  logic [VALUE_WIDTH-1:0] expect_1_reg;
+  logic [VALUE_WIDTH-1:0] expect_2_reg;
+
+  assign watched = hit_valid && (hit_bin == watch);
+  assign count_next = (count_reg == TOP) ? count_reg : count_reg + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || clear_start) begin
+      count_reg <= '0;
+      expect_valid_reg <= '0;
+    end else begin
+      if (watched) begin
+        count_reg <= count_next;
+      end
+      expect_valid_reg <= {expect_valid_reg[1:0], watched};
+      expect_0_reg <= count_next;
+      expect_1_reg <= expect_0_reg;
+      expect_2_reg <= expect_1_reg;
+    end
+  end
+
+  // Each bin count equals its hits. Every write of the watched bin carries
+  // its count so far, forwarding included, and a read of it returns the count.
+  always_comb begin
+    if (rst_n) begin
+      if (expect_valid_reg[2]) begin
+        assert (u_rmw.w1_valid_reg && u_rmw.w1_bin_reg == watch && u_rmw.w1_value_reg == expect_2_reg);
+      end
+      if (u_rmw.w1_valid_reg && u_rmw.w1_bin_reg == watch) begin
+        assert (expect_valid_reg[2]);
+      end
+      if (read_done && u_rmw.m_bin_reg == watch) begin
+        assert (read_data == count_reg);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,306 @@
+// Bank start and stop pairing
+
+`include "hl_defs.vh"
+`include "hl_hst_defs.vh"
+
+module hl_hst_pair #(
+    parameter integer CHANNELS = 16
+) (
+    input                                clk,
+    input                                rst_n,
+    input                                flush,
+    input                                restart,
+    input  [  `HL_CHANNEL_WIDTH-1:0]     start_channel,
+    input                                start_falling,
+    input                                stop_rising,
+    input                                stop_falling,
+    input  [           CHANNELS-1:0]     stop_mask,
+    input  [           CHANNELS-1:0]     take,
+    input  [           CHANNELS-1:0]     event_falling,
+    input  [CHANNELS*`HL_TIME_WIDTH-1:0] event_time,
+    input  [     `HL_TIME_WIDTH-1:0]     horizon,
+    output                               pair_valid,
+    output [     `HL_TIME_WIDTH-1:0]     pair_stop,
+    output [     `HL_TIME_WIDTH-1:0]     pair_start,
+    output                               pair_no_start,
+    output                               pair_tainted,
+    output [                    4:0]     lost_step,
+    output                               empty
+);
+
+  localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
+  localparam integer NEAR_WIDTH = `HL_HST_NEAR_WIDTH;
+  localparam integer START_DEPTH = `HL_HST_START_DEPTH;
+  localparam integer STOP_DEPTH = `HL_HST_STOP_DEPTH;
+  localparam integer START_ENTRY_WIDTH = TIME_WIDTH + 3;
+  localparam integer ENTRY_DROPPED = TIME_WIDTH + 2;
+  localparam integer ENTRY_START = TIME_WIDTH + 1;
+  localparam integer ENTRY_STOP = TIME_WIDTH;
+
+  // Start channel buffer
+  wire                         start_lane_start;
+  wire                         start_lane_stop;
+  wire                         start_push;
+  wire [START_ENTRY_WIDTH-1:0] start_push_data;
+  wire                         start_pop;
+  wire                         start_head_valid;
+  wire [START_ENTRY_WIDTH-1:0] start_head;
+  wire                         start_full;
+  wire                         start_drop;
+  wire                         start_empty;
+  wire                         start_next_valid;
+  wire [START_ENTRY_WIDTH-1:0] start_next;
+  wire [       TIME_WIDTH-1:0] head_time;
+  wire                         head_start;
+  wire                         head_stop;
+  wire                         head_dropped;
+  reg                          head_stop_done_reg;
+  reg                          drop_pending_reg;
+
+  // Latest start taken
+  reg                          base_valid_reg;
+  reg                          base_tainted_reg;
+  reg  [       TIME_WIDTH-1:0] base_time_reg;
+  wire                         base_tainted;
+
+  // Order against the first unretired start
+  wire [       NEAR_WIDTH-1:0] limit_near;
+  wire [       NEAR_WIDTH-1:0] later_limit_near;
+  wire [         CHANNELS-1:0] later_request;
+  wire                         pair_tainted_next;
+  wire [       NEAR_WIDTH-1:0] head_from_horizon;
+  wire                         head_settled;
+  wire                         retire;
+
+  // Arbitration
+  wire [         CHANNELS-1:0] request;
+  wire [         CHANNELS-1:0] stop_request;
+  wire [         CHANNELS-1:0] stop_head_valid;
+  wire [ CHANNELS*TIME_WIDTH-1:0] stop_head_time;
+  wire [         CHANNELS-1:0] stop_drop;
+  wire [         CHANNELS-1:0] stop_empty;
+  reg  [         CHANNELS-1:0] above_reg;
+  wire [         CHANNELS-1:0] masked_request;
+  wire [         CHANNELS-1:0] pick_from;
+  wire [         CHANNELS-1:0] grant;
+  wire                         any_grant;
+  wire                         other_request;
+  reg  [       TIME_WIDTH-1:0] grant_time;
+  wire [         CHANNELS-1:0] start_lane;
+  integer                      lane;
+
+  // Output
+  reg                          pair_valid_reg;
+  reg  [       TIME_WIDTH-1:0] pair_stop_reg;
+  reg  [       TIME_WIDTH-1:0] pair_start_reg;
+  reg                          pair_no_start_reg;
+  reg                          pair_tainted_reg;
+  reg  [                  4:0] lost_count;
+  reg  [       TIME_WIDTH-1:0] start_time;
+  wire                         start_take;
+  wire                         start_edge_falling;
+
+  assign start_lane = {{(CHANNELS - 1) {1'b0}}, 1'b1} << start_channel;
+
+  // Sort the start channel's events into one buffer, in bus order
+  always @(*) begin
+    start_time = {TIME_WIDTH{1'b0}};
+    for (lane = 0; lane < CHANNELS; lane = lane + 1) begin
+      if (start_lane[lane]) begin
+        start_time = event_time[lane*TIME_WIDTH+:TIME_WIDTH];
+      end
+    end
+  end
+
+  assign start_take = |(take & start_lane);
+  assign start_edge_falling = |(event_falling & start_lane);
+  assign start_lane_start = start_take && (start_edge_falling == start_falling);
+  assign start_lane_stop = start_take && (|(stop_mask & start_lane)) &&
+                           (start_edge_falling ? stop_falling : stop_rising);
+  assign start_push = start_lane_start || start_lane_stop;
+  assign start_push_data = {drop_pending_reg, start_lane_start, start_lane_stop, start_time};
+
+  hl_hst_fifo #(
+      .DEPTH(START_DEPTH),
+      .WIDTH(START_ENTRY_WIDTH)
+  ) u_start_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .push      (start_push),
+      .push_data (start_push_data),
+      .pop       (start_pop),
+      .head_valid(start_head_valid),
+      .head_data (start_head),
+      .next_valid(start_next_valid),
+      .next_data (start_next),
+      .full      (start_full),
+      .drop      (start_drop),
+      .empty     (start_empty)
+  );
+
+  assign head_time = start_head[TIME_WIDTH-1:0];
+  assign head_start = start_head[ENTRY_START];
+  assign head_stop = start_head[ENTRY_STOP] && !head_stop_done_reg;
+  assign head_dropped = start_head[ENTRY_DROPPED];
+
+  // Stop buffers of the other channels
+  genvar channel;
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_stop
+      wire                  push;
+      wire                  head_valid;
+      wire [TIME_WIDTH-1:0] head_data;
+      wire                  unused_next_valid;
+      wire [TIME_WIDTH-1:0] unused_next_data;
+      wire                  unused_full;
+      wire [NEAR_WIDTH-1:0] from_limit;
+      wire [NEAR_WIDTH-1:0] from_later_limit;
+
+      assign push = take[channel] && stop_mask[channel] && !start_lane[channel] &&
+                    (event_falling[channel] ? stop_falling : stop_rising);
+
+      hl_hst_fifo #(
+          .DEPTH(STOP_DEPTH),
+          .WIDTH(TIME_WIDTH)
+      ) u_stop_fifo (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .flush     (flush),
+          .push      (push),
+          .push_data (event_time[channel*TIME_WIDTH+:TIME_WIDTH]),
+          .pop       (grant[channel] && !start_lane[channel]),
+          .head_valid(head_valid),
+          .head_data (head_data),
+          .next_valid(unused_next_valid),
+          .next_data (unused_next_data),
+          .full      (unused_full),
+          .drop      (stop_drop[channel]),
+          .empty     (stop_empty[channel])
+      );
+
+      // A stop before the first unretired start, or before the horizon when
+      // no start waits, has every start it needs already retired
+      assign from_limit = head_data[NEAR_WIDTH-1:0] - limit_near;
+      assign stop_head_valid[channel] = head_valid;
+      assign stop_head_time[channel*TIME_WIDTH+:TIME_WIDTH] = head_data;
+      assign from_later_limit = head_data[NEAR_WIDTH-1:0] - later_limit_near;
+      assign stop_request[channel] = head_valid && from_limit[NEAR_WIDTH-1] && !start_lane[channel];
+      assign later_request[channel] = head_valid && from_later_limit[NEAR_WIDTH-1] && !start_lane[channel];
+      assign request[channel] = retire ? later_request[channel] :
+                                start_lane[channel] ? (start_head_valid && head_stop) : stop_request[channel];
+    end
+  endgenerate
+
+  // A clock that retires the first start also drains a stop that lies
+  // before the second one, so a start costs no drain clock
+  assign limit_near = start_head_valid ? head_time[NEAR_WIDTH-1:0] : horizon[NEAR_WIDTH-1:0];
+  assign later_limit_near = start_next_valid ? start_next[NEAR_WIDTH-1:0] : horizon[NEAR_WIDTH-1:0];
+  assign other_request = |stop_request;
+
+  // Round robin over the requests, starting above the last grant
+  assign masked_request = request & above_reg;
+  assign pick_from = (|masked_request) ? masked_request : request;
+  assign grant = pick_from & (~pick_from + {{(CHANNELS - 1) {1'b0}}, 1'b1});
+  assign any_grant = |request;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      above_reg <= {CHANNELS{1'b1}};
+    end else if (any_grant) begin
+      above_reg <= ~((grant << 1) - {{(CHANNELS - 1) {1'b0}}, 1'b1});
+    end
+  end
+
+  always @(*) begin
+    grant_time = {TIME_WIDTH{1'b0}};
+    for (lane = 0; lane < CHANNELS; lane = lane + 1) begin
+      if (grant[lane]) begin
+        grant_time = grant_time | (start_lane[lane] ? head_time : stop_head_time[lane*TIME_WIDTH+:TIME_WIDTH]);
+      end
+    end
+  end
+
+  // Retire the first start once settled and no waiting stop comes before it
+  assign head_from_horizon = head_time[NEAR_WIDTH-1:0] - horizon[NEAR_WIDTH-1:0];
+  assign head_settled = head_from_horizon[NEAR_WIDTH-1];
+  assign retire = start_head_valid && head_start && !head_stop && head_settled && !other_request;
+  assign start_pop = retire || (start_head_valid && head_stop && !head_start && (|(grant & start_lane)));
+
+  // A stop binned against the start before a dropped start may belong to the
+  // dropped one, so it is marked for LOST
+  assign base_tainted = base_tainted_reg || (start_head_valid ? head_dropped : drop_pending_reg);
+  assign pair_tainted_next = retire ? (start_next_valid ? start_next[ENTRY_DROPPED] : drop_pending_reg) :
+                                      base_tainted;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || restart) begin
+      head_stop_done_reg <= 1'b0;
+      drop_pending_reg   <= 1'b0;
+      base_valid_reg     <= 1'b0;
+      base_tainted_reg   <= 1'b0;
+    end else begin
+      if (start_pop) begin
+        head_stop_done_reg <= 1'b0;
+      end else if (|(grant & start_lane)) begin
+        head_stop_done_reg <= 1'b1;
+      end
+
+      if (start_drop && start_lane_start) begin
+        drop_pending_reg <= 1'b1;
+      end else if (start_push && !start_drop) begin
+        drop_pending_reg <= 1'b0;
+      end
+
+      if (retire) begin
+        base_valid_reg   <= 1'b1;
+        base_tainted_reg <= 1'b0;
+      end else if (start_pop && head_dropped) begin
+        base_tainted_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (retire) begin
+      base_time_reg <= head_time;
+    end
+  end
+
+  // Register the pair
+  always @(*) begin
+    lost_count = {4'd0, start_drop && start_lane_stop};
+    for (lane = 0; lane < CHANNELS; lane = lane + 1) begin
+      lost_count = lost_count + {4'd0, stop_drop[lane]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pair_valid_reg <= 1'b0;
+    end else begin
+      pair_valid_reg <= any_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (any_grant) begin
+      pair_stop_reg     <= grant_time;
+      pair_start_reg    <= retire ? head_time : base_time_reg;
+      pair_no_start_reg <= !retire && !base_valid_reg;
+      pair_tainted_reg  <= pair_tainted_next;
+    end
+  end
+
+  assign pair_valid    = pair_valid_reg;
+  assign pair_stop     = pair_stop_reg;
+  assign pair_start    = pair_start_reg;
+  assign pair_no_start = pair_no_start_reg;
+  assign pair_tainted  = pair_tainted_reg;
+  assign lost_step     = lost_count;
+  assign empty         = start_empty && (&stop_empty) && !pair_valid_reg;
+
+  wire unused_pair = ^{start_next[ENTRY_START:NEAR_WIDTH], start_full, stop_head_valid,
+                       horizon[TIME_WIDTH-1:NEAR_WIDTH]};
+
+endmodule

@@ -1,0 +1,124 @@
+// Coincidence event buffers and time-ordered steps
+
+`include "hl_defs.vh"
+`include "hl_hst_defs.vh"
+
+module hl_hst_step #(
+    parameter integer CHANNELS = 16
+) (
+    input                                      clk,
+    input                                      rst_n,
+    input                                      flush,
+    input  [                   CHANNELS-1:0]   take,
+    input  [                   CHANNELS-1:0]   event_falling,
+    input  [    CHANNELS*`HL_TIME_WIDTH-1:0]   event_time,
+    input  [             `HL_TIME_WIDTH-1:0]   horizon,
+    output [                   CHANNELS-1:0]   step_valid,
+    output [                   CHANNELS-1:0]   step_falling,
+    output [CHANNELS*`HL_HST_NEAR_WIDTH-1:0]   step_time,
+    output [                            4:0]   lost_step,
+    output                                     empty
+);
+
+  localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
+  localparam integer NEAR_WIDTH = `HL_HST_NEAR_WIDTH;
+  localparam integer ENTRY_WIDTH = NEAR_WIDTH + 1;
+
+  wire [             CHANNELS-1:0] head_valid;
+  wire [             CHANNELS-1:0] head_falling;
+  wire [CHANNELS*NEAR_WIDTH-1:0]   head_time;
+  wire [             CHANNELS-1:0] next_valid;
+  wire [CHANNELS*NEAR_WIDTH-1:0]   next_time;
+  wire [             CHANNELS-1:0] chosen;
+  wire [             CHANNELS-1:0] drop;
+  wire [             CHANNELS-1:0] lane_empty;
+  reg  [             CHANNELS-1:0] step_valid_reg;
+  reg  [             CHANNELS-1:0] step_falling_reg;
+  reg  [CHANNELS*NEAR_WIDTH-1:0]   step_time_reg;
+  reg  [                      4:0] lost_count;
+  integer                          lane;
+
+  genvar channel;
+  genvar other;
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_lane
+      wire [ENTRY_WIDTH-1:0] head_entry;
+      wire [ENTRY_WIDTH-1:0] next_entry;
+      wire                   unused_full;
+      wire                   unused_next_falling;
+      wire [ NEAR_WIDTH-1:0] from_horizon;
+      wire [   CHANNELS-1:0] before_next;
+
+      // Keep only the low time bits, which order every buffered event
+      hl_hst_fifo #(
+          .DEPTH(`HL_HST_LANE_DEPTH),
+          .WIDTH(ENTRY_WIDTH)
+      ) u_fifo (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .flush     (flush),
+          .push      (take[channel]),
+          .push_data ({event_falling[channel], event_time[channel*TIME_WIDTH+:NEAR_WIDTH]}),
+          .pop       (chosen[channel]),
+          .head_valid(head_valid[channel]),
+          .head_data (head_entry),
+          .next_valid(next_valid[channel]),
+          .next_data (next_entry),
+          .full      (unused_full),
+          .drop      (drop[channel]),
+          .empty     (lane_empty[channel])
+      );
+
+      assign head_falling[channel] = head_entry[NEAR_WIDTH];
+      assign head_time[channel*NEAR_WIDTH+:NEAR_WIDTH] = head_entry[NEAR_WIDTH-1:0];
+      assign next_time[channel*NEAR_WIDTH+:NEAR_WIDTH] = next_entry[NEAR_WIDTH-1:0];
+      assign unused_next_falling = next_entry[NEAR_WIDTH];
+
+      // A head joins the step when the horizon has passed it and it comes
+      // before every second entry; equal times go by channel number
+      for (other = 0; other < CHANNELS; other = other + 1) begin : g_other
+        if (other == channel) begin : g_self
+          assign before_next[other] = 1'b1;
+        end else begin : g_compare
+          wire [NEAR_WIDTH-1:0] difference;
+          assign difference = head_time[channel*NEAR_WIDTH+:NEAR_WIDTH] -
+                              next_time[other*NEAR_WIDTH+:NEAR_WIDTH] -
+                              {{(NEAR_WIDTH - 1) {1'b0}}, (channel < other)};
+          assign before_next[other] = !next_valid[other] || difference[NEAR_WIDTH-1];
+        end
+      end
+
+      assign from_horizon = head_time[channel*NEAR_WIDTH+:NEAR_WIDTH] - horizon[NEAR_WIDTH-1:0];
+      assign chosen[channel] = head_valid[channel] && from_horizon[NEAR_WIDTH-1] && (&before_next);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      step_valid_reg <= {CHANNELS{1'b0}};
+    end else begin
+      step_valid_reg <= chosen;
+    end
+  end
+
+  always @(posedge clk) begin
+    step_falling_reg <= head_falling;
+    step_time_reg    <= head_time;
+  end
+
+  always @(*) begin
+    lost_count = 5'd0;
+    for (lane = 0; lane < CHANNELS; lane = lane + 1) begin
+      lost_count = lost_count + {4'd0, drop[lane]};
+    end
+  end
+
+  assign step_valid   = step_valid_reg;
+  assign step_falling = step_falling_reg;
+  assign step_time    = step_time_reg;
+  assign lost_step    = lost_count;
+  assign empty        = (&lane_empty) && !(|step_valid_reg);
+
+  wire unused_step = ^{horizon[TIME_WIDTH-1:NEAR_WIDTH], event_time};
+
+endmodule
