@@ -1,0 +1,476 @@
+// Measurement mode rules and results
+
+`include "hl_defs.vh"
+`include "hl_msr_defs.vh"
+
+module hl_msr_mode (
+    input                                   clk,
+    input                                   rst_n,
+    input  [     `HL_MSR_MODE_WIDTH-1:0]    mode,
+    input                                   open_falling,
+    input  [   `HL_MSR_PERIODS_WIDTH-1:0]   periods,
+    input  [    `HL_MSR_OFFSET_WIDTH-1:0]   offset,
+    input  [     `HL_MSR_COUNT_WIDTH-1:0]   limit,
+    input                                   start_command,
+    input                                   event_valid,
+    input  [                        2:0]    event_source,
+    input  [      `HL_MSR_NEAR_WIDTH-1:0]   event_time,
+    input                                   event_falling,
+    input                                   event_opens,
+    input                                   event_host_stop,
+    input  [          `HL_TIME_WIDTH-1:0]   event_host_time,
+    input  [          `HL_TIME_WIDTH-1:0]   event_horizon,
+    output                                  limit_end,
+    output                                  acc_clear,
+    output                                  acc_valid,
+    output [    `HL_MSR_RESULT_WIDTH-1:0]   acc_value,
+    output                                  accepting,
+    output [     `HL_MSR_COUNT_WIDTH-1:0]   live_count,
+    output [`HL_MSR_EVENT_COUNT_WIDTH-1:0]  overrange_count,
+    output [          `HL_TIME_WIDTH-1:0]   run_start_time,
+    output [          `HL_TIME_WIDTH-1:0]   run_end_time,
+    output                                  run_end,
+    output                                  run_end_limit
+);
+
+  localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
+  localparam integer NEAR = `HL_MSR_NEAR_WIDTH;
+  localparam integer PERIODS_WIDTH = `HL_MSR_PERIODS_WIDTH;
+  localparam integer TOTAL_WIDTH = `HL_MSR_TOTAL_WIDTH;
+  localparam integer SIGNED_WIDTH = `HL_MSR_SIGNED_WIDTH;
+  localparam integer RESULT_WIDTH = `HL_MSR_RESULT_WIDTH;
+  localparam integer OFFSET_WIDTH = `HL_MSR_OFFSET_WIDTH;
+  localparam integer COUNT_WIDTH = `HL_MSR_COUNT_WIDTH;
+  localparam integer EVENT_COUNT_WIDTH = `HL_MSR_EVENT_COUNT_WIDTH;
+  localparam [PERIODS_WIDTH-1:0] PERIODS_ONE = 1;
+  localparam [TOTAL_WIDTH-1:0] TOTAL_ONE = 1;
+  localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
+  localparam [EVENT_COUNT_WIDTH-1:0] EVENT_COUNT_ONE = 1;
+
+  // Interval states of the armed mode
+  localparam [1:0] DISARMED = 2'd0;
+  localparam [1:0] ARMED = 2'd1;
+  localparam [1:0] STARTED = 2'd2;
+
+  // Mode state
+  reg                      started_reg;
+  reg  [              1:0] arm_state_reg;
+  reg                      have_previous_reg;
+  reg  [PERIODS_WIDTH-1:0] period_count_reg;
+  reg                      gate_open_reg;
+  reg  [  TOTAL_WIDTH-1:0] total_reg;
+
+  reg                      started_next;
+  reg  [              1:0] arm_state_next;
+  reg                      have_previous_next;
+  reg  [PERIODS_WIDTH-1:0] period_count_next;
+  reg                      gate_open_next;
+  reg  [  TOTAL_WIDTH-1:0] total_next;
+  reg                      op_run_start;
+  reg                      op_run_stop;
+  reg                      op_capture;
+  reg                      op_difference;
+  reg                      op_count;
+
+  wire                     source_window;
+  wire                     source_host;
+  wire                     source_stop;
+  wire                     source_ready;
+  wire                     source_start;
+  wire                     mode_interval;
+  wire                     mode_armed;
+  wire                     mode_period;
+  wire                     mode_frequency;
+  wire                     mode_total_level;
+  wire                     mode_total_window;
+  wire                     total_full;
+
+  // Stage 1: operation, time distance from the horizon
+  reg                      op_valid_1_reg;
+  reg                      op_run_start_1_reg;
+  reg                      op_run_stop_1_reg;
+  reg                      op_capture_1_reg;
+  reg                      op_difference_1_reg;
+  reg                      op_count_1_reg;
+  reg  [         NEAR-1:0] distance_1_reg;
+  reg  [   TIME_WIDTH-1:0] base_1_reg;
+  reg  [  TOTAL_WIDTH-1:0] total_1_reg;
+
+  // Stage 2: full time
+  reg                      op_valid_2_reg;
+  reg                      op_run_start_2_reg;
+  reg                      op_run_stop_2_reg;
+  reg                      op_capture_2_reg;
+  reg                      op_difference_2_reg;
+  reg                      op_count_2_reg;
+  reg  [   TIME_WIDTH-1:0] time_2_reg;
+  reg  [  TOTAL_WIDTH-1:0] total_2_reg;
+
+  // Stage 3: reference time
+  reg  [   TIME_WIDTH-1:0] reference_reg;
+  reg                      op_valid_3_reg;
+  reg                      op_run_start_3_reg;
+  reg                      op_run_stop_3_reg;
+  reg                      op_result_3_reg;
+  reg                      op_difference_3_reg;
+  reg  [   TIME_WIDTH-1:0] time_3_reg;
+  reg  [   TIME_WIDTH-1:0] reference_3_reg;
+  reg  [  TOTAL_WIDTH-1:0] total_3_reg;
+
+  // Stage 4: raw result
+  reg                      op_valid_4_reg;
+  reg                      op_run_start_4_reg;
+  reg                      op_run_stop_4_reg;
+  reg                      op_result_4_reg;
+  reg  [   TIME_WIDTH-1:0] time_4_reg;
+  reg  [   TIME_WIDTH-1:0] raw_4_reg;
+
+  // Stage 5: result less the offset
+  reg                      op_valid_5_reg;
+  reg                      op_run_start_5_reg;
+  reg                      op_run_stop_5_reg;
+  reg                      op_result_5_reg;
+  reg  [   TIME_WIDTH-1:0] time_5_reg;
+  reg  [ SIGNED_WIDTH-1:0] result_5_reg;
+
+  // Admission
+  reg                      accepting_reg;
+  reg  [  COUNT_WIDTH-1:0] live_count_reg;
+  reg  [EVENT_COUNT_WIDTH-1:0] overrange_reg;
+  reg  [   TIME_WIDTH-1:0] start_time_reg;
+  reg  [   TIME_WIDTH-1:0] end_time_reg;
+  reg                      acc_clear_reg;
+  reg                      acc_valid_reg;
+  reg  [ RESULT_WIDTH-1:0] acc_value_reg;
+  reg                      run_end_reg;
+  reg                      run_end_limit_reg;
+
+  wire [  COUNT_WIDTH-1:0] live_count_next;
+  wire                     in_range;
+  wire                     take_result;
+  wire                     limit_reached;
+  wire [   TIME_WIDTH-1:0] full_time;
+  wire [ SIGNED_WIDTH-1:0] offset_wide;
+
+  assign source_window = event_source == `HL_MSR_SOURCE_WINDOW;
+  assign source_host = event_source == `HL_MSR_SOURCE_HOST;
+  assign source_stop = event_source == `HL_MSR_SOURCE_STOP;
+  assign source_ready = event_source == `HL_MSR_SOURCE_READY;
+  assign source_start = event_source == `HL_MSR_SOURCE_START;
+  assign mode_interval = (mode == `HL_MSR_MODE_INTERVAL) || (mode == `HL_MSR_MODE_PULSE_WIDTH);
+  assign mode_armed = mode == `HL_MSR_MODE_ARMED;
+  assign mode_period = mode == `HL_MSR_MODE_PERIOD;
+  assign mode_frequency = mode == `HL_MSR_MODE_FREQUENCY;
+  assign mode_total_level = mode == `HL_MSR_MODE_TOTAL_LEVEL;
+  assign mode_total_window = mode == `HL_MSR_MODE_TOTAL_WINDOW;
+  assign total_full = &total_reg;
+
+  // Apply the rules of the mode to each event in time order
+  always @* begin
+    started_next = started_reg;
+    arm_state_next = arm_state_reg;
+    have_previous_next = have_previous_reg;
+    period_count_next = period_count_reg;
+    gate_open_next = gate_open_reg;
+    total_next = total_reg;
+    op_run_start = 1'b0;
+    op_run_stop = 1'b0;
+    op_capture = 1'b0;
+    op_difference = 1'b0;
+    op_count = 1'b0;
+
+    if (event_valid) begin
+      if (source_host) begin
+        if (event_host_stop) begin
+          op_run_stop = 1'b1;
+        end else begin
+          op_run_start = 1'b1;
+          started_next = 1'b0;
+          arm_state_next = DISARMED;
+          have_previous_next = 1'b0;
+          period_count_next = {PERIODS_WIDTH{1'b0}};
+          gate_open_next = 1'b0;
+          total_next = {TOTAL_WIDTH{1'b0}};
+        end
+      end
+
+      if (source_window && gate_open_reg) begin
+        op_count = 1'b1;
+        gate_open_next = 1'b0;
+      end
+
+      if (source_stop) begin
+        if (mode_interval && started_reg) begin
+          op_difference = 1'b1;
+          started_next = 1'b0;
+        end
+        if (mode_armed && (arm_state_reg == STARTED)) begin
+          op_difference = 1'b1;
+          arm_state_next = DISARMED;
+        end
+      end
+
+      if (source_ready) begin
+        if (mode_armed && (arm_state_reg == DISARMED)) begin
+          arm_state_next = ARMED;
+        end
+        if (mode_total_level) begin
+          if (event_falling == open_falling) begin
+            if (!gate_open_reg) begin
+              gate_open_next = 1'b1;
+              total_next = {TOTAL_WIDTH{1'b0}};
+            end
+          end else if (gate_open_reg) begin
+            op_count = 1'b1;
+            gate_open_next = 1'b0;
+          end
+        end
+        if (mode_total_window && event_opens) begin
+          gate_open_next = 1'b1;
+          total_next = {TOTAL_WIDTH{1'b0}};
+        end
+      end
+
+      if (source_start) begin
+        if (mode_interval) begin
+          op_capture = 1'b1;
+          started_next = 1'b1;
+        end
+        if (mode_armed && (arm_state_reg != DISARMED)) begin
+          op_capture = 1'b1;
+          arm_state_next = STARTED;
+        end
+        if (mode_period) begin
+          op_difference = have_previous_reg;
+          op_capture = 1'b1;
+          have_previous_next = 1'b1;
+        end
+        if (mode_frequency) begin
+          if (!have_previous_reg) begin
+            op_capture = 1'b1;
+            have_previous_next = 1'b1;
+            period_count_next = {PERIODS_WIDTH{1'b0}};
+          end else if (period_count_reg + PERIODS_ONE == periods) begin
+            op_difference = 1'b1;
+            op_capture = 1'b1;
+            period_count_next = {PERIODS_WIDTH{1'b0}};
+          end else begin
+            period_count_next = period_count_reg + PERIODS_ONE;
+          end
+        end
+        if ((mode_total_level || mode_total_window) && gate_open_reg && !total_full) begin
+          total_next = total_reg + TOTAL_ONE;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      started_reg <= 1'b0;
+      arm_state_reg <= DISARMED;
+      have_previous_reg <= 1'b0;
+      period_count_reg <= {PERIODS_WIDTH{1'b0}};
+      gate_open_reg <= 1'b0;
+      total_reg <= {TOTAL_WIDTH{1'b0}};
+    end else begin
+      started_reg <= started_next;
+      arm_state_reg <= arm_state_next;
+      have_previous_reg <= have_previous_next;
+      period_count_reg <= period_count_next;
+      gate_open_reg <= gate_open_next;
+      total_reg <= total_next;
+    end
+  end
+
+  // Stage 1: keep the operation and the time as a distance from the horizon
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_valid_1_reg <= 1'b0;
+      op_run_start_1_reg <= 1'b0;
+      op_run_stop_1_reg <= 1'b0;
+      op_capture_1_reg <= 1'b0;
+      op_difference_1_reg <= 1'b0;
+      op_count_1_reg <= 1'b0;
+      distance_1_reg <= {NEAR{1'b0}};
+      base_1_reg <= {TIME_WIDTH{1'b0}};
+      total_1_reg <= {TOTAL_WIDTH{1'b0}};
+    end else begin
+      op_valid_1_reg <= op_run_start || op_run_stop || op_capture || op_difference || op_count;
+      op_run_start_1_reg <= op_run_start;
+      op_run_stop_1_reg <= op_run_stop;
+      op_capture_1_reg <= op_capture;
+      op_difference_1_reg <= op_difference;
+      op_count_1_reg <= op_count;
+      if (source_host) begin
+        distance_1_reg <= {NEAR{1'b0}};
+        base_1_reg <= event_host_time;
+      end else begin
+        distance_1_reg <= event_time - event_horizon[NEAR-1:0];
+        base_1_reg <= event_horizon;
+      end
+      total_1_reg <= total_reg;
+    end
+  end
+
+  // Stage 2: rebuild the full time from the horizon
+  assign full_time = base_1_reg + {{(TIME_WIDTH - NEAR) {distance_1_reg[NEAR-1]}}, distance_1_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_valid_2_reg <= 1'b0;
+      op_run_start_2_reg <= 1'b0;
+      op_run_stop_2_reg <= 1'b0;
+      op_capture_2_reg <= 1'b0;
+      op_difference_2_reg <= 1'b0;
+      op_count_2_reg <= 1'b0;
+      time_2_reg <= {TIME_WIDTH{1'b0}};
+      total_2_reg <= {TOTAL_WIDTH{1'b0}};
+    end else begin
+      op_valid_2_reg <= op_valid_1_reg;
+      op_run_start_2_reg <= op_run_start_1_reg;
+      op_run_stop_2_reg <= op_run_stop_1_reg;
+      op_capture_2_reg <= op_capture_1_reg;
+      op_difference_2_reg <= op_difference_1_reg;
+      op_count_2_reg <= op_count_1_reg;
+      time_2_reg <= full_time;
+      total_2_reg <= total_1_reg;
+    end
+  end
+
+  // Stage 3: pair the time with the reference it ends, then take it as the new one
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reference_reg <= {TIME_WIDTH{1'b0}};
+      op_valid_3_reg <= 1'b0;
+      op_run_start_3_reg <= 1'b0;
+      op_run_stop_3_reg <= 1'b0;
+      op_result_3_reg <= 1'b0;
+      op_difference_3_reg <= 1'b0;
+      time_3_reg <= {TIME_WIDTH{1'b0}};
+      reference_3_reg <= {TIME_WIDTH{1'b0}};
+      total_3_reg <= {TOTAL_WIDTH{1'b0}};
+    end else begin
+      if (op_capture_2_reg) begin
+        reference_reg <= time_2_reg;
+      end
+      op_valid_3_reg <= op_valid_2_reg;
+      op_run_start_3_reg <= op_run_start_2_reg;
+      op_run_stop_3_reg <= op_run_stop_2_reg;
+      op_result_3_reg <= op_difference_2_reg || op_count_2_reg;
+      op_difference_3_reg <= op_difference_2_reg;
+      time_3_reg <= time_2_reg;
+      reference_3_reg <= reference_reg;
+      total_3_reg <= total_2_reg;
+    end
+  end
+
+  // Stage 4: raw result, a time difference or a count
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_valid_4_reg <= 1'b0;
+      op_run_start_4_reg <= 1'b0;
+      op_run_stop_4_reg <= 1'b0;
+      op_result_4_reg <= 1'b0;
+      time_4_reg <= {TIME_WIDTH{1'b0}};
+      raw_4_reg <= {TIME_WIDTH{1'b0}};
+    end else begin
+      op_valid_4_reg <= op_valid_3_reg;
+      op_run_start_4_reg <= op_run_start_3_reg;
+      op_run_stop_4_reg <= op_run_stop_3_reg;
+      op_result_4_reg <= op_result_3_reg;
+      time_4_reg <= time_3_reg;
+      if (op_difference_3_reg) begin
+        raw_4_reg <= time_3_reg - reference_3_reg;
+      end else begin
+        raw_4_reg <= {{(TIME_WIDTH - TOTAL_WIDTH) {1'b0}}, total_3_reg};
+      end
+    end
+  end
+
+  // Stage 5: subtract the offset
+  assign offset_wide = {{(SIGNED_WIDTH - OFFSET_WIDTH) {offset[OFFSET_WIDTH-1]}}, offset};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_valid_5_reg <= 1'b0;
+      op_run_start_5_reg <= 1'b0;
+      op_run_stop_5_reg <= 1'b0;
+      op_result_5_reg <= 1'b0;
+      time_5_reg <= {TIME_WIDTH{1'b0}};
+      result_5_reg <= {SIGNED_WIDTH{1'b0}};
+    end else begin
+      op_valid_5_reg <= op_valid_4_reg;
+      op_run_start_5_reg <= op_run_start_4_reg;
+      op_run_stop_5_reg <= op_run_stop_4_reg;
+      op_result_5_reg <= op_result_4_reg;
+      time_5_reg <= time_4_reg;
+      result_5_reg <= {{(SIGNED_WIDTH - TIME_WIDTH) {1'b0}}, raw_4_reg} - offset_wide;
+    end
+  end
+
+  // Admit results into the run until the limit
+  assign in_range = (result_5_reg[SIGNED_WIDTH-1:RESULT_WIDTH-1] == {(SIGNED_WIDTH - RESULT_WIDTH + 1) {1'b0}}) ||
+                    (result_5_reg[SIGNED_WIDTH-1:RESULT_WIDTH-1] == {(SIGNED_WIDTH - RESULT_WIDTH + 1) {1'b1}});
+  assign take_result = op_valid_5_reg && op_result_5_reg && accepting_reg && in_range;
+  assign live_count_next = live_count_reg + COUNT_ONE;
+  assign limit_reached = take_result && (live_count_next == limit);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      accepting_reg <= 1'b0;
+      live_count_reg <= {COUNT_WIDTH{1'b0}};
+      overrange_reg <= {EVENT_COUNT_WIDTH{1'b0}};
+      start_time_reg <= {TIME_WIDTH{1'b0}};
+      end_time_reg <= {TIME_WIDTH{1'b0}};
+      acc_clear_reg <= 1'b0;
+      acc_valid_reg <= 1'b0;
+      acc_value_reg <= {RESULT_WIDTH{1'b0}};
+      run_end_reg <= 1'b0;
+      run_end_limit_reg <= 1'b0;
+    end else begin
+      acc_clear_reg <= 1'b0;
+      acc_valid_reg <= take_result;
+      acc_value_reg <= result_5_reg[RESULT_WIDTH-1:0];
+      run_end_reg <= 1'b0;
+      if (start_command) begin
+        live_count_reg <= {COUNT_WIDTH{1'b0}};
+        overrange_reg <= {EVENT_COUNT_WIDTH{1'b0}};
+      end else if (op_valid_5_reg && op_run_start_5_reg) begin
+        accepting_reg <= 1'b1;
+        live_count_reg <= {COUNT_WIDTH{1'b0}};
+        overrange_reg <= {EVENT_COUNT_WIDTH{1'b0}};
+        start_time_reg <= time_5_reg;
+        acc_clear_reg <= 1'b1;
+      end else if (op_valid_5_reg && op_run_stop_5_reg && accepting_reg) begin
+        accepting_reg <= 1'b0;
+        end_time_reg <= time_5_reg;
+        run_end_reg <= 1'b1;
+        run_end_limit_reg <= 1'b0;
+      end else if (take_result) begin
+        live_count_reg <= live_count_next;
+        if (limit_reached) begin
+          accepting_reg <= 1'b0;
+          end_time_reg <= time_5_reg;
+          run_end_reg <= 1'b1;
+          run_end_limit_reg <= 1'b1;
+        end
+      end else if (op_valid_5_reg && op_result_5_reg && accepting_reg && !(&overrange_reg)) begin
+        overrange_reg <= overrange_reg + EVENT_COUNT_ONE;
+      end
+    end
+  end
+
+  assign limit_end = run_end_reg && run_end_limit_reg;
+  assign acc_clear = acc_clear_reg;
+  assign acc_valid = acc_valid_reg;
+  assign acc_value = acc_value_reg;
+  assign accepting = accepting_reg;
+  assign live_count = live_count_reg;
+  assign overrange_count = overrange_reg;
+  assign run_start_time = start_time_reg;
+  assign run_end_time = end_time_reg;
+  assign run_end = run_end_reg;
+  assign run_end_limit = run_end_limit_reg;
+
+endmodule

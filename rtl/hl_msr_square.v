@@ -1,0 +1,131 @@
+// Measurement result square
+
+`include "hl_msr_defs.vh"
+
+module hl_msr_square (
+    input                                  clk,
+    input                                  rst_n,
+    input  [   `HL_MSR_RESULT_WIDTH-1:0]   value,
+    output [  `HL_MSR_SQUARES_WIDTH-1:0]   square_sum,
+    output [  `HL_MSR_SQUARES_WIDTH-1:0]   square_carry
+);
+
+  localparam integer VALUE_WIDTH = `HL_MSR_RESULT_WIDTH;
+  localparam integer WIDTH = `HL_MSR_SQUARES_WIDTH;
+  localparam integer LIMB_WIDTH = 16;
+  localparam integer HALF_WIDTH = LIMB_WIDTH / 2;
+  localparam integer PART_WIDTH = LIMB_WIDTH + HALF_WIDTH;
+  localparam integer PARTS = 12;
+  localparam [VALUE_WIDTH-1:0] VALUE_ONE = 1;
+
+  reg  [VALUE_WIDTH-1:0] magnitude_reg;
+  reg  [     WIDTH-1:0] sum_reg;
+  reg  [     WIDTH-1:0] carry_reg;
+
+  wire [LIMB_WIDTH-1:0] limb      [0:2];
+  wire [     WIDTH-1:0] term      [0:PARTS-1];
+  wire [     WIDTH-1:0] sum_1     [0:3];
+  wire [     WIDTH-1:0] carry_1   [0:3];
+  wire [     WIDTH-1:0] sum_2     [0:1];
+  wire [     WIDTH-1:0] carry_2   [0:1];
+  wire [     WIDTH-1:0] sum_3     [0:1];
+  wire [     WIDTH-1:0] carry_3   [0:1];
+  wire [     WIDTH-1:0] sum_4;
+  wire [     WIDTH-1:0] carry_4;
+  wire [     WIDTH-1:0] sum_5;
+  wire [     WIDTH-1:0] carry_5;
+
+  function [WIDTH-1:0] csa_sum;
+    input [WIDTH-1:0] a;
+    input [WIDTH-1:0] b;
+    input [WIDTH-1:0] c;
+    begin
+      csa_sum = a ^ b ^ c;
+    end
+  endfunction
+
+  function [WIDTH-1:0] csa_carry;
+    input [WIDTH-1:0] a;
+    input [WIDTH-1:0] b;
+    input [WIDTH-1:0] c;
+    begin
+      csa_carry = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+  endfunction
+
+  // Take the magnitude, at most 2^47
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      magnitude_reg <= {VALUE_WIDTH{1'b0}};
+    end else if (value[VALUE_WIDTH-1]) begin
+      magnitude_reg <= ~value + VALUE_ONE;
+    end else begin
+      magnitude_reg <= value;
+    end
+  end
+
+  assign limb[0] = magnitude_reg[LIMB_WIDTH-1:0];
+  assign limb[1] = magnitude_reg[2*LIMB_WIDTH-1:LIMB_WIDTH];
+  assign limb[2] = magnitude_reg[3*LIMB_WIDTH-1:2*LIMB_WIDTH];
+
+  // Multiply each limb pair of the square as two 16 x 8 halves, using the
+  // symmetry of the square, so a stage holds one narrow multiply
+  genvar part;
+  generate
+    for (part = 0; part < PARTS; part = part + 1) begin : g_part
+      localparam integer PAIR = part / 2;
+      localparam integer LEFT = (PAIR == 0 || PAIR == 1 || PAIR == 3) ? 0 : ((PAIR == 5) ? 2 : 1);
+      localparam integer RIGHT = (PAIR == 0) ? 0 : ((PAIR == 1 || PAIR == 2) ? 1 : 2);
+      localparam integer SHIFT = ((PAIR == 0) ? 0 : (PAIR == 1) ? 17 : (PAIR == 2) ? 32 : (PAIR == 3) ? 33 :
+                                  (PAIR == 4) ? 49 : 64) + HALF_WIDTH * (part % 2);
+      wire [HALF_WIDTH-1:0] half = limb[RIGHT][HALF_WIDTH*(part%2)+:HALF_WIDTH];
+      reg  [PART_WIDTH-1:0] part_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          part_reg <= {PART_WIDTH{1'b0}};
+        end else begin
+          part_reg <= limb[LEFT] * half;
+        end
+      end
+
+      assign term[part] = {{(WIDTH - PART_WIDTH - SHIFT) {1'b0}}, part_reg, {SHIFT{1'b0}}};
+    end
+  endgenerate
+
+  // Reduce the twelve terms to two with carry-save adders
+  genvar group;
+  generate
+    for (group = 0; group < 4; group = group + 1) begin : g_level_1
+      assign sum_1[group] = csa_sum(term[3*group], term[3*group+1], term[3*group+2]);
+      assign carry_1[group] = csa_carry(term[3*group], term[3*group+1], term[3*group+2]);
+    end
+  endgenerate
+
+  assign sum_2[0] = csa_sum(sum_1[0], carry_1[0], sum_1[1]);
+  assign carry_2[0] = csa_carry(sum_1[0], carry_1[0], sum_1[1]);
+  assign sum_2[1] = csa_sum(carry_1[1], sum_1[2], carry_1[2]);
+  assign carry_2[1] = csa_carry(carry_1[1], sum_1[2], carry_1[2]);
+  assign sum_3[0] = csa_sum(sum_2[0], carry_2[0], sum_2[1]);
+  assign carry_3[0] = csa_carry(sum_2[0], carry_2[0], sum_2[1]);
+  assign sum_3[1] = csa_sum(carry_2[1], sum_1[3], carry_1[3]);
+  assign carry_3[1] = csa_carry(carry_2[1], sum_1[3], carry_1[3]);
+  assign sum_4 = csa_sum(sum_3[0], carry_3[0], sum_3[1]);
+  assign carry_4 = csa_carry(sum_3[0], carry_3[0], sum_3[1]);
+  assign sum_5 = csa_sum(sum_4, carry_4, carry_3[1]);
+  assign carry_5 = csa_carry(sum_4, carry_4, carry_3[1]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sum_reg <= {WIDTH{1'b0}};
+      carry_reg <= {WIDTH{1'b0}};
+    end else begin
+      sum_reg <= sum_5;
+      carry_reg <= carry_5;
+    end
+  end
+
+  assign square_sum = sum_reg;
+  assign square_carry = carry_reg;
+
+endmodule
