@@ -340,6 +340,45 @@ channel soft reset empties ``hl_lane``. After a counter load the horizon jumps
 with the count, and analysis state from before the load must be cleared with the
 analysis soft reset.
 
+Each lane is a 16-slot buffer (one ``hl_ram_1r1w`` of 16 x 59 bits and a valid
+bit per slot). An event is registered on entry and written into the slot of the
+clock in which it is due, and every clock reads the slot due next. The delay is
+fixed when the event is written, so an offset change never moves an event that
+is already waiting. The path through ``hl_lane`` takes ``4 + d`` clocks, where
+``d`` is the lane's delay.
+
+The horizon and ``HL_BUS_SETTLE = 4`` follow from the timing of one event. An
+edge of sample ``k`` is on ``lane_valid`` in cycle ``k + 19``
+(``HL_CAP_LATENCY + HL_FIN_LATENCY`` and four ``hl_chq`` stages), or ``k + 20``
+when held, so it is on the bus in cycle ``b = k + 23 + h + d``. With the offset
+written as ``4096 * (d - 8) + r`` (``r`` from 0 to 4095), its time is
+``4096 * C(k) - A + offset``, where ``C(x)`` is the count of sample ``x``, so
+
+    time - 4096 * C(b) = -4096 * (31 + h) - A + r
+
+which lies between ``-4096 * 32 - 8191`` and ``-4096 * 31 + 7167``. The order
+clamp only raises a time to that of an earlier tag of the same channel, which
+was on the bus at least a clock before, so it stays inside this range. The
+offset changes only on an idle channel, and the apply that enables the channel
+again comes after the one that disabled it has passed ``hl_chq``. The first new
+edge is therefore more than 19 samples younger than the last old one, which
+keeps the clamp out of an offset change from -32768 to 32767 or back.
+``hl_lane`` registers ``wm_base`` and sets bit 0, so the horizon in cycle ``t``
+is ``4096 * (C(t) - 33) + 1``.
+
+* An event in cycle ``t + 1`` or later has a time of at least
+  ``4096 * (C(t + 1) - 32) - 8191``, which is the horizon of cycle ``t``. A held
+  edge with ``A = 8191`` and ``r = 0`` meets it exactly, so no higher horizon
+  holds.
+* An event in cycle ``t`` has a time of at most ``4096 * (C(t) - 31) + 7167``.
+  That is 1,026 below the horizon of cycle ``t + 4`` and 3,070 above that of
+  cycle ``t + 3``, so ``HL_BUS_SETTLE`` is 4.
+
+The largest step back in time between two events of different clocks is
+therefore 7,167 + 8,191 = 15,358 LSB. The bound checker ``hl_lane_checker``
+asserts both guarantees outside a window of 32 clocks after each jump of
+``wm_base``, and the unit test drives both extremes.
+
 Unit register port
 ~~~~~~~~~~~~~~~~~~
 
@@ -406,6 +445,40 @@ The three analysis units share these ports. ``hl_wnd`` also takes
 ``bus_horizon``         in   58
 ======================  ===  ==============  ==============================================
 
+hl_msr
+~~~~~~
+
+``hl_msr`` registers the analysis bus once and delays ``bus_horizon`` by four
+clocks, the time an event needs to reach the head of its role buffer. Each of the
+eight contexts (``hl_msr_context``) then works alone:
+
+* Role selection picks each role's lane and edge with the settings copied at the
+  run start, and keeps the low 22 bits of the time (plus the end of a short
+  window for the ready role).
+* Three role buffers (``hl_msr_buffer``) of 16 entries and a head register hold
+  the events until the horizon passes them.
+* ``hl_msr_order`` takes one event per clock, the earliest released head of the
+  stop, ready and start buffers, the host marker (run start or stop) and the
+  window end, with that order on equal times. Times are compared on 22 bits,
+  which is exact because every buffered time lies within 2^21 LSB of the
+  horizon. A window of 2^20 LSB or more joins the comparison only once a
+  pipelined 58-bit distance to the horizon shows it near.
+* ``hl_msr_mode`` applies the mode's rules to the ordered events in one clock,
+  rebuilds the full time from the horizon, pairs it with the reference time,
+  subtracts the offset, and admits results until the limit (five stages).
+* ``hl_msr_acc`` accumulates count, minimum and maximum in one clock, the sum
+  in three 24-bit chunks and the sum of squares in five, each chunk a clock
+  behind the one below with a registered carry. ``hl_msr_square`` forms the
+  square of the magnitude from twelve 16 x 8 products in one stage and
+  reduces them to two carry-save vectors in the next.
+* ``hl_msr_regs`` holds the settings, status and snapshot of one context. The
+  snapshot is copied 16 clocks after the run's last admission.
+
+Each context keeps its own multiplier, so every context takes one result per
+clock. Synthesized alone at the slow corner (``make synth SYNTH_TOP=hl_msr
+SYNTH_FILES=rtl/hl_msr.f``), the unit has 187,100 cells (42,900 registers),
+27,100 um2, and meets 480 MHz with 39 ps of slack before layout.
+
 hl_cdt
 ~~~~~~
 
@@ -420,6 +493,7 @@ selection.
 ``done_event``             out  1               ``CAL_DONE`` cause
 ``timeout_event``          out  1               ``CAL_TIMEOUT`` cause
 ``channel_enabled``        in   CHANNELS        Enable in force per channel
+``active_offset``          in   CHANNELS x 16   Offset in force per channel, for raw times
 ``cal_enable``             out  CHANNELS        Search calibration hits (one-hot or 0)
 ``cal_falling``            out  1               Polarity under calibration
 ``cal_hit_valid``          in   CHANNELS x 4    From ``hl_cap``
@@ -454,6 +528,10 @@ selection.
 ``offset_load_mask``       out  CHANNELS        Channels with a proposal
 ``proposed_offset``        out  CHANNELS x 16
 =========================  ===  ==============  ==========================================
+
+Calibration hits of sample ``k`` reach ``hl_cdt`` in cycle ``k + 7``, and a tag of
+capture cycle ``j`` (the sample of its edge, plus one for a held edge) reaches it
+on ``cal_tag_*`` in cycle ``j + 17``.
 
 ``hl_channel`` adds ``cal_source`` (in), ``cal_tag_valid``, ``cal_tag_falling``,
 ``cal_tag_time``, ``active_offset`` and ``channel_enabled`` (out). A tag of a

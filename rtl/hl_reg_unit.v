@@ -51,6 +51,7 @@ module hl_reg_unit #(
   localparam [ADDR_WIDTH-1:0] HST_BASE = `HL_REG_HST_BASE;
   localparam [ADDR_WIDTH-1:0] WND_BASE = `HL_REG_WND_BASE;
   localparam [ADDR_WIDTH-1:0] BIN_BASE = `HL_REG_BIN_BASE;
+  localparam integer SPAN_MIN = `HL_REG_CDT_SPAN;
 
   localparam [UNITS-1:0] BUILT = ({{(UNITS - 1) {1'b0}}, 1'b1} << `HL_UNIT_CDT) |
                                  ({{(UNITS - 1) {1'b0}}, 1'b1} << `HL_UNIT_MSR) |
@@ -75,9 +76,9 @@ module hl_reg_unit #(
 
   integer unit;
 
-  // Select the unit whose range holds an address
+  // Select the unit whose range holds an address, from the bits above the smallest range
   function automatic [UNITS-1:0] unit_of;
-    input [ADDR_WIDTH-1:0] address;
+    input [ADDR_WIDTH-1:SPAN_MIN] address;
     begin
       unit_of = {UNITS{1'b0}};
       unit_of[`HL_UNIT_CDT] = (address[ADDR_WIDTH-1:`HL_REG_CDT_SPAN] ==
@@ -94,8 +95,8 @@ module hl_reg_unit #(
   endfunction
 
   // Decode both paths
-  assign write_select = unit_of(write_address);
-  assign read_select = unit_of(read_address);
+  assign write_select = unit_of(write_address[ADDR_WIDTH-1:SPAN_MIN]);
+  assign read_select = unit_of(read_address[ADDR_WIDTH-1:SPAN_MIN]);
   assign write_hit = |write_select;
   assign write_built = |(write_select & BUILT);
   assign read_hit = |read_select;
@@ -163,5 +164,7 @@ module hl_reg_unit #(
   assign unit_address = address_reg;
   assign unit_write_data = data_reg;
   assign unit_write_strobe = strobe_reg;
+
+  wire unused_address_bits = ^{write_address[1:0], read_address[1:0]};
 
 endmodule

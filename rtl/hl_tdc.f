@@ -21,5 +21,11 @@ rtl/hl_dma_irq.v
 rtl/hl_dma.v
 rtl/hl_reg_channel.v
 rtl/hl_reg_read.v
+rtl/hl_reg_unit.v
 rtl/hl_reg.v
+-f rtl/hl_cdt.f
+-f rtl/hl_lane.f
+-f rtl/hl_msr.f
+-f rtl/hl_hst.f
+-f rtl/hl_wnd.f
 rtl/hl_tdc.v

@@ -77,6 +77,18 @@ module hl_tdc #(
   wire [        CHANNELS*`HL_DIVIDER_WIDTH-1:0] pending_divider;
   wire                                       flush;
   wire                                       table_reset;
+  wire [                           CHANNELS-1:0] host_table_write_valid;
+  wire [                           CHANNELS-1:0] host_window_write_valid;
+  wire [                           CHANNELS-1:0] host_table_write_ready;
+  wire [                                    1:0] host_table_write_line;
+  wire [                    `HL_CODE_WIDTH-1:0] host_table_write_code;
+  wire [                   `HL_TABLE_WIDTH-1:0] host_table_write_value;
+  wire [                    `HL_CODE_WIDTH-1:0] host_window_write_window;
+  wire [                   `HL_GUARD_WIDTH-1:0] host_window_write_guard;
+  wire [                           CHANNELS-1:0] host_table_swap;
+  wire [                           CHANNELS-1:0] host_cal_select;
+
+  // Calibration to the channels' table ports
   wire [                           CHANNELS-1:0] table_write_valid;
   wire [                           CHANNELS-1:0] window_write_valid;
   wire [                                    1:0] table_write_line;
@@ -103,12 +115,47 @@ module hl_tdc #(
   wire [          CHANNELS*`HL_COUNTER_WIDTH-1:0] counter_value;
   wire [                           CHANNELS-1:0] gate_levels;
 
-  // Analysis lanes and calibration hits, for units not built yet
+  // Analysis lanes and bus
   wire [                           CHANNELS-1:0] lane_valid;
   wire [                           CHANNELS-1:0] lane_falling;
   wire [                 CHANNELS*TIME_WIDTH-1:0] lane_time;
+  wire [          CHANNELS*`HL_OFFSET_WIDTH-1:0] active_offset;
+  wire [                           CHANNELS-1:0] bus_valid;
+  wire [                           CHANNELS-1:0] bus_falling;
+  wire [                 CHANNELS*TIME_WIDTH-1:0] bus_time;
+  wire [                        TIME_WIDTH-1:0] bus_horizon;
+
+  // Calibration hits, tags and source selection
   wire [                 CHANNELS*`HL_LINES-1:0] cal_hit_valid;
   wire [  CHANNELS*`HL_LINES*`HL_CODE_WIDTH-1:0] cal_hit_code;
+  wire [                           CHANNELS-1:0] cal_enable;
+  wire                                       cal_falling;
+  wire [                           CHANNELS-1:0] cal_source;
+  wire [                           CHANNELS-1:0] cal_tag_valid;
+  wire [                           CHANNELS-1:0] cal_tag_falling;
+  wire [                 CHANNELS*TIME_WIDTH-1:0] cal_tag_time;
+  wire [                           CHANNELS-1:0] channel_enabled;
+  wire                                       offset_load;
+  wire [                           CHANNELS-1:0] offset_load_mask;
+  wire [          CHANNELS*`HL_OFFSET_WIDTH-1:0] proposed_offset;
+
+  // Unit register port, resets and interrupt causes
+  wire [                         `HL_UNITS-1:0] unit_request;
+  wire                                       unit_write;
+  wire [               `HL_AXIL_ADDR_WIDTH-1:0] unit_address;
+  wire [               `HL_AXIL_DATA_WIDTH-1:0] unit_write_data;
+  wire [             `HL_AXIL_DATA_WIDTH/8-1:0] unit_write_strobe;
+  wire [                         `HL_UNITS-1:0] unit_done;
+  wire [     `HL_UNITS*`HL_AXIL_DATA_WIDTH-1:0] unit_read_data;
+  wire [                         `HL_UNITS-1:0] unit_error;
+  wire [                         `HL_UNITS-1:0] unit_reset_busy;
+  wire                                       cal_soft_reset;
+  wire                                       analysis_soft_reset;
+  wire                                       cal_done_event;
+  wire                                       cal_timeout_event;
+  wire                                       measure_event;
+  wire                                       histogram_event;
+  wire                                       wander_event;
 
   // Coarse counter
   wire                                       load_valid;
@@ -188,7 +235,7 @@ module hl_tdc #(
       .token_out           (token_out),
       .offset_error        (offset_error),
       .flush               (flush),
-      .cal_select          (cal_select),
+      .cal_select          (host_cal_select),
       .channel_idle        (channel_idle),
       .active_version      (active_version),
       .table_ready         (table_ready),
@@ -200,15 +247,15 @@ module hl_tdc #(
       .counter_select      (counter_select),
       .counter_value       (counter_value),
       .table_reset         (table_reset),
-      .table_write_valid   (table_write_valid),
-      .window_write_valid  (window_write_valid),
-      .table_write_ready   (table_write_ready),
-      .table_write_line    (table_write_line),
-      .table_write_code    (table_write_code),
-      .table_write_value   (table_write_value),
-      .window_write_window (window_write_window),
-      .window_write_guard  (window_write_guard),
-      .table_swap          (table_swap),
+      .table_write_valid   (host_table_write_valid),
+      .window_write_valid  (host_window_write_valid),
+      .table_write_ready   (host_table_write_ready),
+      .table_write_line    (host_table_write_line),
+      .table_write_code    (host_table_write_code),
+      .table_write_value   (host_table_write_value),
+      .window_write_window (host_window_write_window),
+      .window_write_guard  (host_window_write_guard),
+      .table_swap          (host_table_swap),
       .table_busy          (table_busy),
       .load_valid          (load_valid),
       .load_value          (load_value),
@@ -235,7 +282,26 @@ module hl_tdc #(
       .dma_error_address   (dma_error_address),
       .dma_threshold_event (dma_threshold_event),
       .dma_timer_event     (dma_timer_event),
-      .dma_error_event     (dma_error_event)
+      .dma_error_event     (dma_error_event),
+      .unit_request        (unit_request),
+      .unit_write          (unit_write),
+      .unit_address        (unit_address),
+      .unit_write_data     (unit_write_data),
+      .unit_write_strobe   (unit_write_strobe),
+      .unit_done           (unit_done),
+      .unit_read_data      (unit_read_data),
+      .unit_error          (unit_error),
+      .cal_soft_reset      (cal_soft_reset),
+      .analysis_soft_reset (analysis_soft_reset),
+      .unit_reset_busy     (unit_reset_busy),
+      .cal_done_event      (cal_done_event),
+      .cal_timeout_event   (cal_timeout_event),
+      .measure_event       (measure_event),
+      .histogram_event     (histogram_event),
+      .wander_event        (wander_event),
+      .offset_load         (offset_load),
+      .offset_load_mask    (offset_load_mask),
+      .proposed_offset     (proposed_offset)
   );
 
   hl_crs u_crs (
@@ -278,8 +344,14 @@ module hl_tdc #(
           .pending_divider    (pending_divider[channel*`HL_DIVIDER_WIDTH+:`HL_DIVIDER_WIDTH]),
           .token_out          (token_out[channel]),
           .offset_error       (offset_error[channel]),
-          .cal_enable         (1'b0),
-          .cal_falling        (1'b0),
+          .cal_enable         (cal_enable[channel]),
+          .cal_falling        (cal_falling),
+          .cal_source         (cal_source[channel]),
+          .cal_tag_valid      (cal_tag_valid[channel]),
+          .cal_tag_falling    (cal_tag_falling[channel]),
+          .cal_tag_time       (cal_tag_time[channel*TIME_WIDTH+:TIME_WIDTH]),
+          .active_offset      (active_offset[channel*`HL_OFFSET_WIDTH+:`HL_OFFSET_WIDTH]),
+          .channel_enabled    (channel_enabled[channel]),
           .table_reset        (table_reset),
           .table_write_valid  (table_write_valid[channel]),
           .window_write_valid (window_write_valid[channel]),
@@ -383,6 +455,172 @@ module hl_tdc #(
       .error_event     (dma_error_event)
   );
 
-  wire unused_analysis = ^{lane_valid, lane_falling, lane_time, cal_hit_valid, cal_hit_code};
+  // Calibration
+  hl_cdt #(
+      .CHANNELS(CHANNELS)
+  ) u_cdt (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .unit_request            (unit_request[`HL_UNIT_CDT]),
+      .unit_write              (unit_write),
+      .unit_address            (unit_address),
+      .unit_write_data         (unit_write_data),
+      .unit_write_strobe       (unit_write_strobe),
+      .unit_done               (unit_done[`HL_UNIT_CDT]),
+      .unit_read_data          (unit_read_data[`HL_UNIT_CDT*`HL_AXIL_DATA_WIDTH+:`HL_AXIL_DATA_WIDTH]),
+      .unit_error              (unit_error[`HL_UNIT_CDT]),
+      .soft_reset              (cal_soft_reset),
+      .reset_busy              (unit_reset_busy[`HL_UNIT_CDT]),
+      .done_event              (cal_done_event),
+      .timeout_event           (cal_timeout_event),
+      .channel_enabled         (channel_enabled),
+      .active_offset           (active_offset),
+      .cal_enable              (cal_enable),
+      .cal_falling             (cal_falling),
+      .cal_hit_valid           (cal_hit_valid),
+      .cal_hit_code            (cal_hit_code),
+      .host_cal_select         (host_cal_select),
+      .cal_select              (cal_select),
+      .cal_source              (cal_source),
+      .cal_tag_valid           (cal_tag_valid),
+      .cal_tag_falling         (cal_tag_falling),
+      .cal_tag_time            (cal_tag_time),
+      .host_table_write_valid  (host_table_write_valid),
+      .host_window_write_valid (host_window_write_valid),
+      .host_table_write_ready  (host_table_write_ready),
+      .host_table_write_line   (host_table_write_line),
+      .host_table_write_code   (host_table_write_code),
+      .host_table_write_value  (host_table_write_value),
+      .host_window_write_window(host_window_write_window),
+      .host_window_write_guard (host_window_write_guard),
+      .host_table_swap         (host_table_swap),
+      .table_write_valid       (table_write_valid),
+      .window_write_valid      (window_write_valid),
+      .table_write_ready       (table_write_ready),
+      .table_write_line        (table_write_line),
+      .table_write_code        (table_write_code),
+      .table_write_value       (table_write_value),
+      .window_write_window     (window_write_window),
+      .window_write_guard      (window_write_guard),
+      .table_swap              (table_swap),
+      .table_busy              (table_busy),
+      .active_version          (active_version),
+      .offset_load             (offset_load),
+      .offset_load_mask        (offset_load_mask),
+      .proposed_offset         (proposed_offset)
+  );
+
+  // Analysis bus
+  hl_lane #(
+      .CHANNELS(CHANNELS)
+  ) u_lane (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .lane_valid   (lane_valid),
+      .lane_falling (lane_falling),
+      .lane_time    (lane_time),
+      .active_offset(active_offset),
+      .wm_base      (wm_base),
+      .bus_valid    (bus_valid),
+      .bus_falling  (bus_falling),
+      .bus_time     (bus_time),
+      .bus_horizon  (bus_horizon)
+  );
+
+  // Measurement contexts
+  hl_msr #(
+      .CHANNELS(CHANNELS)
+  ) u_msr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .unit_request     (unit_request[`HL_UNIT_MSR]),
+      .unit_write       (unit_write),
+      .unit_address     (unit_address),
+      .unit_write_data  (unit_write_data),
+      .unit_write_strobe(unit_write_strobe),
+      .unit_done        (unit_done[`HL_UNIT_MSR]),
+      .unit_read_data   (unit_read_data[`HL_UNIT_MSR*`HL_AXIL_DATA_WIDTH+:`HL_AXIL_DATA_WIDTH]),
+      .unit_error       (unit_error[`HL_UNIT_MSR]),
+      .soft_reset       (analysis_soft_reset),
+      .reset_busy       (unit_reset_busy[`HL_UNIT_MSR]),
+      .irq_event        (measure_event),
+      .bus_valid        (bus_valid),
+      .bus_falling      (bus_falling),
+      .bus_time         (bus_time),
+      .bus_horizon      (bus_horizon)
+  );
+
+  // Histograms and coincidences
+  generate
+    if (HAS_HST != 0) begin : g_hst
+      hl_hst #(
+          .CHANNELS (CHANNELS),
+          .HST_BANKS(HST_BANKS)
+      ) u_hst (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .unit_request     (unit_request[`HL_UNIT_HST]),
+          .unit_write       (unit_write),
+          .unit_address     (unit_address),
+          .unit_write_data  (unit_write_data),
+          .unit_write_strobe(unit_write_strobe),
+          .unit_done        (unit_done[`HL_UNIT_HST]),
+          .unit_read_data   (unit_read_data[`HL_UNIT_HST*`HL_AXIL_DATA_WIDTH+:`HL_AXIL_DATA_WIDTH]),
+          .unit_error       (unit_error[`HL_UNIT_HST]),
+          .soft_reset       (analysis_soft_reset),
+          .reset_busy       (unit_reset_busy[`HL_UNIT_HST]),
+          .irq_event        (histogram_event),
+          .bus_valid        (bus_valid),
+          .bus_falling      (bus_falling),
+          .bus_time         (bus_time),
+          .bus_horizon      (bus_horizon)
+      );
+    end else begin : g_no_hst
+      assign unit_done[`HL_UNIT_HST] = 1'b0;
+      assign unit_read_data[`HL_UNIT_HST*`HL_AXIL_DATA_WIDTH+:`HL_AXIL_DATA_WIDTH] = {`HL_AXIL_DATA_WIDTH{1'b0}};
+      assign unit_error[`HL_UNIT_HST] = 1'b0;
+      assign unit_reset_busy[`HL_UNIT_HST] = 1'b0;
+      assign histogram_event = 1'b0;
+
+      wire unused_request = unit_request[`HL_UNIT_HST];
+    end
+  endgenerate
+
+  // Wander
+  generate
+    if (HAS_WND != 0) begin : g_wnd
+      hl_wnd #(
+          .CHANNELS(CHANNELS)
+      ) u_wnd (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .unit_request     (unit_request[`HL_UNIT_WND]),
+          .unit_write       (unit_write),
+          .unit_address     (unit_address),
+          .unit_write_data  (unit_write_data),
+          .unit_write_strobe(unit_write_strobe),
+          .unit_done        (unit_done[`HL_UNIT_WND]),
+          .unit_read_data   (unit_read_data[`HL_UNIT_WND*`HL_AXIL_DATA_WIDTH+:`HL_AXIL_DATA_WIDTH]),
+          .unit_error       (unit_error[`HL_UNIT_WND]),
+          .soft_reset       (analysis_soft_reset),
+          .reset_busy       (unit_reset_busy[`HL_UNIT_WND]),
+          .irq_event        (wander_event),
+          .bus_valid        (bus_valid),
+          .bus_falling      (bus_falling),
+          .bus_time         (bus_time),
+          .bus_horizon      (bus_horizon),
+          .coarse_count     (coarse_count)
+      );
+    end else begin : g_no_wnd
+      assign unit_done[`HL_UNIT_WND] = 1'b0;
+      assign unit_read_data[`HL_UNIT_WND*`HL_AXIL_DATA_WIDTH+:`HL_AXIL_DATA_WIDTH] = {`HL_AXIL_DATA_WIDTH{1'b0}};
+      assign unit_error[`HL_UNIT_WND] = 1'b0;
+      assign unit_reset_busy[`HL_UNIT_WND] = 1'b0;
+      assign wander_event = 1'b0;
+
+      wire unused_request = unit_request[`HL_UNIT_WND];
+    end
+  endgenerate
 
 endmodule
