@@ -1,0 +1,369 @@
+"""Analysis-unit checks of the top-level tests: histograms, coincidences and measurement contexts."""
+
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from hl_model import histogram, measure  # noqa: E402
+from hl_model.histogram import BankCounters, BankSettings, BusEvent, CounterSettings  # noqa: E402
+from hl_model.records import TIME_MASK  # noqa: E402
+
+TESTS = ("analysis", "histogram", "stream-analysis")
+PERIOD = 4096
+HORIZON_LAG = 32
+# Clocks from the AXI4-Lite handshake of a write to the clock in which the unit acts on it
+FORWARD_MIN = 0
+FORWARD_MAX = 8
+# A context acts on its own horizon, which lags bus_horizon by a few clocks
+HORIZON_BACK = 6
+
+REG_SOFT_RESET = 0x0000C
+RESET_ANALYSIS = 1 << 4
+MSR_BASE = 0x01000
+HST_BASE = 0x02000
+CO_BASE = 0x02800
+BIN_BASE = 0x40000
+COUNTER_NAMES = ["hits", "underflow", "overflow", "saturated", "lost", "no_start"]
+
+
+def handles(test_name):
+    return test_name in TESTS
+
+
+def read_log(run):
+    """Writes, reads and notes of events.txt in file order."""
+    items = []
+    with open(Path(run) / "events.txt") as stream:
+        for text in stream:
+            fields = text.split()
+            if not fields:
+                continue
+            if fields[0] == "W":
+                items.append(("W", int(fields[1]), int(fields[2], 16), int(fields[3], 16)))
+            elif fields[0] == "R":
+                items.append(("R", int(fields[1]), int(fields[2], 16), int(fields[3], 16), int(fields[4])))
+            elif fields[0] == "X":
+                items.append(("X", int(fields[1]), fields[2], fields[3:]))
+    return items
+
+
+class Checker:
+    def __init__(self, events, settings, expected, report):
+        self.report = report
+        self.settings = settings
+        self.compared = 0
+        self.lags = defaultdict(list)
+
+        # Bus events: the tags that pass edge select, numbered in lane order
+        tags = sorted((entry for entry in expected if entry.selected),
+                      key=lambda entry: (entry.sample + entry.held, entry.channel))
+        self.bus = [BusEvent(time=entry.time, channel=entry.channel, falling=entry.falling, order=number)
+                    for number, entry in enumerate(tags)]
+        report.note(f"analysis: {len(self.bus)} tags on the analysis bus")
+
+        self.context_registers = [defaultdict(int) for _ in range(8)]
+        self.context_run = [None] * 8
+        self.context_done = [None] * 8
+        self.sequence = [0] * 8
+        self.bank_registers = [defaultdict(int) for _ in range(4)]
+        self.bank_run = [None] * 4
+        self.bank_done = [None] * 4
+        self.bank_bins = [dict() for _ in range(4)]
+        self.bank_counters = [BankCounters() for _ in range(4)]
+        self.co_done = None
+        self.co_registers = defaultdict(int)
+        self.co_run = None
+        self.co_counts = [0] * 16
+        self.stops_binned = 0
+        self.intake = []
+        self.results = []
+
+    def horizon(self, clock):
+        count, _ = self.settings.count(clock - 1)
+        return ((count - HORIZON_LAG) * PERIOD + 1) & TIME_MASK
+
+    def in_range(self, kind, value, first_clock, last_clock, lead):
+        """A time the unit derived from the horizon of an unknown clock in a range; returns that clock."""
+        for clock in range(first_clock, last_clock + 1):
+            if (self.horizon(clock) + lead) & TIME_MASK == value:
+                self.lags[kind].append(clock - first_clock)
+                return clock
+        self.report.error("analysis", f"{kind} 0x{value:015x} is not the horizon of clocks {first_clock} to "
+                          f"{last_clock} plus {lead}")
+        return None
+
+    def compare(self, what, observed, expected):
+        self.compared += 1
+        if observed != expected:
+            self.report.error("analysis", f"{what}: read 0x{observed:08x}, model 0x{expected:08x}")
+
+    # Register writes
+    def write(self, edge, address, data):
+        if address == REG_SOFT_RESET and data & RESET_ANALYSIS:
+            self.soft_reset(edge)
+        elif MSR_BASE <= address < MSR_BASE + 0x800:
+            index, offset = (address - MSR_BASE) >> 8, address & 0xFF
+            if offset == 0x00:
+                self.context_control(index, edge, data)
+            else:
+                self.context_registers[index][offset] = data
+        elif HST_BASE <= address < HST_BASE + 0x400:
+            bank, offset = (address - HST_BASE) >> 8, address & 0xFF
+            if offset == 0x00:
+                self.bank_control(bank, edge, data)
+            elif offset == 0x0C and data & 1 and self.bank_run[bank] is None:
+                self.bank_bins[bank] = {}
+                self.bank_counters[bank] = BankCounters()
+                self.bank_done[bank] = None
+            elif offset in (0x04, 0x08) and self.bank_run[bank] is None:
+                self.bank_registers[bank][offset] = data
+        elif CO_BASE <= address < CO_BASE + 0x800:
+            if address == 0x02800:
+                self.co_control(edge, data)
+            elif address == 0x02808 and data & 1 and self.co_run is None:
+                self.co_counts = [0] * 16
+                self.co_done = None
+            elif self.co_run is None:
+                self.co_registers[address] = data
+
+    def soft_reset(self, edge):
+        self.report.note(f"analysis: analysis soft reset at edge {edge}")
+        self.context_run = [None] * 8
+        self.context_done = [None] * 8
+        self.sequence = [0] * 8
+        self.bank_run = [None] * 4
+        self.bank_done = [None] * 4
+        self.bank_bins = [dict() for _ in range(4)]
+        self.bank_counters = [BankCounters() for _ in range(4)]
+        self.co_done = None
+        for bank in range(4):
+            self.bank_registers[bank][0x00] &= ~1
+        self.co_run = None
+        self.co_counts = [0] * 16
+
+    def context_control(self, index, edge, data):
+        run = self.context_run[index]
+        if data & 1 and run is None:
+            registers = self.context_registers[index]
+            settings = measure.ContextSettings.from_registers(
+                registers[0x04], registers[0x08], registers[0x0C], registers[0x10], registers[0x14],
+                registers[0x18], registers[0x1C] | (registers[0x20] << 32), registers[0x24] | (registers[0x28] << 32))
+            self.context_run[index] = {"start_edge": edge, "stop_edge": None, "settings": settings}
+        elif data & 2 and run is not None and run["stop_edge"] is None:
+            run["stop_edge"] = edge
+
+    def bank_control(self, bank, edge, data):
+        run = self.bank_run[bank]
+        if run is None:
+            if data & 1:
+                registers = self.bank_registers[bank]
+                self.bank_run[bank] = {"open_edge": edge, "settings": BankSettings.from_registers(
+                    data, registers[0x04], registers[0x08])}
+            self.bank_registers[bank][0x00] = data & 0x3FFF
+        elif "close_edge" in run:
+            self.report.error("analysis", f"bank {bank} written at edge {edge} before its run was read back")
+        elif not data & 1:
+            run["close_edge"] = edge
+            self.bank_registers[bank][0x00] &= ~1
+
+    def co_control(self, edge, data):
+        if self.co_run is None and data & 1:
+            masks = [CounterSettings.from_register(self.co_registers.get(0x02880 + 4 * counter, 0))
+                     for counter in range(16)]
+            self.co_run = {"open_edge": edge, "masks": masks, "window": self.co_registers.get(0x02804, 0) & 0xFFFF}
+        elif self.co_run is not None and "close_edge" not in self.co_run and not data & 1:
+            self.co_run["close_edge"] = edge
+
+    # Read-back blocks
+    def context_block(self, index, reads):
+        values = {address & 0xFF: data for _, _, address, data, _ in reads}
+        run = self.context_run[index]
+        done = self.context_done[index]
+        if run is None and done is None:
+            # Nothing ran since the soft reset: every register reads 0
+            for offset, value in values.items():
+                self.compare(f"context {index} register 0x{offset:02x} after the soft reset", value, 0)
+            return
+        if run is not None:
+            self.context_done[index] = run
+            self.context_run[index] = None
+            done = run
+            self.sequence[index] += 1
+            self.finish_context(index, run, values)
+        result = done["result"]
+        registers = result.registers(self.sequence[index])
+        status = 0x2 | (result.limit << 2) | (result.host << 3) | (int(result.lost > 0) << 4) | \
+            (int(result.overrange > 0) << 5)
+        expected = {0x30: status, 0x34: result.count, 0x38: 0, 0x3C: min(result.overrange, 0xFFFFFFFF)}
+        expected.update(registers)
+        for offset in sorted(values):
+            if offset in expected:
+                self.compare(f"context {index} ({measure.MODE_NAMES[done['settings'].mode]}) register "
+                             f"0x{offset:02x}", values[offset], expected[offset])
+
+    def finish_context(self, index, run, values):
+        start = values.get(0x74, 0) | (values.get(0x78, 0) << 32)
+        end = values.get(0x7C, 0) | (values.get(0x80, 0) << 32)
+        settings = run["settings"]
+        self.in_range("context start", start, run["start_edge"] - HORIZON_BACK, run["start_edge"] + FORWARD_MAX,
+                      measure.START_LEAD_CLOCKS * PERIOD)
+        host = bool(values.get(0x40, 0) >> 3 & 1)
+        if host:
+            if run["stop_edge"] is None:
+                self.report.error("analysis", f"context {index}: the run ended by the host without a STOP write")
+            else:
+                self.in_range("context host stop", end, run["stop_edge"] - HORIZON_BACK, run["stop_edge"] + FORWARD_MAX, 0)
+            result = measure.run_context(self.bus, settings, start, end)
+        else:
+            result = measure.run_context(self.bus, settings, start, None)
+            if result.limit and run["stop_edge"] is not None:
+                latest = self.horizon(run["stop_edge"] + FORWARD_MAX)
+                if (result.end - start) & TIME_MASK > (latest - start) & TIME_MASK:
+                    self.report.error("analysis", f"context {index}: the run reaches N after the latest horizon of "
+                                      "its STOP, so it should have ended by the host")
+        if not result.limit and not result.host:
+            self.report.error("analysis", f"context {index}: the model's run never ends (start 0x{start:x})")
+        run["result"] = result
+        self.results.extend(result.results)
+        self.report.note(f"analysis: context {index} {measure.MODE_NAMES[settings.mode]} from edge "
+                         f"{run['start_edge']}: {result.count} results, {result.overrange} out of range, "
+                         f"ended by {'the limit' if result.limit else 'the host'}")
+
+    def bank_block(self, bank, first, last, reads):
+        values = {address: data for _, _, address, data, _ in reads}
+        run = self.bank_run[bank]
+        base = HST_BASE + 0x100 * bank
+        if run is not None and "close_edge" in run:
+            opened = values.get(base + 0x18, 0) | (values.get(base + 0x1C, 0) << 32)
+            closed = values.get(base + 0x20, 0) | (values.get(base + 0x24, 0) << 32)
+            self.in_range("bank OPEN", opened, run["open_edge"] + FORWARD_MIN, run["open_edge"] + FORWARD_MAX,
+                          histogram.INTERVAL_LEAD)
+            self.in_range("bank CLOSE", closed, run["close_edge"] + FORWARD_MIN, run["close_edge"] + FORWARD_MAX,
+                          histogram.INTERVAL_LEAD)
+            stops = [event for kind, event in histogram.bank_order(
+                histogram.interval_events(self.bus, opened, closed), run["settings"], opened) if kind == "stop"]
+            histogram.run_bank(self.bus, run["settings"], opened, closed, self.bank_bins[bank],
+                               self.bank_counters[bank])
+            run["opened"], run["closed"] = opened, closed
+            self.bank_run[bank] = None
+            self.bank_done[bank] = run
+            if stops:
+                self.stops_binned += len(stops)
+                first_time, last_time = stops[0].time, stops[-1].time
+                span = ((last_time - first_time) & TIME_MASK) / PERIOD
+                self.report.note(f"analysis: bank {bank} binned {len(stops)} stops over {span:.0f} clocks, "
+                                 f"{len(stops) / max(span, 1):.3f} per clock")
+                self.intake.append((run["open_edge"], len(stops) / max(span, 1)))
+            counters = self.bank_counters[bank]
+            self.report.note(f"analysis: bank {bank}: " + ", ".join(
+                f"{name} {getattr(counters, name)}" for name in COUNTER_NAMES))
+        done = self.bank_done[bank]
+        counters = self.bank_counters[bank]
+        expected = {base + 0x00: self.bank_registers[bank][0x00], base + 0x10: 0}
+        if done is not None:
+            expected[base + 0x18] = done["opened"] & 0xFFFFFFFF
+            expected[base + 0x1C] = done["opened"] >> 32
+            expected[base + 0x20] = done["closed"] & 0xFFFFFFFF
+            expected[base + 0x24] = done["closed"] >> 32
+        else:
+            for offset in (0x18, 0x1C, 0x20, 0x24):
+                expected[base + offset] = 0
+        for number, name in enumerate(COUNTER_NAMES):
+            value = getattr(counters, name)
+            expected[base + 0x28 + 8 * number] = value & 0xFFFFFFFF
+            expected[base + 0x2C + 8 * number] = value >> 32
+        for index in range(first, last + 1):
+            expected[BIN_BASE + 0x10000 * bank + 4 * index] = self.bank_bins[bank].get(index, 0)
+        for address in sorted(values):
+            if address in expected:
+                self.compare(f"bank {bank} address 0x{address:05x}", values[address], expected[address])
+        outside = sum(count for index, count in self.bank_bins[bank].items() if not first <= index <= last)
+        if outside:
+            self.report.note(f"analysis: bank {bank}: {outside} hits in bins not read back")
+
+    def co_block(self, reads):
+        values = {address: data for _, _, address, data, _ in reads}
+        run = self.co_run
+        if run is not None and "close_edge" in run:
+            opened = values.get(0x02810, 0) | (values.get(0x02814, 0) << 32)
+            closed = values.get(0x02818, 0) | (values.get(0x0281C, 0) << 32)
+            self.in_range("coincidence OPEN", opened, run["open_edge"] + FORWARD_MIN, run["open_edge"] + FORWARD_MAX,
+                          histogram.INTERVAL_LEAD)
+            self.in_range("coincidence CLOSE", closed, run["close_edge"] + FORWARD_MIN,
+                          run["close_edge"] + FORWARD_MAX, histogram.INTERVAL_LEAD)
+            for counter in range(16):
+                found = histogram.count_coincidences(self.bus, run["masks"][counter], run["window"], opened, closed)
+                self.co_counts[counter] = (self.co_counts[counter] + found) & histogram.COUNTER_MASK
+            run["opened"], run["closed"] = opened, closed
+            self.co_run = None
+            self.co_done = run
+            self.report.note(f"analysis: coincidences {self.co_counts} with window {run['window']}")
+        expected = {0x02820: 0, 0x02824: 0}
+        done = self.co_done
+        if done is not None:
+            expected.update({0x02810: done["opened"] & 0xFFFFFFFF, 0x02814: done["opened"] >> 32,
+                             0x02818: done["closed"] & 0xFFFFFFFF, 0x0281C: done["closed"] >> 32})
+        else:
+            expected.update({0x02810: 0, 0x02814: 0, 0x02818: 0, 0x0281C: 0})
+        for counter in range(16):
+            expected[0x02900 + 8 * counter] = self.co_counts[counter] & 0xFFFFFFFF
+            expected[0x02904 + 8 * counter] = self.co_counts[counter] >> 32
+        for address in sorted(values):
+            if address in expected:
+                self.compare(f"coincidence address 0x{address:05x}", values[address], expected[address])
+
+
+def check(run, events, settings, expected, report):
+    items = read_log(run)
+    checker = Checker(events, settings, expected, report)
+    markers = 0
+    position = 0
+    while position < len(items):
+        item = items[position]
+        position += 1
+        if item[0] == "W":
+            checker.write(item[1], item[2], item[3])
+            continue
+        if item[0] != "X" or item[2] not in ("MSR_READ", "HST_READ", "CO_READ"):
+            continue
+
+        # The reads of a block follow its marker; the ring consumer's accesses come in between
+        reads = []
+        while position < len(items):
+            following = items[position]
+            if following[0] == "X" and following[2] in ("MSR_READ", "HST_READ", "CO_READ"):
+                break
+            if following[0] == "W" and (following[2] >= MSR_BASE or following[2] == REG_SOFT_RESET):
+                break
+            if following[0] == "R" and following[2] >= MSR_BASE:
+                reads.append(following)
+            elif following[0] == "W":
+                checker.write(following[1], following[2], following[3])
+            position += 1
+        for read in reads:
+            if read[4] != 0:
+                report.error("analysis", f"read 0x{read[2]:05x} at edge {read[1]} answered {read[4]}")
+        markers += 1
+        if item[2] == "MSR_READ":
+            checker.context_block(int(item[3][0]), reads)
+        elif item[2] == "HST_READ":
+            checker.bank_block(int(item[3][0]), int(item[3][1]), int(item[3][2]), reads)
+        else:
+            checker.co_block(reads)
+
+    if not markers:
+        report.error("analysis", "the run read back no analysis result")
+    # Histogram intake of the banks opened together
+    if checker.intake:
+        groups = defaultdict(float)
+        for edge, rate in checker.intake:
+            groups[edge // 200] += rate
+        report.note(f"analysis: histogram intake up to {max(groups.values()):.3f} hits per clock across the banks")
+    if checker.results:
+        report.note(f"analysis: {len(checker.results)} accepted results from {min(checker.results)} to "
+                    f"{max(checker.results)} (the 48-bit limits are {-(1 << 47)} and {(1 << 47) - 1})")
+    for kind, lags in sorted(checker.lags.items()):
+        report.note(f"analysis: {kind} from the horizon {min(lags)} to {max(lags)} clocks after the write's handshake")
+    report.note(f"analysis: {markers} result blocks, {checker.compared} values compared against the model")

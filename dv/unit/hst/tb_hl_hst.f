@@ -1,0 +1,12 @@
++incdir+rtl/include
++incdir+dv/unit/hst
+-f dv/sim_models.f
+rtl/hl_ram_1r1w.v
+-f rtl/hl_hst.f
+dv/unit/hst/tb_hl_hst.sv
+dv/bind/hl_hst_checker.sv
+dv/bind/hl_hst_bin_checker.sv
+dv/bind/hl_hst_fifo_checker.sv
+dv/bind/hl_hst_pair_checker.sv
+dv/bind/hl_hst_step_checker.sv
+dv/bind/hl_hst_bind.sv
