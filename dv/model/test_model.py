@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from hl_model import capfile, capture, channel, records, stream, timing  # noqa: E402
+from hl_model import capfile, capture, channel, histogram, measure, records, stream, timing, wander  # noqa: E402
 
 LINES = capture.LINES
 TAPS = capture.TAPS
@@ -487,6 +487,453 @@ def test_ring_layout_and_bursts():
     # The tail bounds what may be written
     assert stream.fits(0, 32, 0, size) and stream.fits(992, 32, 0, size)
     assert not stream.fits(1024, 1, 0, size) and stream.fits(1024, 32, 32, size)
+
+
+# Wander statistics
+
+def wander_walk(rng, count, kind):
+    """A TE sequence of one shape: ramps that fill and empty the deques, steps and noise."""
+    if kind == "ramp":
+        steps = np.full(count, 7)
+        steps[count // 2:] = -5
+    elif kind == "sawtooth":
+        steps = np.where((np.arange(count) // 1200) % 2 == 0, 3, -4)
+        steps[1500] = -50000
+        steps[3100] = 90000
+    elif kind == "noise":
+        steps = rng.integers(-1000, 1000, count)
+    else:
+        steps = rng.integers(-300, 301, count) + np.where(rng.random(count) < 0.01, rng.integers(-10 ** 6, 10 ** 6, count), 0)
+    return np.cumsum(steps) + rng.integers(-10 ** 7, 10 ** 7)
+
+
+def test_wander_statistics_against_textbook():
+    rng = np.random.default_rng(11)
+    period = 1 << 22
+    for kind in ("ramp", "sawtooth", "noise", "jumps"):
+        te = wander_walk(rng, 5200, kind)
+        # Raw values that unwrap back to the walk, with missing windows in between
+        raws = []
+        for value in te:
+            while rng.random() < 0.05:
+                raws.append(None)
+            raws.append(int(value) % period + 5)
+        results = wander.history(raws, period)
+        valid = [raw for raw in raws if raw is not None]
+        unwrapped = wander.brute_unwrap(valid, period)
+        assert unwrapped == [int(value) - int(te[0]) + valid[0] for value in te]
+        checks = sorted({1, 2, 3, 4, 7, 61, 1001, 3000, 3001, 4096, 4097, 5000, len(raws)})
+        for windows in checks:
+            got = results[windows]
+            count = sum(1 for raw in raws[:windows] if raw is not None)
+            x = unwrapped[:count]
+            assert got.samples == count and got.missing == windows - count, (kind, windows)
+            assert got.te == (x[-1] if x else 0)
+            steps = [later - earlier for earlier, later in zip(x, x[1:])]
+            assert got.tie_sum == sum(steps) and got.tie_squares == sum(step * step for step in steps)
+            for n in wander.WINDOWS:
+                assert got.mtie[n] == wander.brute_mtie(x, n), (kind, windows, n)
+                if n <= 100 or windows in (4097, len(raws)):
+                    assert (got.tdev_sum[n], got.tdev_count[n]) == wander.brute_tdev(x, n), (kind, windows, n)
+
+
+def test_wander_unwrap_bounds():
+    for period in (1000, 1001, 0, 7):
+        half = period >> 1
+        for step in (-half - 2, -half - 1, -half, -half + 1, period - half - 1, period - half, period - half + 1):
+            start = 5000
+            raws = [start, start + step]
+            engine = wander.Wander(period)
+            for raw in raws:
+                engine.step(raw)
+            corrected = step + period if step < -half else step - period if step >= period - half else step
+            assert engine.te == start + corrected and engine.tie_sum == corrected, (period, step)
+            assert -half <= corrected < period - half or period == 0
+
+
+def test_wander_window_rules():
+    control = wander.Control(enable=1, tested=3, tested_falling=1, reference=5, reference_falling=0)
+    tau0 = 8192
+    span = tau0 * 4096
+    # Ticks straddle the 58-bit wrap
+    start = ((1 << 46) - 3 * tau0 // 2) & wander.COUNT_MASK
+    t = [wander.tick(start, tau0, index) for index in range(6)]
+    assert t[2] < t[1]
+    events = [
+        (5, 0, t[0]), (3, 1, t[0] + 10), (3, 1, t[0] + 5), (5, 0, t[0] + 2),      # window 0: 5
+        (3, 1, t[1] + 3), (5, 1, t[1] + 4), (5, 0, t[1] + 9), (3, 0, t[1] + 10),  # window 1: none tested after
+        (5, 0, (t[2] - 1) & wander.TIME_MASK), (3, 1, t[2]),                      # window 1 ends, window 2 missing
+        (5, 0, t[3] + 100), (3, 1, t[3] + 100),                                   # window 3: 0
+        (5, 0, t[4] + 1), (3, 1, t[4] + span - 1), (5, 0, t[4] + 50),             # window 4: span - 2
+        (5, 0, (t[0] - 1) & wander.TIME_MASK), (3, 1, t[0] + 2 * span * 1000),
+    ]
+    raws = wander.raw_samples(events, control, start, tau0, 5)
+    assert raws == [5, None, None, 0, span - 2], raws
+    assert wander.raw_samples_brute(events, control, start, tau0, 5) == raws
+    # One channel in both roles: the reference edge is also the tested one
+    same = wander.Control(enable=1, tested=5, tested_falling=0, reference=5, reference_falling=0)
+    assert wander.raw_samples(events, same, start, tau0, 5)[0] == 0
+
+    # Random events against the rule's own words
+    rng = np.random.default_rng(5)
+    for trial in range(20):
+        start = int(rng.integers(0, 1 << 46))
+        origin = wander.tick(start, tau0, 0)
+        events = [(int(rng.integers(0, 3)), int(rng.integers(0, 2)),
+                   (origin + int(rng.integers(-span, 7 * span))) & wander.TIME_MASK) for _ in range(60)]
+        control = wander.Control(enable=1, tested=int(rng.integers(0, 3)), tested_falling=int(rng.integers(0, 2)),
+                                 reference=int(rng.integers(0, 3)), reference_falling=int(rng.integers(0, 2)))
+        assert (wander.raw_samples(events, control, start, tau0, 6)
+                == wander.raw_samples_brute(events, control, start, tau0, 6)), trial
+
+
+def test_wander_registers():
+    assert wander.tau0_clocks(wander.TAU0_RESET) == 480000
+    assert wander.tau0_written(5) == 8192 and wander.tau0_written(0x06000005) == 0x06002000
+    assert wander.tau0_clocks(0x07002000) == 8192 and wander.tau0_clocks(0x06002000) == 16000000
+    assert wander.start_count((1 << 46) - 10) == 54
+    results = wander.Results(samples=(1 << 40) - 1, missing=3, te=-2, tie_sum=-1 & ((1 << 64) - 1),
+                             tie_squares=(1 << 100) + 9, mtie={n: n for n in wander.WINDOWS},
+                             tdev_count={n: 2 * n for n in wander.WINDOWS},
+                             tdev_sum={n: (1 << 150) + n for n in wander.WINDOWS})
+    words = wander.result_registers(results, 9)
+    assert words[0x20] == 0xFFFFFFFF and words[0x24] == 0xFF and words[0x28] == 3 and words[0x2C] == 0
+    assert words[0x30] == 0xFFFFFFFE and words[0x34] == 0xFFFFFFFF
+    assert words[0x38] == 0xFFFFFFFF and words[0x3C] == 0xFFFFFFFF
+    assert [words[0x40 + 4 * index] for index in range(4)] == [9, 0, 0, 1 << 4]
+    assert words[0x50] == 1000 and words[0x54] == 1000 and words[0x58] == 0 and words[0x5C] == 2000
+    assert [words[0x64 + 4 * index] for index in range(5)] == [1000, 0, 0, 0, 1 << 22]
+    empty = wander.result_registers(results, 12)
+    assert empty[0x50] == 0 and all(empty[offset] == 0 for offset in range(0x54, 0x78, 4))
+    assert sorted(words) == list(range(0x20, 0x78, 4))
+
+
+# Calibration
+
+def test_calibration_tables():
+    from hl_model import calibration
+    k = 14
+    empty = np.zeros(192, dtype=int)
+    values, pair = calibration.line_table(empty, k, 8)
+    assert values == [0] * 192 and pair == (192, 8)
+
+    # Every hit in one bin: 0 below, 2048 at it, 4096 above
+    single = empty.copy()
+    single[40] = 1 << k
+    values, pair = calibration.line_table(single, k, 8)
+    assert values[39] == 0 and values[40] == 2048 and values[41] == 4096 and values[191] == 4096
+    assert pair == (49, 8)
+
+    # A window is never past the line
+    late = empty.copy()
+    late[190] = 1 << k
+    assert calibration.line_table(late, k, 31)[1] == (192, 31)
+
+    # Bin centres rounded half up, against exact fractions
+    rng = np.random.default_rng(5)
+    for k in (14, 18, 24):
+        weights = rng.random(150) * np.linspace(0.7, 1.3, 150)
+        counts = np.floor(weights / weights.sum() * (1 << k)).astype(int)
+        counts[0] += (1 << k) - counts.sum()
+        histogram = np.zeros(192, dtype=int)
+        histogram[:150] = counts
+        values, pair = calibration.line_table(histogram, k, 8)
+        below = 0
+        for code in range(192):
+            exact = (below + histogram[code] / 2) * 4096 / (1 << k)
+            assert values[code] == int(np.floor(exact + 0.5)), (k, code, values[code], exact)
+            below += histogram[code]
+        assert all(later >= earlier for earlier, later in zip(values, values[1:]))
+        assert values[-1] == 4096 and pair == (158, 8)
+
+
+def test_calibration_write_order():
+    from hl_model import calibration
+    histograms = [np.zeros(192, dtype=int) for _ in range(4)]
+    for line in range(4):
+        histograms[line][10 + line] = 1 << 14
+    writes = calibration.write_sequence(histograms, 14, 5)
+    assert len(writes) == 4 * 192 + 4
+    assert writes[0] == ("table", 0, 0, 0) and writes[192 + 11] == ("table", 1, 11, 2048)
+    assert writes[-4:] == [("window", line, 16 + line, 5) for line in range(4)]
+
+
+def test_calibration_settings():
+    from hl_model import calibration
+    config = calibration.Config.from_registers()
+    assert (config.k, config.guard, config.settle, config.limit, config.m) == (14, 8, 16, 0, 10)
+    config = calibration.Config.from_registers(0x001F1F7F, 0x12345, 7, 0x11F0F)
+    assert (config.channel, config.falling, config.source, config.background) == (15, 1, 1, 1)
+    assert (config.k, config.guard, config.settle, config.m, config.auto_load) == (24, 31, 0x2345, 20, 1)
+    assert calibration.Config.from_registers(0x00000300).k == 14
+
+
+def test_calibration_hit_counting():
+    from hl_model import calibration
+    config = calibration.Config.from_registers(0x00080E00, 16, 0)
+    n = 1 << 14
+    begin = 1000
+    samples = np.arange(begin, begin + 3 * n)
+    codes = np.stack([samples % 150, samples % 7, np.full(len(samples), 3), samples % 190], axis=1)
+    codes[::2, 1] = -1
+
+    # Settle time, then N hits per line; the sparse line ends the run
+    counter = calibration.RunCounter(0, config, begin)
+    counter.feed(samples, codes)
+    assert counter.counts == [n] * 4
+    assert counter.end == begin + 16 + 2 * n - 1 - (begin + 16) % 2
+    assert counter.histograms[2][3] == n and counter.lines_done == 0xF
+
+    # Fed in two parts, the same result
+    split = calibration.RunCounter(0, config, begin)
+    split.feed(samples[:5000], codes[:5000])
+    split.feed(samples[5000:], codes[5000:])
+    assert split.end == counter.end and all((a == b).all() for a, b in zip(split.histograms, counter.histograms))
+
+    # Samples off the source are skipped, and a limit ends the counting
+    select_ok = np.ones(len(samples), dtype=bool)
+    select_ok[100:200] = False
+    limited = calibration.Config.from_registers(0x00080E00, 16, n + 50)
+    counter = calibration.RunCounter(0, limited, begin)
+    counter.feed(samples, codes, select_ok)
+    assert not counter.finished and counter.counts[0] == n + 50 - 16 - 100 and counter.timed_out(begin + n + 49)
+    assert not counter.timed_out(begin + n + 48)
+
+
+def test_calibration_background_order():
+    from hl_model import calibration
+    enabled = [0] * 16
+    for number in (2, 6, 11):
+        enabled[number] = 1
+    assert calibration.background_channel(enabled, 4) == 6
+    assert calibration.background_channel(enabled, 12) == 2
+    assert calibration.background_channel(enabled, 6) == 6
+    assert calibration.background_channel([0] * 16, 3) is None
+
+
+def test_calibration_offsets():
+    from hl_model import calibration
+    Tag = calibration.CalTag
+    config = calibration.Config.from_registers(0x00080E10, 0, 0, 0x00000200)
+    offsets = {0: 100, 1: -50, 2: 0}
+    tags = []
+    for event in range(6):
+        base = (event * 10 + 20) * 4096
+        tags.append(Tag(0, event * 10 + 21, 1, base + 100))
+        tags.append(Tag(1, event * 10 + 22, 1, base + 300 - 50 + event))
+        # A rising tag and a tag too far away are not used
+        tags.append(Tag(2, event * 10 + 21, 0, base))
+        tags.append(Tag(2, event * 10 + 23, 1, base + 3000))
+    proposals, completed, timed_out, end, pairs = calibration.offset_run(config, 0, [1, 2], tags, offsets)
+    # d = 300 - 50 - 100 + event; four pairs, mean (4 * 150 + 6 + 2) >> 2 = 152
+    assert proposals == {1: -50 - 152} and list(completed) == [1] and pairs[2] == 0
+    assert end is None and not timed_out
+
+    # M = 0 takes the first pair; two reference tags in reach take the earlier one
+    config = calibration.Config.from_registers(0x00080E10, 0, 0, 0x00000000)
+    tags = [Tag(0, 10, 1, 10 * 4096), Tag(0, 12, 1, 10 * 4096 + 500), Tag(1, 11, 1, 10 * 4096 + 300)]
+    proposals, *_ = calibration.offset_run(config, 0, [1], tags, {0: 0, 1: 0})
+    assert proposals == {1: -300}
+
+    # Negative means round half up, and proposals saturate
+    config = calibration.Config.from_registers(0x00080E10, 0, 0, 0x00000100)
+    tags = [Tag(0, 10, 1, 40960), Tag(1, 10, 1, 40960 - 3), Tag(0, 20, 1, 81920), Tag(1, 20, 1, 81920 - 2)]
+    proposals, *_ = calibration.offset_run(config, 0, [1], tags, {0: 0, 1: 0})
+    assert proposals == {1: 2}
+    tags = [Tag(0, 10, 1, 40960 + 32000), Tag(1, 10, 1, 40960 - 1000 + 32767)] * 2
+    proposals, *_ = calibration.offset_run(config, 0, [1], tags, {0: 32000, 1: 32767})
+    assert proposals == {1: 32767}
+
+
+def test_capture_span_matches_capture():
+    from hl_model import calibration
+    rng = np.random.default_rng(3)
+    samples = []
+    for _ in range(400):
+        if rng.random() < 0.4:
+            samples.append(quiet())
+        else:
+            code = int(rng.integers(0, 180))
+            samples.append(rising(*(code + int(rng.integers(0, 8)) for _ in range(LINES))) if rng.random() < 0.5
+                           else falling(*(code + int(rng.integers(0, 8)) for _ in range(LINES))))
+    stimulus_in = stimulus(samples, window=150, guard=6, cal_enable=np.ones(len(samples), int))
+    reference = capture.run(stimulus_in)
+    taps = stimulus_in.taps
+    listed = [index for index in range(len(samples)) if (taps[index] != taps[index][:, :1]).any()]
+    span = calibration.capture_span(lambda index: taps[index] if 0 <= index < len(samples) else None, 1,
+                                    len(samples) - 2, lambda index: [(150, 6)] * LINES, lambda index: 0,
+                                    lambda index: True, cal_of=lambda index: 0, samples=listed)
+    expected = [(edge.sample, edge.falling, edge.held, edge.code, edge.late) for edge in reference.edges
+                if 1 <= edge.sample <= len(samples) - 2]
+    found = [(edge.sample, edge.falling, edge.held, edge.code, edge.late) for edge in span.edges]
+    assert found == expected, (found[:5], expected[:5])
+    hits = [(cycle - capture.LATENCY, [code if hit else -1 for hit, code in zip(flags, codes)])
+            for cycle, flags, codes in reference.cal_hits if 1 <= cycle - capture.LATENCY <= len(samples) - 2]
+    assert span.cal_hits == hits
+
+
+# Histograms, coincidences and measurement
+
+def bus(*items):
+    """Bus events from (time, channel, falling) in bus order."""
+    return [histogram.BusEvent(time=time & records.TIME_MASK, channel=channel, falling=falling, order=number)
+            for number, (time, channel, falling) in enumerate(items)]
+
+
+def test_histogram_bin_steps():
+    assert histogram.bin_of(1000, 1000, 0, 0) == ("hits", 0)
+    assert histogram.bin_of(1000, 1300, 301, 0) == ("underflow", None)
+    assert histogram.bin_of(1000, 1300, 300, 0) == ("hits", 0)
+    assert histogram.bin_of(0, 16384 * 8 - 1, 0, 3) == ("hits", 16383)
+    assert histogram.bin_of(0, 16384 * 8, 0, 3) == ("overflow", None)
+    # The difference is taken modulo 2^58 across the wrap
+    assert histogram.bin_of(records.TIME_MASK - 9, 5, 0, 0) == ("hits", 15)
+    # The offset is unsigned and the excess 59 bits wide
+    assert histogram.bin_of(0, 5, 0xFFFFFFFF, 0) == ("underflow", None)
+
+
+def test_histogram_order_and_saturation():
+    settings = histogram.BankSettings(start_channel=0, start_falling=0, stop_mask=0b111, stop_rising=1, stop_falling=1)
+    # Equal times: the start goes first, so the stop bins at 0; the stop on the start channel is a stop first
+    events = bus((100, 1, 0), (100, 0, 0), (150, 2, 1), (180, 0, 0), (190, 1, 1))
+    bins, counters = histogram.run_bank(events, settings, 0, 1 << 20)
+    assert bins == {0: 1, 50: 1, 80: 1, 10: 1}, bins
+    assert counters.hits == 4 and counters.no_start == 1
+    # A stop before the first start, and one outside the interval
+    settings = histogram.BankSettings(start_channel=0, stop_mask=0b110, stop_rising=1, stop_falling=1)
+    events = bus((90, 1, 0), (100, 0, 0), (120, 1, 0), (400, 1, 0))
+    bins, counters = histogram.run_bank(events, settings, 95, 300)
+    assert bins == {20: 1} and counters.no_start == 0 and counters.hits == 1
+    bins, counters = histogram.run_bank(events, settings, 0, 300)
+    assert counters.no_start == 1
+    # A full bin stays full
+    bins, counters = histogram.run_bank(bus((0, 0, 0), (7, 1, 0), (8, 2, 0)), settings, 0, 100,
+                                        bins={7: histogram.BIN_MAX})
+    assert bins[7] == histogram.BIN_MAX and bins[8] == 1 and counters.saturated == 1
+    # The start edge only, and stops arriving before their start
+    falling = histogram.BankSettings(start_channel=3, start_falling=1, stop_mask=0b10, stop_rising=1)
+    events = bus((500, 1, 0), (480, 3, 0), (470, 3, 1), (510, 1, 1))
+    bins, _ = histogram.run_bank(events, falling, 0, 1000)
+    assert bins == {30: 1}
+
+
+def test_histogram_interval_across_wrap():
+    settings = histogram.BankSettings(start_channel=0, stop_mask=0b10, stop_rising=1)
+    top = 1 << 58
+    events = bus((top - 100, 0, 0), (top - 1, 1, 0), (3, 1, 0), (60, 1, 0))
+    bins, counters = histogram.run_bank(events, settings, top - 200, 50)
+    assert bins == {99: 1, 103: 1} and counters.hits == 2
+
+
+def test_coincidence_rule():
+    both = histogram.CounterSettings(mask=0b11, rising=1, falling=1)
+    # Each channel's latest unused edge, all within the window of the last
+    events = bus((100, 0, 0), (150, 1, 0), (400, 0, 1), (420, 0, 0), (460, 1, 1), (470, 1, 0))
+    assert histogram.count_coincidences(events, both, 50, 0, 1000) == 2
+    assert histogram.count_coincidences(events, both, 39, 0, 1000) == 0
+    # A window of 0 needs equal times; a one-channel mask counts every edge; an empty mask nothing
+    events = bus((100, 0, 0), (100, 1, 0), (200, 0, 0), (201, 1, 0))
+    assert histogram.count_coincidences(events, both, 0, 0, 1000) == 1
+    assert histogram.count_coincidences(events, histogram.CounterSettings(mask=1, rising=1), 0, 0, 1000) == 2
+    assert histogram.count_coincidences(events, histogram.CounterSettings(), 100, 0, 1000) == 0
+    # Edge select
+    rising = histogram.CounterSettings(mask=0b11, rising=1)
+    events = bus((100, 0, 1), (100, 1, 0), (110, 0, 0))
+    assert histogram.count_coincidences(events, rising, 20, 0, 1000) == 1
+    # All sixteen at one instant
+    events = bus(*[(5000, channel, 0) for channel in range(16)])
+    assert histogram.count_coincidences(events, histogram.CounterSettings(mask=0xFFFF, rising=1), 0, 0, 10000) == 1
+
+
+def context(mode, start=(0, 0), stop=(1, 0), ready=(2, 0), **values):
+    return measure.ContextSettings(mode=mode, start=measure.Source(*start), stop=measure.Source(*stop),
+                                   ready=measure.Source(*ready), **values)
+
+
+def test_measure_interval():
+    settings = context(measure.INTERVAL, limit=100)
+    events = bus((100, 1, 0), (200, 0, 0), (250, 0, 0), (300, 1, 0), (310, 1, 0), (400, 0, 0), (400, 1, 0))
+    run = measure.run_context(events, settings, 50, 1000)
+    assert run.results == [50] and run.host and run.end == 1000
+    # An edge that is both start and stop ends the interval and begins the next
+    same = context(measure.INTERVAL, stop=(0, 0), limit=100)
+    run = measure.run_context(bus((100, 0, 0), (130, 0, 0), (200, 0, 0)), same, 0, 1000)
+    assert run.results == [30, 70]
+    # Results in order: the run ends at the N-th one, at that event's time
+    run = measure.run_context(bus((100, 0, 0), (130, 1, 0), (200, 0, 0), (260, 1, 0)), context(
+        measure.INTERVAL, limit=1), 0, 1000)
+    assert run.results == [30] and run.limit and run.end == 130
+    # The host stop excludes an event at the end time, and the start time includes one
+    run = measure.run_context(bus((100, 0, 0), (130, 1, 0), (200, 0, 0), (260, 1, 0)), context(
+        measure.INTERVAL, limit=9), 100, 260)
+    assert run.results == [30] and run.host and run.start == 100
+
+
+def test_measure_armed_interval():
+    settings = context(measure.ARMED_INTERVAL, limit=100)
+    events = bus((10, 0, 0), (20, 1, 0), (30, 2, 0), (35, 2, 0), (40, 1, 0), (50, 0, 0), (55, 0, 0), (60, 2, 0),
+                 (70, 1, 0), (80, 0, 0), (90, 1, 0), (100, 2, 0), (100, 0, 0), (110, 1, 0), (120, 2, 0),
+                 (120, 1, 0), (130, 0, 0), (140, 1, 0))
+    run = measure.run_context(events, settings, 0, 1000)
+    assert run.results == [15, 10, 10], run.results
+
+
+def test_measure_pulse_period_frequency():
+    events = bus((100, 0, 0), (130, 0, 1), (200, 0, 0), (260, 0, 1), (300, 0, 0))
+    assert measure.run_context(events, context(measure.PULSE_WIDTH, limit=9), 0, 1000).results == [30, 60]
+    assert measure.run_context(events, context(measure.PULSE_WIDTH, start=(0, 1), limit=9), 0,
+                               1000).results == [70, 40]
+    assert measure.run_context(events, context(measure.PERIOD, limit=9), 0, 1000).results == [100, 100]
+    rising = bus(*[(100 * step + step % 3, 0, 0) for step in range(10)])
+    assert measure.run_context(rising, context(measure.FREQUENCY, periods=3, limit=9), 0,
+                               5000).results == [300, 300, 300]
+    assert measure.run_context(rising, context(measure.FREQUENCY, periods=0, limit=9), 0, 5000).results == \
+        measure.run_context(rising, context(measure.PERIOD, limit=9), 0, 5000).results
+
+
+def test_measure_totalize():
+    # Gate on channel 2 rising, closed by its falling edge; starts at the opening time count
+    level = context(measure.TOTALIZE_LEVEL, limit=9)
+    events = bus((50, 0, 0), (90, 2, 1), (100, 2, 0), (100, 0, 0), (150, 0, 0), (200, 2, 1), (200, 0, 0),
+                 (250, 2, 0), (300, 2, 1))
+    assert measure.run_context(events, level, 0, 1000).results == [2, 0]
+    # Windows of 100 LSB: the end is exclusive and a trigger at the end opens the next
+    window = context(measure.TOTALIZE_WINDOW, window=100, limit=9)
+    events = bus((100, 2, 0), (100, 0, 0), (150, 2, 0), (199, 0, 0), (200, 2, 0), (200, 0, 0), (299, 0, 0),
+                 (300, 0, 0))
+    assert measure.run_context(events, window, 0, 1000).results == [2, 2]
+    # A window that ends at the host stop still counts; one ending after it does not
+    assert measure.run_context(events, window, 0, 300).results == [2, 2]
+    assert measure.run_context(events, window, 0, 299).results == [2]
+    # The window end can be the N-th result
+    run = measure.run_context(events, context(measure.TOTALIZE_WINDOW, window=100, limit=1), 0, 1000)
+    assert run.results == [2] and run.limit and run.end == 200
+
+
+def test_measure_results_and_snapshot():
+    # OFFSET moves the result and a result beyond 48 bits is not accepted
+    events = bus((0, 0, 0), (10, 0, 0), (30, 0, 0), (60, 0, 0))
+    top = (1 << 47) - 1
+    settings = context(measure.PERIOD, offset=20 - top, limit=9)
+    run = measure.run_context(events, settings, 0, 1000)
+    assert run.results == [top - 10, top] and run.overrange == 1
+    registers = run.registers(sequence=3)
+    assert registers[0x40] == (3 << 16) | (1 << 3) | (1 << 5)
+    assert registers[0x44] == 2 and run.total == 2 * top - 10
+    assert registers[0x50] == 0 and registers[0x4C] == (2 * top - 10) >> 32
+    assert registers[0x48] == (2 * top - 10) & 0xFFFFFFFF
+    assert run.squares == (top - 10) ** 2 + top ** 2 and registers[0x60] == run.squares >> 96
+    assert registers[0x68] == 0x7FFF and registers[0x64] == (top - 10) & 0xFFFFFFFF
+    # An empty run and a negative sum
+    empty = measure.RunResult().registers()
+    assert empty[0x64] == 0xFFFFFFFF and empty[0x68] == 0x7FFF and empty[0x6C] == 0 and empty[0x70] == 0xFFFF8000
+    negative = measure.run_context(events, context(measure.PERIOD, offset=100, limit=9), 0, 1000)
+    assert negative.total == -240 and negative.registers()[0x50] == 0xFFFFFFFF
+    # N of 0 means 2^24, and the count limit ends the run at its last result
+    assert context(measure.PERIOD).count_limit == 1 << 24
+    assert context(measure.PERIOD, limit=(1 << 24) + 1).count_limit == 1 << 24
+    assert measure.run_context(events, context(measure.PERIOD, limit=2), 0, None).end == 30
+
 
 
 def main():

@@ -18,6 +18,8 @@ module hl_delay_line #(
   localparam real PERIOD = 1.0e6 / 480.0;
   localparam real TAP_NOMINAL = 16.0;
   localparam real BUBBLE_WINDOW = 2.0;
+  // The line input switches source this long after the clock edge that changes cal_select
+  localparam real SWITCH_DELAY = 150.0;
 
   typedef struct {
     real time_ps;
@@ -32,11 +34,20 @@ module hl_delay_line #(
   real saved_skew [CHANNELS][LINES];
   real scale = 1.0;
 
-  // Input waveforms, level before the oldest kept edge
+  // Input waveforms and the calibration source, level before the oldest kept edge
   edge_t input_edges [CHANNELS][$];
-  edge_t cal_edges [CHANNELS][$];
+  edge_t cal_edges [$];
   bit    input_base [CHANNELS];
-  bit    cal_base [CHANNELS];
+  bit    cal_base;
+
+  // Calibration source toggles every cal_interval_min to cal_interval_max periods
+  real cal_interval_min = 1.0;
+  real cal_interval_max = 8.0;
+
+  // Source switch of each line input: time of each cal_select change and the level after it
+  edge_t switches [CHANNELS][$];
+  bit    switch_base [CHANNELS];
+  logic [CHANNELS-1:0] select_seen = '0;
 
   // Sample numbering and logs
   longint sample = -1;
@@ -82,7 +93,11 @@ module hl_delay_line #(
         skew[channel][line] = SKEW_MAX * uniform();
       end
       input_base[channel] = 0;
-      cal_base[channel] = next_random() & 1;
+      switch_base[channel] = 0;
+
+      // Drawn per channel as before the source was shared, so the lines keep their delays
+      if (channel == 0) cal_base = next_random() & 1;
+      else void'(next_random());
     end
     for (int channel = 0; channel < CHANNELS; channel++) begin
       for (int line = 0; line < LINES; line++) begin
@@ -220,20 +235,30 @@ module hl_delay_line #(
   endfunction
 
   // Keep the calibration source ahead of the lines
-  function automatic void extend_cal(int channel, real horizon);
+  function automatic void extend_cal(real horizon);
     edge_t item;
-    real last = cal_edges[channel].size() > 0 ? cal_edges[channel][$].time_ps : sample_time(sample);
-    bit  level = cal_edges[channel].size() > 0 ? cal_edges[channel][$].level : cal_base[channel];
+    real last = cal_edges.size() > 0 ? cal_edges[$].time_ps : sample_time(sample);
+    bit  level = cal_edges.size() > 0 ? cal_edges[$].level : cal_base;
     while (last < horizon) begin
-      last += PERIOD * (1.0 + 7.0 * uniform());
+      last += PERIOD * (cal_interval_min + (cal_interval_max - cal_interval_min) * uniform());
       level = !level;
       item.time_ps = last;
       item.level = level;
-      cal_edges[channel].push_back(item);
-      if (log_file != 0 && cal_select[channel])
-        $fdisplay(log_file, "E %0d %0d %.6f %0d cal", channel, !level, last - sample_time(origin),
-                  longint'($ceil(last / PERIOD)) - origin);
+      cal_edges.push_back(item);
+      if (log_file != 0 && origin_set) $fdisplay(log_file, "C %.6f %0d", last - sample_time(origin), level);
     end
+  endfunction
+
+  function automatic void set_cal_rate(real low, real high);
+    cal_interval_min = low;
+    cal_interval_max = high;
+  endfunction
+
+  // Source of a line input at a time: 1 for the calibration source
+  function automatic bit on_source(int channel, real at);
+    for (int index = switches[channel].size() - 1; index >= 0; index--)
+      if (switches[channel][index].time_ps <= at) return switches[channel][index].level;
+    return switch_base[channel];
   endfunction
 
   function automatic void prune(ref edge_t edges[$], inout bit base, input real oldest);
@@ -243,22 +268,28 @@ module hl_delay_line #(
     end
   endfunction
 
-  // True when no edge of the line's source lies within the bubble window of its span
+  // True when the line sees one source over its span and no edge of it lies within the bubble window
   bit quiet_level;
 
-  function automatic bit quiet(int channel, real newest, real oldest);
-    int count = cal_select[channel] ? cal_edges[channel].size() : input_edges[channel].size();
-    real edge_time;
-    quiet_level = cal_select[channel] ? cal_base[channel] : input_base[channel];
-    for (int index = count - 1; index >= 0; index--) begin
-      edge_time = cal_select[channel] ? cal_edges[channel][index].time_ps : input_edges[channel][index].time_ps;
-      if (edge_time <= oldest - BUBBLE_WINDOW) begin
-        quiet_level = cal_select[channel] ? cal_edges[channel][index].level : input_edges[channel][index].level;
+  function automatic bit quiet_source(ref edge_t edges[$], input bit base, input real newest, input real oldest,
+                                      output bit level);
+    level = base;
+    for (int index = edges.size() - 1; index >= 0; index--) begin
+      if (edges[index].time_ps <= oldest - BUBBLE_WINDOW) begin
+        level = edges[index].level;
         return 1;
       end
-      if (edge_time < newest + BUBBLE_WINDOW) return 0;
+      if (edges[index].time_ps < newest + BUBBLE_WINDOW) return 0;
     end
     return 1;
+  endfunction
+
+  function automatic bit quiet(int channel, real newest, real oldest);
+    for (int index = switches[channel].size() - 1; index >= 0; index--)
+      if (switches[channel][index].time_ps > oldest - BUBBLE_WINDOW && switches[channel][index].time_ps < newest + BUBBLE_WINDOW)
+        return 0;
+    if (on_source(channel, newest)) return quiet_source(cal_edges, cal_base, newest, oldest, quiet_level);
+    return quiet_source(input_edges[channel], input_base[channel], newest, oldest, quiet_level);
   endfunction
 
   function automatic string encode(logic [TAPS-1:0] taps);
@@ -275,13 +306,30 @@ module hl_delay_line #(
     real now;
     sample++;
     now = sample_time(sample);
+    extend_cal(now + 16.0 * PERIOD);
+
+    // A cal_select change seen now was driven from the previous edge on
+    if (cal_select !== select_seen) begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        if (cal_select[channel] === select_seen[channel]) continue;
+        begin
+          edge_t item;
+          item.time_ps = sample_time(sample - 1) + SWITCH_DELAY;
+          item.level = cal_select[channel];
+          switches[channel].push_back(item);
+        end
+      end
+      select_seen = cal_select;
+      if (log_file != 0 && origin_set) $fdisplay(log_file, "L %0d %h", sample - 1 - origin, cal_select);
+    end
+
     for (int channel = 0; channel < CHANNELS; channel++) begin
       logic [TAPS-1:0] line_taps [LINES];
       automatic bit mixed = 0;
-      extend_cal(channel, now + 16.0 * PERIOD);
       for (int line = 0; line < LINES; line++) begin
         automatic real top = now - skew[channel][line];
-        int  index;
+        int  input_index;
+        int  cal_index;
 
         // Fill a line that no edge crosses at one level
         if (quiet(channel, top, top - scale * cumulative[channel][line][TAPS-1])) begin
@@ -290,13 +338,14 @@ module hl_delay_line #(
           continue;
         end
 
+        input_index = input_edges[channel].size() - 1;
+        cal_index = cal_edges.size() - 1;
         for (int tap = 0; tap < TAPS; tap++) begin
           automatic real at = top - scale * cumulative[channel][line][tap];
           bit  near;
           bit  level;
-          if (tap == 0) index = cal_select[channel] ? cal_edges[channel].size() - 1 : input_edges[channel].size() - 1;
-          if (cal_select[channel]) level = level_at(cal_edges[channel], cal_base[channel], at, index, near);
-          else level = level_at(input_edges[channel], input_base[channel], at, index, near);
+          if (on_source(channel, at)) level = level_at(cal_edges, cal_base, at, cal_index, near);
+          else level = level_at(input_edges[channel], input_base[channel], at, input_index, near);
           if (near) begin
             level = next_random() & 1;
             bubbles++;
@@ -312,8 +361,9 @@ module hl_delay_line #(
         logged_samples++;
       end
       prune(input_edges[channel], input_base[channel], now - 4.0 * PERIOD - 1.5 * TAPS * TAP_NOMINAL * 1.5);
-      prune(cal_edges[channel], cal_base[channel], now - 4.0 * PERIOD - 1.5 * TAPS * TAP_NOMINAL * 1.5);
+      prune(switches[channel], switch_base[channel], now - 4.0 * PERIOD - 1.5 * TAPS * TAP_NOMINAL * 1.5);
     end
+    prune(cal_edges, cal_base, now - 4.0 * PERIOD - 1.5 * TAPS * TAP_NOMINAL * 1.5);
     tap_data <= taps_next;
   end
 

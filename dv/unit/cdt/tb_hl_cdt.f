@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/hl_ram_1r1w.v
+-f
+rtl/hl_cdt.f
+-f
+dv/sim_models.f
+dv/bind/hl_cdt_checker.sv
+dv/bind/hl_cdt_bind.sv
+dv/unit/cdt/tb_hl_cdt.sv
