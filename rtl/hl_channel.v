@@ -11,6 +11,7 @@ module hl_channel #(
     input clk,
     input rst_n,
     input flush,
+    input count_load,
 
     // Taps
     input [`HL_LINES*`HL_TAPS-1:0] tap_data,
@@ -188,6 +189,7 @@ module hl_channel #(
       .clk              (clk),
       .rst_n            (rst_n),
       .flush            (flush),
+      .count_load       (count_load),
       .tag_valid        (tag_valid),
       .tag_falling      (tag_falling),
       .tag_time         (tag_time),

@@ -10,6 +10,7 @@ module hl_chq #(
     input                                 clk,
     input                                 rst_n,
     input                                 flush,
+    input                                 count_load,
     input                                 tag_valid,
     input                                 tag_falling,
     input  [          `HL_TIME_WIDTH-1:0] tag_time,
@@ -221,8 +222,10 @@ module hl_chq #(
                            ^ (high_less || (high_equal && low_less)));
   assign clamp_time = before_last ? last_time_reg : in_time_reg;
 
+  // Forget the last time at a counter load, which finds the channel idle,
+  // so the first tag on the new count is not held to a time from the old one
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || flush || count_load) begin
       last_valid_reg <= 1'b0;
     end else if (in_valid_reg) begin
       last_valid_reg <= 1'b1;

@@ -336,6 +336,7 @@ module hl_tdc #(
           .clk                (clk),
           .rst_n              (rst_n),
           .flush              (flush),
+          .count_load         (load_valid),
           .tap_data           (tap_data[channel*TAP_WIDTH+:TAP_WIDTH]),
           .apply_token        (apply_token),
           .pending_ctrl       (pending_ctrl[channel*CTRL_WIDTH+:CTRL_WIDTH]),

@@ -473,9 +473,9 @@ def predict(line_log, settings, channels, report):
             average = timing.average(timing.edge_values(edge, tables), edge.late)
             entry = Expected(channel, edge, sample, count, offset, count * PERIOD_LSB - average + offset, epoch)
 
-            # Keep the channel's own order, from its last reset on
-            clear = max([edge_number for edge_number in settings.clears + settings.origins if edge_number <= sample],
-                        default=None)
+            # Keep the channel's own order, from its last reset or counter load on
+            restarts = settings.clears + settings.origins + [edge_number for edge_number, _ in settings.loads]
+            clear = max([edge_number for edge_number in restarts if edge_number <= sample], default=None)
             if clear != previous_clear:
                 previous = None
                 previous_clear = clear

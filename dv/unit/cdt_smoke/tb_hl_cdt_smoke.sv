@@ -155,6 +155,7 @@ module tb_hl_cdt_smoke;
       .clk                (clk),
       .rst_n              (rst_n),
       .flush              (1'b0),
+      .count_load         (1'b0),
       .tap_data           (tap_data[channel*LINES*TAPS+:LINES*TAPS]),
       .apply_token        (apply_token),
       .pending_ctrl       (pending_ctrl[channel]),

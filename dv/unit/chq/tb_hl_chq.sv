@@ -186,6 +186,7 @@ module tb_hl_chq_bench #(
     .tag_missing      (tag_missing),
     .token_in         (token_in),
     .cal_source       (1'b0),
+    .count_load       (1'b0),
     .miss_count       (miss_count),
     .active_enable    (active_enable),
     .pending_ctrl     (pending_ctrl),
