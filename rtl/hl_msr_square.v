@@ -69,7 +69,9 @@ module hl_msr_square (
   assign limb[2] = magnitude_reg[3*LIMB_WIDTH-1:2*LIMB_WIDTH];
 
   // Multiply each limb pair of the square as two 16 x 8 halves, using the
-  // symmetry of the square, so a stage holds one narrow multiply
+  // symmetry of the square. Each half is two 8 x 8 products, added in the next
+  // stage, because a 16 x 8 multiply in one stage misses the clock in the full
+  // build.
   genvar part;
   generate
     for (part = 0; part < PARTS; part = part + 1) begin : g_part
@@ -79,13 +81,19 @@ module hl_msr_square (
       localparam integer SHIFT = ((PAIR == 0) ? 0 : (PAIR == 1) ? 17 : (PAIR == 2) ? 32 : (PAIR == 3) ? 33 :
                                   (PAIR == 4) ? 49 : 64) + HALF_WIDTH * (part % 2);
       wire [HALF_WIDTH-1:0] half = limb[RIGHT][HALF_WIDTH*(part%2)+:HALF_WIDTH];
+      reg  [LIMB_WIDTH-1:0] low_product_reg;
+      reg  [LIMB_WIDTH-1:0] high_product_reg;
       reg  [PART_WIDTH-1:0] part_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
+          low_product_reg <= {LIMB_WIDTH{1'b0}};
+          high_product_reg <= {LIMB_WIDTH{1'b0}};
           part_reg <= {PART_WIDTH{1'b0}};
         end else begin
-          part_reg <= limb[LEFT] * half;
+          low_product_reg <= limb[LEFT][HALF_WIDTH-1:0] * half;
+          high_product_reg <= limb[LEFT][LIMB_WIDTH-1:HALF_WIDTH] * half;
+          part_reg <= {high_product_reg, {HALF_WIDTH{1'b0}}} + {{HALF_WIDTH{1'b0}}, low_product_reg};
         end
       end
 

@@ -54,7 +54,7 @@
 
 // Timing
 `define HL_MSR_START_LEAD        21
-`define HL_MSR_ACC_LATENCY       10
+`define HL_MSR_ACC_LATENCY       11
 `define HL_MSR_SNAPSHOT_DELAY    5'd16
 `define HL_MSR_SNAPSHOT_DELAY_WIDTH 5
 `define HL_MSR_RESET_CLOCKS      8
