@@ -59,6 +59,7 @@ module hl_hst_bank #(
   wire                      bin_busy;
   wire                      work_left;
   wire [               5:0] lost_increment;
+  reg  [               5:0] lost_increment_reg;
   reg                       busy_reg;
 
   hl_hst_intake #(
@@ -132,8 +133,17 @@ module hl_hst_bank #(
       .busy         (bin_busy)
   );
 
-  // Count every stop's result
-  assign lost_increment = {1'b0, lost_step} + {5'd0, tainted};
+  // Count every stop's result. The lost count is registered first, because the
+  // loss popcount and the counter add do not fit one clock together.
+  always @(posedge clk) begin
+    if (!rst_n || clear_start) begin
+      lost_increment_reg <= 6'd0;
+    end else begin
+      lost_increment_reg <= {1'b0, lost_step} + {5'd0, tainted};
+    end
+  end
+
+  assign lost_increment = lost_increment_reg;
 
   hl_hst_counter u_hits (
       .clk      (clk),
