@@ -22,13 +22,26 @@ REQUIRED_TOOLS := verilator slang sby yosys-abc python3 gcc shuf
 include tools/tools.mk
 include $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk)
 
-.PHONY: all check lint lint-full lint-no-hst lint-no-wnd test elab synth check-tools versions clean
+.PHONY: all check check-top check-top-verilator check-unit check-static lint lint-full lint-no-hst lint-no-wnd test elab synth check-tools versions clean
 
 all: lint test elab
 
-# Everything CI runs, with the proofs side by side
+# Everything CI runs: the top-level tests under each simulator, the unit tests
+# and the static checks with the proofs and mutants run side by side
 check:
-	$(MAKE) --no-print-directory lint test elab
+	$(MAKE) --no-print-directory -j 4 --output-sync=line check-top check-top-verilator check-unit check-static
+
+check-top:
+	dv/run_tests.sh dv/testlist.txt top
+
+check-top-verilator:
+	dv/run_tests.sh dv/testlist.txt top-verilator
+
+check-unit:
+	dv/run_tests.sh dv/testlist.txt unit
+
+check-static:
+	$(MAKE) --no-print-directory lint elab
 	$(MAKE) --no-print-directory -j 4 formal
 	$(MAKE) --no-print-directory mutants
 

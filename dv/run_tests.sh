@@ -4,6 +4,7 @@
 set -uo pipefail
 
 list=${1:-dv/testlist.txt}
+only_kind=${2:-}
 log_dir=build/tests
 mkdir -p "$log_dir"
 
@@ -29,6 +30,9 @@ while read -r name kind target expect extra; do
     failures+=("$name")
     continue
   fi
+
+  # Take only the tests of one kind when asked
+  [[ -n $only_kind && $kind != "$only_kind" ]] && continue
 
   # Run a script by path, anything else as a make target
   log=$log_dir/$name.log
@@ -70,7 +74,7 @@ echo "known-fail: $known_failed${known_failures[*]:+ (${known_failures[*]})}"
 echo "$passed passed, $failed failed"
 
 if [[ $((passed + failed + known_failed)) -eq 0 ]]; then
-  echo "no tests in $list" >&2
+  echo "no tests${only_kind:+ of kind $only_kind} in $list" >&2
   exit 1
 fi
 [[ $failed -eq 0 ]]
