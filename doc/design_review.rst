@@ -54,15 +54,21 @@ exist yet. The README's known-issues list names every test that fails.
      - Linear reset table over the whole line with ``W = 192``, calibration hits
        with the window fully open, a guard of eight codes and a window-miss
        counter.
-     - ``cap`` (window and miss cases). Calibration from reset and the drift
-       test need the calibration unit, which is not built yet.
+     - ``cap`` (window and miss cases), ``top-cal-reset-075`` and
+       ``top-cal-reset-150`` (calibration from reset) and ``top-cal-drift``
+       (scale changed between background runs, the next run follows it).
    * - DR5
      - Analysis units that read the lanes in capture order pair a stop with the
        wrong start when offsets or held edges reorder them.
      - high
      - Offsets of 16 bits, lanes delayed by the whole-clock part of the offset,
        skew of at most two clocks, and consumers exact within that skew.
-     - Not built yet (analysis units). The rule is in the specification.
+     - ``lane`` (events at both bounds of the bus horizon), ``hst`` and
+       ``msr-bus`` (stops and starts delivered out of time order by the largest
+       step the bus allows) and ``top-analysis`` (offsets across the whole
+       range with two-edge samples). The skew is larger than two clocks once the
+       fine-time range is counted, so the consumers wait for the bus horizon
+       instead (see the specification's analysis bus).
    * - DR6
      - A narrow pulse with both edges in one sample. The second edge waits a
        clock and picks up the next count, so the width reads one period long.
@@ -90,8 +96,7 @@ exist yet. The README's known-issues list names every test that fails.
      - high
      - Each line's two table versions in one 96 x 64 register-file macro behind
        the RAM wrapper, four entries a word, masked writes.
-     - ``make synth`` area report. The table-swap proof needs the calibration
-       unit and is not written yet.
+     - ``make synth`` area report and the table-swap proof ``formal-swap``.
    * - DR10
      - Calibration runs at two PVT scales and the 2^20-tag stream run do not fit
        a ten-minute CI.
@@ -99,8 +104,9 @@ exist yet. The README's known-issues list names every test that fails.
      - Accuracy on a two-channel build with the source at the dead-time limit,
        further PVT points in the longer CI stage, and the simulator's clock rate
        measured on the first top-level build.
-     - ``top-stream`` prints the clock rate. The accuracy test needs the
-       calibration unit and is not written yet.
+     - ``top-stream`` prints the clock rate. ``test-top-accuracy`` (two
+       channels, outside CI) measures the accuracy target, and
+       ``top-accuracy-short`` checks its tables and tags bit for bit in CI.
    * - DR11
      - Calibration from live data at PVT scale 1.5 with an edge every four
        clocks. An edge still on the line two samples later blocks the next hit,
@@ -112,7 +118,7 @@ exist yet. The README's known-issues list names every test that fails.
        before. Only an edge that moved in from below code 0 qualifies, and an old
        edge higher on the line blocks nothing.
      - ``cap`` (live edges every four clocks at PVT scale 1.5 with drifting
-       phase).
+       phase) and ``top-cal-live`` (a calibration from such live data).
    * - DR12
      - Tags dropped at the end of a burst are never reported when no later tag
        arrives to carry the loss flag.
@@ -128,7 +134,9 @@ exist yet. The README's known-issues list names every test that fails.
      - high
      - Each lane's delay is measured from the lowest offset the register can
        hold, so it changes only with its own channel's offset.
-     - Not built yet (analysis bus). The rule is in the specification.
+     - ``lane`` (a disabled lane's offset changed with events waiting and the
+       other lanes at full rate) and ``top-analysis`` (one channel's offset
+       moved across the range while fifteen run into the coincidence counters).
    * - DR14
      - An edge that first shows during dead time reaches the guard region of a
        later live sample and is accepted about a guard's width too young.
@@ -151,4 +159,5 @@ exist yet. The README's known-issues list names every test that fails.
      - high
      - A per-channel time limit ends the run, keeps the current table, raises
        ``CAL_TIMEOUT`` and moves on.
-     - Not built yet (calibration unit). The rule is in the specification.
+     - ``cdt`` (time-out) and ``top-cal-idle`` (an idle channel in background
+       mode).

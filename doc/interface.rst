@@ -41,7 +41,7 @@ Port                 Dir    Width                        Description
 ``clk``              in     1                            Clock, rising edge
 ``rst_n``            in     1                            Synchronous reset, active low
 ``tap_data``         in     CHANNELS x 4 x 192           Sampled taps, see `Tap vectors`_
-``cal_select``       out    CHANNELS                     Selects the calibration source per channel
+``cal_select``       out    CHANNELS                     Calibration source per channel, see `Calibration source`_
 ``irq``              out    1                            Interrupt, level, active high
 ``s_axil_*``         \-     \-                           AXI4-Lite subordinate, 20-bit address, 32-bit data
 ``m_axi_*``          \-     \-                           AXI4 manager, write channels only, 128-bit data
@@ -261,7 +261,9 @@ Per-channel order
 ~~~~~~~~~~~~~~~~~
 
 A channel's tags reach the filters in non-decreasing time. A tag whose time
-is before the previous tag of the same channel is given that tag's time. This
+is before the previous tag of the same channel is given that tag's time. The
+previous tag is forgotten at a channel soft reset and at an accepted counter
+load, so the first tag on a new count is never held to a time from the old one. This
 only happens with a table that misplaces an edge by more than the distance to
 its neighbour, such as the linear reset table at PVT scale 0.75 with pulses under
 a quarter period.
@@ -460,7 +462,7 @@ Offset      Name                  Access  Reset         Fields
 0x0002C     LOAD_HI               RW      0             Counter load value bits 45:32
 0x00030     LOAD                  WO      \-            Bit 0: load the coarse counter
 0x00034     EPOCH                 RO      0             Counter wraps since reset
-0x00038     CAL_SELECT            RW      0             Bits CHANNELS-1:0 drive ``cal_select``
+0x00038     CAL_SELECT            RW      0             Bits CHANNELS-1:0 select the calibration source
 0x0003C     ERROR                 W1C     0             Bit 0: offset apply refused, 1: load refused
 0x00040     DMA_CTRL              RW      0             Bit 0: enable; bit 1 (write 1): flush
 0x00044     DMA_STATUS            RO      0             Bit 0: running, 1: stopped on error, 3:2: response, 4: no burst outstanding
@@ -555,8 +557,8 @@ Bit  Cause           Set when
 6    WINDOW_MISS     A window miss was counted
 7    ROLLOVER        The coarse counter wrapped
 8    RESET_DONE      A soft reset finished
-9    CAL_DONE        A calibration run finished (not built yet)
-10   CAL_TIMEOUT     A calibration run timed out (not built yet)
+9    CAL_DONE        A calibration run finished
+10   CAL_TIMEOUT     A calibration run timed out
 ===  ==============  ================================================
 
 Status bits are sticky and cleared by writing 1. ``irq`` is the OR of the status
@@ -606,7 +608,10 @@ DMA            Stops taking records, lets the bursts already issued finish and
 TABLES         Rewrites both versions of every table with the linear table,
                sets the version of every channel to 0 and the windows to
                ``W = 192``, ``G = 8``. Channels accept no edge until it ends.
-CALIBRATION    Aborts calibration (not built yet).
+               An edge accepted before the reset and still in the channel
+               pipeline can read entries of either table. Set the channel bit
+               in the same write to discard such edges.
+CALIBRATION    Stops calibration and clears its histograms, see `Ending a run`_.
 ANALYSIS       Clears measurement, histogram and wander state (not built yet).
 =============  ==============================================================
 
@@ -637,6 +642,17 @@ Counter read and increment             See `Wide counters`_.
 Interrupt clear and set                The cause stays set.
 Counter load and edges                 A load is refused unless every channel is idle.
 Offset apply and a live channel        The offset is unchanged, see `Offset rule`_.
+Host write and calibration writes      The host write waits until the calibration swap
+                                       has been issued.
+Host swap and calibration writes       On the channel being written, the host swap
+                                       follows the calibration swap, so the old table
+                                       is active again.
+Calibration register access and a run  Answered at once. Settings act from the next
+                                       start.
+Start command and a run in progress    The command is ignored.
+Channel disabled in background mode    The run is abandoned without a time-out and the
+                                       unit moves on.
+``CAL_SELECT`` and the unit selection  ``cal_select`` is their OR.
 =====================================  ===================================================
 
 Analysis units
@@ -666,24 +682,979 @@ changes only while its own channel is disabled. The analysis units apply their
 rules to the tag times (corrected time), and their results do not depend on the
 order in which the lanes deliver tags.
 
-.. @analysis-bus@
+The tag of an edge accepted in sample ``n`` reaches the analysis units in clock
+``n + 23 + d``, where ``d = (offset + 32768) >> 12``, or one clock later for the
+second edge of a sample (see `Two edges from one sample`_). With every clock the
+units also receive a horizon. In clock ``t`` it is
+
+    horizon = ((C - 32) * 4096 + 1) mod 2^58
+
+where ``C`` is the coarse count of sample ``t - 1``. The horizon gives two
+guarantees, which the analysis units rely on:
+
+* Every tag that reaches the units after clock ``t`` has a time at or after the
+  horizon of clock ``t``.
+* Every tag that reaches the units in clock ``t`` has a time before the horizon of
+  clock ``t + 4``.
+
+Neither bound has any margin. A tag can have exactly the horizon of the clock
+before it arrives, and a tag can lie 3,070 LSB after the horizon three clocks
+after it arrives. A tag that reaches the units in a later clock than another can
+therefore have a time up to 15,358 LSB earlier, and tags of one clock come in
+any order. You get the largest step with two channels whose offsets are 4095 and
+0 (both ``d = 8``). Let ``C`` be the count of sample ``n``. The first edge of
+sample ``n`` on the first channel, with ``A = -3,072`` (three lines from sample
+``n + 1`` and every table value 0), has the time ``C * 4096 + 7,167`` and
+arrives in clock ``n + 31``. The second edge of the same sample on the other
+channel, with ``A = 8,191`` (every line from sample ``n`` and every table value
+8,191), has the time ``C * 4096 - 8,191`` and arrives one clock later, exactly
+at the horizon of clock ``n + 31``.
+
+A channel soft reset discards the tags that have not yet reached the units. The
+guarantees do not hold across a counter load, because the horizon follows the
+new count at once. Clear the analysis state with the analysis soft reset after
+a load.
 
 Calibration
 ~~~~~~~~~~~
 
-.. @calibration@
+The calibration unit builds each channel's tables from code-density
+histograms, one channel at a time, and proposes channel offsets from the
+calibration source. A code-density run counts ``N = 2^K`` calibration hits on
+each line of one channel and polarity, turns the four histograms into tables and
+windows, writes them into the channel's inactive version and swaps. An offset
+run puts every channel on the calibration source and compares each channel's
+tags with those of a reference channel. You control the unit through the
+registers below, all in the calibration range.
+
+Calibration registers
+^^^^^^^^^^^^^^^^^^^^^
+
+==========  ====================  ======  ============  ==============================================
+Offset      Name                  Access  Reset         Fields
+==========  ====================  ======  ============  ==============================================
+0x00800     CAL_CTRL              WO      \-            Bit 0 START, 1 ABORT, 2 OFFSET_START, 3 LOAD_OFFSETS
+0x00804     CAL_CONFIG            RW      0x00080E00    3:0 CHANNEL, 4 FALLING, 5 SOURCE, 6 BACKGROUND,
+                                                        12:8 ``K``, 20:16 GUARD
+0x00808     CAL_SETTLE            RW      16            15:0 settle time in clocks
+0x0080C     CAL_TIME_LIMIT        RW      0             31:0 time limit in clocks, 0 off
+0x00810     CAL_OFFSET_CONFIG     RW      0x00000A00    3:0 REFERENCE, 12:8 ``M``, 16 AUTO_LOAD
+0x00814     CAL_STATUS            RO      0             0 BUSY, 1 WRITING, 2 OFFSET, 3 TIMEOUT, 4 CLEARING,
+                                                        11:8 LINES_DONE, 19:16 CHANNEL
+0x00818     CAL_LINE_COUNT0       RO      0             24:0 hits counted on line 0
+0x0081C     CAL_LINE_COUNT1       RO      0             24:0 hits counted on line 1
+0x00820     CAL_LINE_COUNT2       RO      0             24:0 hits counted on line 2
+0x00824     CAL_LINE_COUNT3       RO      0             24:0 hits counted on line 3
+0x00828     CAL_RUN_COUNT         RO      0             31:0 code-density runs finished, wraps
+0x0082C     CAL_DONE_MASK         W1C     0             Bits CHANNELS-1:0: a run of the channel finished
+0x00830     CAL_TIMEOUT_MASK      W1C     0             Bits CHANNELS-1:0: a run of the channel timed out
+0x00834     CAL_OFFSET_MASK       RO      0             Bits CHANNELS-1:0: the channel has a proposed offset
+0x00840     CAL_PROPOSED          RO      0             15:0 proposed offset of channel ``c`` at
+                                                        0x00840 + 4 * ``c``, signed
+==========  ====================  ======  ============  ==============================================
+
+The commands in ``CAL_CTRL`` act on a write of 1 with byte strobe 0 set:
+
+* START begins a code-density run, or background mode with
+  ``CAL_CONFIG.BACKGROUND`` set. It is ignored while ``CAL_STATUS.BUSY`` is
+  set.
+* ABORT stops the unit, see `Ending a run`_.
+* OFFSET_START begins an offset run. It is ignored while ``BUSY`` is set, and
+  when it is written together with START.
+* LOAD_OFFSETS copies the proposed offset of every channel in
+  ``CAL_OFFSET_MASK`` into that channel's ``CH_OFFSET`` shadow register.
+
+Bits that the table does not list read as 0, and writes to them are ignored.
+``K`` below 14 is taken as 14 and above 24 as 24. ``M`` above 20 is taken as
+20. A START takes ``CAL_CONFIG``, ``CAL_SETTLE`` and ``CAL_TIME_LIMIT``, and an
+OFFSET_START takes these and ``CAL_OFFSET_CONFIG``, so a write to them during a
+run is stored and read back but acts only from the next start. Background mode
+keeps the settings of its START until it stops. ``CAL_STATUS`` has these fields:
+
+============  =============================================================
+Field         Meaning
+============  =============================================================
+BUSY          A code-density run, background mode or an offset run is in
+              progress, from the start command until the unit stops
+WRITING       Tables of ``CHANNEL`` are being written
+OFFSET        An offset run is in progress
+TIMEOUT       The last run timed out, cleared when a run starts
+CLEARING      The histograms are being cleared
+LINES_DONE    Lines of the current or last run that have counted ``N`` hits
+CHANNEL       Channel of the current or last code-density run
+============  =============================================================
+
+``CAL_LINE_COUNTl`` holds the hits counted on line ``l`` in the current run, or
+in the last one once it has ended, and is cleared when a run starts.
+``CAL_RUN_COUNT`` and ``CAL_DONE_MASK`` count and mark every finished
+code-density run, background runs included. The masks are sticky, and a bit set
+in the same clock as the write that clears it stays set.
+
+Code-density runs
+^^^^^^^^^^^^^^^^^
+
+A run of channel ``c`` starts in cycle ``b``, the first cycle in which the
+unit drives ``cal_enable`` of that channel, a few clocks after the START write.
+With ``SOURCE`` set the unit also selects the calibration source of the channel
+from cycle ``b`` (see `Calibration source`_), so ``b`` is the first cycle in
+which the run raises ``cal_select``. Capture reports the hits of the polarity
+``FALLING`` for every sample from ``b`` on (see `Calibration hits`_). A hit of
+sample ``k`` on line ``l`` is counted when all of these hold:
+
+* ``k`` is at least ``b + SETTLE``, and below ``b + LIMIT`` when ``LIMIT``
+  (``CAL_TIME_LIMIT``) is not 0,
+* bit ``c`` of ``cal_select`` equalled ``SOURCE`` in every cycle from
+  ``k - SETTLE`` to ``k``,
+* line ``l`` has counted fewer than ``N`` hits in this run.
+
+Each line is counted on its own, and one hit per line and clock is counted
+exactly, however often a bin repeats. A line stops at ``N`` hits and the run
+ends when all four lines have ``N``. A bin holds up to ``N`` (25 bits).
+
+With ``h_c`` the count of bin ``c`` and ``S_c`` the sum of the bins below ``c``
+on the same line, the table of the line is
+
+    v(c) = (2 * S_c + h_c + 2^(K - 12)) >> (K - 11)
+
+for every code ``c`` from 0 to 191, which is the centre of the bin in LSB
+rounded half up and lies between 0 and 4,096. The window is
+``W = min(H + 1 + G, 192)``, where ``H`` is the highest code with ``h_c`` above 0
+and ``G`` is ``CAL_CONFIG.GUARD``, and the guard of the pair is ``G``. The
+formulas hold for any histogram. A line with no hit gets ``v(c) = 0`` for every
+code and ``W = 192``. A line whose hits all fall in bin ``c0`` gets 0 below
+``c0``, 2,048 at ``c0`` and 4,096 above it. A run ends only when every line has
+``N`` hits, so a line without hits never reaches the table port.
+
+Once the run has ended, the unit writes the channel's inactive version through
+the table port in this order: the 192 entries of line 0 from code 0 up, then
+lines 1, 2 and 3, then the window pairs of lines 0 to 3, and then it swaps the
+channel's version. The write phase begins when no host table or window write is
+waiting and the channel's freed version is no longer in use
+(``TABLE_STATUS``), and it takes one entry per clock. The ``CAL_DONE``
+interrupt is raised with the swap, ``CAL_RUN_COUNT`` is incremented and the
+channel's bit in ``CAL_DONE_MASK`` is set. The histograms are cleared while they
+are read, so the next run can start right after the swap.
+
+Background mode and time limit
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+In background mode the unit calibrates the enabled channels in turn without
+end. The first run takes the first channel at or after ``CHANNEL`` whose
+``CH_CTRL.ENABLE`` is in force, and each later run the next such channel after
+the previous one, counting up and wrapping from the last channel to 0. With a
+single enabled channel every run takes that channel. While no channel is
+enabled the unit waits, with ``BUSY`` set.
+
+A run that has not ended with the hits of sample ``b + LIMIT - 1`` times out:
+its histogram is discarded, the channel's tables are kept, ``CAL_STATUS.TIMEOUT``
+and the channel's bit in ``CAL_TIMEOUT_MASK`` are set and the ``CAL_TIMEOUT``
+interrupt is raised. The histograms are then cleared, which takes 192 clocks, and
+background mode moves on to the next channel. An idle channel therefore never
+holds up the others. Set the limit to a few times ``N`` divided by the
+expected hits per clock.
+
+In background mode a run whose channel is disabled before the run has ended is
+abandoned in the same way, without the timeout flags or interrupt, and the unit
+moves on. A single run (``BACKGROUND`` clear) does not depend on the enable,
+because capture finds calibration hits on a disabled channel as well, so you
+can calibrate a channel before you enable it.
+
+Ending a run
+^^^^^^^^^^^^
+
+ABORT ends background mode and the current run. A run that is still counting is
+discarded as on a time-out, without the timeout flags or interrupt. A run that
+has counted all its hits still writes its tables, swaps and raises ``CAL_DONE``,
+and then the unit stops. An offset run stops, and the channels that had
+completed keep their proposals. ``BUSY`` falls once the unit has stopped.
+
+The calibration soft reset (``SOFT_RESET`` bit 3) stops the unit at once,
+without another table write or swap and without an interrupt, drops its source
+selection and clears the histograms, ``CAL_STATUS`` and ``CAL_LINE_COUNT``. A
+write phase cut short leaves the inactive version partly written, and the active
+version is unchanged. The settings, ``CAL_RUN_COUNT``, the masks and the
+proposed offsets are kept. The reset ends once the histograms are clear. A table
+soft reset rewrites the tables under a calibration write phase, so stop
+calibration first.
+
+Calibration source
+^^^^^^^^^^^^^^^^^^
+
+The calibration source is one asynchronous source fanned out to every channel's
+macro, and ``cal_select`` switches a channel's macro to it. Bit ``c`` of
+``cal_select`` is the OR of ``CAL_SELECT`` bit ``c`` and the unit's own
+selection of channel ``c``. The switch creates transitions on the line that
+belong to no edge, so the tags of a channel near and on the source do not reach
+the stream. Let the capture cycle ``j`` of an edge accepted in sample ``k`` be
+``k``, or ``k + 1`` for the second edge of a sample. Its tag goes to the
+calibration unit only when bit ``c`` of ``cal_select`` was high in any cycle
+from ``j - 5`` to ``j``. Such a tag counts as ACCEPTED (and MISSING) and takes
+part in the per-channel order clamp, but passes no filter. It does not change
+the gate level, the dead time, the divider or FILTERED, and it never reaches
+the analysis lane or the queue. The channel's watermark keeps advancing, so the
+merge is not held up. The unit discards every such tag outside an offset run.
+
+Offset calibration
+^^^^^^^^^^^^^^^^^^
+
+An offset run starts in cycle ``b``, the first cycle in which the unit selects
+the calibration source on every channel. It ends when every participating
+channel has completed, and the selection is dropped. The participating channels
+are those with ``CH_CTRL.ENABLE`` in force in cycle ``b``, except the reference
+channel ``REFERENCE``. At the start ``CAL_OFFSET_MASK`` and every proposal are
+cleared to 0. With no participating channel the run ends at once.
+
+Only tags of the polarity ``CAL_CONFIG.FALLING`` with a capture cycle ``j`` of at
+least ``b + SETTLE``, and below ``b + LIMIT`` when ``LIMIT`` is not 0, are used.
+The raw time of a tag is its time minus its channel's offset. A tag of a
+participating channel with capture cycle ``j`` pairs with the reference tag
+whose capture cycle lies from ``j - 2`` to ``j + 2`` and whose raw time differs
+from its own by at most 2,047 LSB. If two reference tags qualify, the one with
+the earlier capture cycle is taken. A tag that finds no pair is not used. Each
+pair gives the signed difference ``d = t - t_ref`` of the two tag times.
+
+A channel completes with its ``2^M``-th pair, and later pairs are ignored. With
+``D`` the sum of its ``d``, the mean is ``(D + 2^(M - 1)) >> M``, an arithmetic
+shift rounded half up, or ``D`` itself for ``M = 0``. The proposed offset is the
+channel's offset minus the mean, saturated to -32,768 and 32,767. It is stored
+in the channel's ``CAL_PROPOSED`` register and the channel's bit in
+``CAL_OFFSET_MASK`` is set. The run raises ``CAL_DONE`` when it ends, and with
+``AUTO_LOAD`` set it then loads the proposals as LOAD_OFFSETS does. Pairs are
+found on raw times, so the offsets in force do not matter, but the delays of the
+channels must agree with the reference to within half a period. During an offset
+run the calibration source must give edges of the calibrated polarity at least
+four periods apart. Closer edges meet the dead time of capture, which can drop an
+edge on one channel that another channel keeps or takes a sample later, and the
+pairs then carry a bias. A code-density run has no such limit, because
+calibration hits do not pass the dead time.
+
+A run that has not ended with the tags of capture cycle ``b + LIMIT - 1`` times
+out as a code-density run does. The channels that completed keep their
+proposals and mask bits, and the others are marked in ``CAL_TIMEOUT_MASK``. A
+time-out never loads the proposals.
+
+The loaded values sit in the shadow registers until you write ``APPLY``, and
+then follow the `Offset rule`_, so disable each channel you want to change.
+
+Register access during a run
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every calibration register can be read and written during a run, and the unit
+answers each access in the clock after it arrives. A write to the settings
+acts from the next start. While the calibration soft reset runs, accesses wait
+until it has ended. An access to an offset inside the range that is not in the
+table above, or to ``CAL_PROPOSED`` of a channel not built, returns SLVERR.
+
+The unit passes host table writes and swaps on to the channels. During a
+calibration write phase (``CAL_STATUS.WRITING``) a host table or window write
+to any channel waits, with its write response held, until the calibration swap
+has been issued. A host swap of the channel being written is passed on in the
+clock after the calibration swap, so both swaps take effect and the host's swap
+makes the old table active again. Host swaps of other channels pass at once. A
+host write to a channel before its write phase begins lands in the inactive
+version and is overwritten by the calibration.
 
 Measurement
 ~~~~~~~~~~~
 
-.. @measurement@
+The measurement unit has eight contexts. Each context takes the events of up to
+three roles from the analysis bus, pairs them by the rules of its mode on
+corrected time, and accumulates the results of one run. Context ``c`` has its
+registers at ``0x01000 + 0x100 * c``.
+
+Roles and modes
+^^^^^^^^^^^^^^^
+
+A context has three roles: start, stop and ready. Each role selects a channel
+and an edge in its source register (``CTX_START_SOURCE``,
+``CTX_STOP_SOURCE``, ``CTX_READY_SOURCE``). An event of a role is a tag on the
+analysis bus from the role's channel with the role's edge. One tag can be an
+event of several roles, and of several contexts. ``CTX_MODE`` selects the mode
+and the roles that it uses:
+
+======  ================  =============================  ==========================================
+Value   Mode              Roles                          Result
+======  ================  =============================  ==========================================
+0       INTERVAL          start, stop                    Time from a start to the stop that pairs with it
+1       ARMED_INTERVAL    start, stop, ready             As INTERVAL, with a start counted only once armed
+2       PULSE_WIDTH       start                          Time from a start edge to the next opposite edge
+3       PERIOD            start                          Time between consecutive start events
+4       FREQUENCY         start                          Time of ``M`` consecutive periods
+5       TOTALIZE_LEVEL    start, ready (gate)            Start events while the gate level is open
+6       TOTALIZE_WINDOW   start, ready (trigger)         Start events in a time window after a trigger
+7       reserved          none                           No result
+======  ================  =============================  ==========================================
+
+In PULSE_WIDTH the stop role is the start channel with the opposite edge, and
+``CTX_STOP_SOURCE`` is not used. In TOTALIZE_LEVEL the ready role takes both
+edges of its channel: its selected edge opens the gate and the opposite edge
+closes it. A role that the mode does not use takes no events.
+
+Event order
+^^^^^^^^^^^
+
+A context applies its rules to its events one at a time in order of corrected
+time (the tag time), whatever order the lanes deliver them in. Times are
+compared as in `Time format and records`_. Events with equal times are taken in
+this order:
+
+1. control events of the context: a window end, then a run start or host stop
+   (see below)
+2. stop events
+3. ready events (also gate and trigger events)
+4. start events
+
+Two events of the same role with equal times are taken in bus order (they come
+from one channel, whose lane keeps its order). An edge that is an event of
+several roles is therefore first a stop, then a ready and then a start. In
+particular an edge selected as both start and stop first ends the interval that
+an earlier start began, then begins the next one.
+
+The context holds every event until ``bus_horizon`` has passed its time (see
+`Analysis bus`_) and only then decides, so the order above is exact for any
+arrival order that the bus allows.
+
+Pairing rules
+^^^^^^^^^^^^^
+
+Each mode keeps a little state between events. The state is cleared at the
+start of every run. ``D`` below is the raw result: a 58-bit difference taken
+modulo 2^58 as an unsigned number, or a count. Because events are taken in time
+order, a difference is the true distance for events less than 2^57 LSB apart.
+
+INTERVAL
+   A start event records its time as the pending start and replaces any pending
+   start, so a second start before a stop restarts the interval. A stop event
+   with a pending start gives ``D = stop - start`` and clears the pending start.
+   A stop event without a pending start is ignored. A start and a stop with equal
+   times on different channels therefore give no result from each other, and a
+   stop at the same time as a start pairs with the earlier pending start.
+
+ARMED_INTERVAL
+   The context is disarmed, armed or started. A ready event arms a disarmed
+   context and is ignored otherwise, so several readies arm once. A start event
+   is ignored while disarmed. While armed or started it records its time as the
+   pending start (replacing an earlier one) and the context is started. A stop
+   event while started gives ``D = stop - start`` and disarms the context. Stops
+   while disarmed or armed are ignored. After each result a new ready is needed.
+   By the event order a start at the same time as the ready that arms counts,
+   and a stop at the same time as that ready does not.
+
+PULSE_WIDTH
+   As INTERVAL, with the stop role on the start channel and the opposite edge.
+   With a rising start edge it measures the high time of the input.
+
+PERIOD
+   Each start event gives ``D = t - t_prev`` where ``t_prev`` is the time of the
+   previous start event of the run. The first start event of a run only records
+   its time.
+
+FREQUENCY
+   The first start event of a run opens a group at its time ``t_0``. Every later
+   start event adds one period to the group. The ``M``-th one, at time ``t``,
+   gives ``D = t - t_0`` and opens the next group at ``t``. ``M`` is
+   ``CTX_PERIODS`` (a value of 0 is taken as 1), and you divide ``M`` by the mean
+   result to get the frequency. With ``M = 1`` the mode equals PERIOD.
+
+TOTALIZE_LEVEL
+   The gate is closed at the start of a run. An opening edge of the ready
+   channel opens a closed gate and sets the count to 0, and is ignored while the
+   gate is open. A closing edge closes an open gate and gives ``D = count``, and
+   is ignored while the gate is closed. A start event while the gate is open adds
+   one to the count. By the event order a start at the time of the opening edge
+   is counted and one at the time of the closing edge is not. The first gate of a
+   run opens only at an opening edge inside the run, even if the gate channel's
+   level is already open.
+
+TOTALIZE_WINDOW
+   A trigger (ready event) while the window is closed opens it at its time
+   ``t_0`` and sets the count to 0. Triggers while the window is open are
+   ignored. The window closes with a control event at ``t_0 + W``, where ``W`` is
+   ``CTX_WINDOW`` in LSB (a value of 0 is taken as 1), and gives ``D = count``.
+   A start event while the window is open adds one to the count, so the window
+   counts start events with ``t_0 <= t < t_0 + W``. A trigger at exactly
+   ``t_0 + W`` opens the next window.
+
+The count of a gate or window saturates at 2^48 - 1.
+
+Results
+^^^^^^^
+
+A raw result becomes the result
+
+    r = D - OFFSET
+
+where ``OFFSET`` is the signed 48-bit value of ``CTX_OFFSET_LO`` and
+``CTX_OFFSET_HI`` (use it to remove a known cable or path delay, or leave it at
+0). A result is accepted when ``-2^47 <= r <= 2^47 - 1``, so every accepted
+result is a signed 48-bit value. A result outside that range is not
+accumulated, does not count towards ``N``, and is counted in
+``CTX_OVERRANGE``. The mode's state changes as if it had been accepted (an
+interval stop still clears its pending start).
+
+Runs and accumulation
+^^^^^^^^^^^^^^^^^^^^^
+
+A run accumulates the accepted results exactly: their number ``count``, their
+sum (72 bits, signed), the sum of their squares (120 bits, unsigned), and their
+minimum and maximum. A run ends at ``N`` accepted results, where ``N`` is
+``CTX_COUNT_LIMIT`` (1 to 2^24; a value of 0 or above 2^24 is taken as 2^24),
+or when you stop it. With at most 2^24 results of magnitude at most 2^47 the
+sum lies within -2^71 and 2^71 - 2^24 and the sum of squares is at most 2^118, so
+neither can exceed its width and nothing is ever rounded or saturated.
+
+A write of 1 to ``CTX_CONTROL.START`` starts a run when the context is not
+running. The context copies its mode, sources, ``N``, ``M``, ``W`` and
+``OFFSET`` at that moment, so writes to them during a run take effect at the
+next start. The run begins with a control event at its start time, which the
+context sets 21 clocks (21 * 4096 LSB) past the horizon it has reached when the
+write takes effect, so that every event of the run arrives after the write. The
+start time is recorded in ``SNAP_START``. The run takes exactly the events at or
+after its start time. By the event order an event at the start time itself
+belongs to the run. A ``START`` while a run is in progress is ignored.
+
+The run ends at the event that gives its ``N``-th accepted result, and that
+event's time is recorded as the run's end time. A write of 1 to
+``CTX_CONTROL.STOP`` while the run is in progress ends it with a control event
+at the horizon that the context has reached when the write takes effect (a
+``bus_horizon`` value of a few clocks before), and that time is the end time. A
+window that ends at the end time itself still gives its result. A run stopped by
+you keeps every result accepted from events before its end time (an event at the
+end time itself is not in the run). These are the first ``count`` results of the
+run. The run then discards its pending state (a pending start, an open gate or
+window, a partial frequency group). A stop written before the run's start time
+has passed ends the run at its start time, with no result. ``STOP`` when no run
+is in progress is ignored.
+
+A channel that is disabled in mid-run, or emptied by a channel soft reset,
+only stops delivering events. The run goes on with the events it has, keeps
+any pending start, and ends at ``N`` results or when you stop it.
+
+Snapshot
+^^^^^^^^
+
+When a run ends, the context copies its count, sums, minimum, maximum, start and
+end times and status into the snapshot registers, sets ``CTX_STATUS.DONE``,
+clears ``CTX_STATUS.RUNNING`` and raises the ``MEASURE`` interrupt. This
+happens within 32 clocks of the end event passing the horizon. A run that
+reaches ``N`` while your stop is still waiting for the horizon ends by the
+limit, and the stop is dropped. The snapshot registers change only at the end of a run, so
+you read a consistent snapshot by waiting for ``DONE`` (or the interrupt),
+reading the snapshot registers in any order, and only then starting the next
+run. ``SNAP_STATUS.SEQUENCE`` counts the snapshots since reset and lets you
+check that no run ended between two reads. A run without an accepted result has
+count and sums of 0, minimum ``2^47 - 1`` and maximum ``-2^47``.
+
+Throughput and loss
+^^^^^^^^^^^^^^^^^^^
+
+Every context takes every event of its roles at the full input rate of their
+channels, and its accumulator takes one result per clock, so a result is never
+refused. Each context handles one event per clock in time order. A role other
+than the TOTALIZE_LEVEL gate carries one edge polarity of one channel, at most
+one event every three clocks on average, and the gate carries at most two
+every three. The roles of one mode therefore bring at most one event per clock
+on average. Each role holds up to 16 events waiting for the horizon, which
+covers bursts at the capture limit on every role at once.
+
+An event that arrives at a full role buffer is dropped. While the context is
+running it is counted in ``CTX_LOST``, and ``CTX_STATUS.LOST`` is set for the
+run. This does not happen within the capture limits above.
+
+Soft reset and counter load
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The analysis soft reset stops every run without a snapshot, empties the role
+buffers, and clears the mode state, the accumulators, the snapshots, the status
+and the counters of every context. The configuration registers (mode, sources,
+``N``, ``M``, ``W`` and ``OFFSET``) are kept. It takes at most 32 clocks, and
+register accesses to the unit wait until it has finished. After a coarse
+counter load the horizon jumps, so a run that spans a load has no meaning:
+apply the analysis soft reset after a load.
+
+Registers
+^^^^^^^^^
+
+The unit answers every register access within 8 clocks (outside a soft reset).
+Reads and writes of offsets not listed below return SLVERR. Writes to
+read-only registers are ignored with OKAY. The snapshot registers and
+``CTX_STATUS`` are cleared by ``rst_n`` and the analysis soft reset.
+Configuration registers are cleared by ``rst_n`` only.
+
+==========  ======================  ======  ======  ==========================================================
+Offset      Name                    Access  Reset   Fields
+==========  ======================  ======  ======  ==========================================================
+0x00        CTX_CONTROL             WO      \-      0 START, 1 STOP
+0x04        CTX_MODE                RW      0       2:0 mode
+0x08        CTX_START_SOURCE        RW      0       3:0 channel, 8 edge (0 rising, 1 falling)
+0x0C        CTX_STOP_SOURCE         RW      0       As above
+0x10        CTX_READY_SOURCE        RW      0       As above (opening edge of a gate, edge of a trigger)
+0x14        CTX_COUNT_LIMIT         RW      0       24:0 ``N``
+0x18        CTX_PERIODS             RW      0       23:0 ``M``
+0x1C        CTX_WINDOW_LO           RW      0       ``W`` bits 31:0
+0x20        CTX_WINDOW_HI           RW      0       15:0 ``W`` bits 47:32
+0x24        CTX_OFFSET_LO           RW      0       ``OFFSET`` bits 31:0
+0x28        CTX_OFFSET_HI           RW      0       15:0 ``OFFSET`` bits 47:32 (read back sign-extended)
+0x30        CTX_STATUS              RO      0       0 RUNNING, 1 DONE, 2 LIMIT, 3 HOST, 4 LOST, 5 OVERRANGE
+0x34        CTX_LIVE_COUNT          RO      0       24:0 accepted results of the run so far
+0x38        CTX_LOST                RO      0       Events dropped at a full role buffer in the run, saturating
+0x3C        CTX_OVERRANGE           RO      0       Results out of range in the run, saturating
+0x40        SNAP_STATUS             RO      0       2 LIMIT, 3 HOST, 4 LOST, 5 OVERRANGE, 31:16 SEQUENCE
+0x44        SNAP_COUNT              RO      0       24:0 count
+0x48        SNAP_SUM_0              RO      0       Sum bits 31:0
+0x4C        SNAP_SUM_1              RO      0       Sum bits 63:32
+0x50        SNAP_SUM_2              RO      0       Sum bits 71:64, sign-extended to 32 bits
+0x54        SNAP_SQUARES_0          RO      0       Sum of squares bits 31:0
+0x58        SNAP_SQUARES_1          RO      0       Bits 63:32
+0x5C        SNAP_SQUARES_2          RO      0       Bits 95:64
+0x60        SNAP_SQUARES_3          RO      0       23:0 bits 119:96
+0x64        SNAP_MIN_LO             RO      0       Minimum bits 31:0
+0x68        SNAP_MIN_HI             RO      0       Minimum bits 47:32, sign-extended to 32 bits
+0x6C        SNAP_MAX_LO             RO      0       Maximum bits 31:0
+0x70        SNAP_MAX_HI             RO      0       Maximum bits 47:32, sign-extended to 32 bits
+0x74        SNAP_START_LO           RO      0       Start time bits 31:0
+0x78        SNAP_START_HI           RO      0       25:0 start time bits 57:32
+0x7C        SNAP_END_LO             RO      0       End time bits 31:0
+0x80        SNAP_END_HI             RO      0       25:0 end time bits 57:32
+0x84        SNAP_LOST               RO      0       ``CTX_LOST`` at the end of the run
+0x88        SNAP_OVERRANGE          RO      0       ``CTX_OVERRANGE`` at the end of the run
+==========  ======================  ======  ======  ==========================================================
+
+``CTX_STATUS.RUNNING`` is set from the ``START`` write until the snapshot is
+taken. ``DONE`` is set with the snapshot and cleared by the next ``START``.
+``LIMIT`` and ``HOST`` tell how the last run ended. ``LOST`` and ``OVERRANGE``
+are set when ``CTX_LOST`` or ``CTX_OVERRANGE`` is not 0. ``START`` clears
+``CTX_LIVE_COUNT``, ``CTX_LOST``, ``CTX_OVERRANGE`` and the status bits other
+than ``RUNNING``. A ``CTX_CONTROL`` write with both bits set is a ``START``
+when no run is in progress and a ``STOP`` otherwise.
 
 Histograms and coincidences
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. @histogram@
+The histogram and coincidence unit (``hl_hst``) has ``HST_BANKS`` histogram
+banks of ``BINS`` = 16,384 bins of 32 bits and sixteen coincidence counters,
+and it reads the analysis bus. The build with ``HAS_HST = 0`` leaves the unit
+out, and its register and bin ranges then return SLVERR.
+
+The unit relies on the two horizon guarantees of the analysis bus, on
+``bus_horizon`` advancing by 4096 every clock, and on the times of each lane
+never decreasing (a channel's tags are in time order and its lane delay is
+constant while it is enabled). It decides an event only once ``bus_horizon``
+has passed the event's time, so its results do not depend on the order in
+which the lanes deliver events. Times are compared as in `Time format and
+records`_.
+
+Run intervals
+^^^^^^^^^^^^^
+
+Each bank and the set of coincidence counters have their own run interval. A
+register write that sets ``RUN`` opens the interval at ``OPEN``, which is
+``bus_horizon`` in the clock of the request on the unit register port plus
+32,768 (eight clocks of 4096 LSB, at least ``HL_BUS_SETTLE``). For a request
+that waits for the analysis soft reset, the clock of the request is the last
+clock of the wait. A write that clears ``RUN`` closes the interval at
+``CLOSE``, found the same way from the clock of that request. Because of the
+added clocks, every event of the interval reaches the bus after the request
+that opened it. The interval takes exactly the events with
+``OPEN <= time < CLOSE`` and ignores every other event. ``OPEN`` and ``CLOSE``
+can be read back. After the close the unit finishes the events of the
+interval, and ``BUSY`` stays set until it has.
+
+Histogram banks
+^^^^^^^^^^^^^^^
+
+A bank takes the edges of polarity ``START_FALLING`` (0 rising, 1 falling) on
+channel ``START_CHANNEL`` as starts, and the edges of the polarities selected by
+``STOP_RISING`` and ``STOP_FALLING`` on the channels of ``STOP_MASK`` as stops.
+One edge can be both a start and a stop. A ``START_CHANNEL`` of ``CHANNELS``
+or above gives no starts.
+
+A stop is binned against the latest start at or before it, in this order of the
+bank's events:
+
+1. Events are ordered by time.
+2. At equal times a start comes before a stop of another channel, so the stop
+   is binned against it with a difference of 0.
+3. Events of the start channel keep their order on the bus. An edge that is
+   both a start and a stop is a stop first: it is binned against the start
+   before it and then becomes the new start.
+
+A stop with no start before it in the interval is counted in ``NO_START`` and
+not binned. Otherwise, with the start at time ``S`` and the stop at time ``P``,
+the bin is found in three steps:
+
+=======  ==============================  ==========================================
+Step     Value                           Width
+=======  ==============================  ==========================================
+``d``    ``(P - S) mod 2^58``            58 bits, unsigned
+``e``    ``d - OFFSET``                  59 bits, signed, ``OFFSET`` zero-extended
+``q``    ``e >> SHIFT``                  58 bits, unsigned, only when ``e >= 0``
+=======  ==============================  ==========================================
+
+``d`` is the true interval for a start less than 2^58 LSB (about 40 hours)
+before its stop. The stop then ends in exactly one of these results:
+
+==============  ==========================================================
+Result          Condition and effect
+==============  ==========================================================
+UNDERFLOW       ``e < 0``, no bin changes
+OVERFLOW        ``q >= BINS``, no bin changes
+SATURATED       Bin ``q`` holds 2^32 - 1 and keeps that value
+HITS            Otherwise bin ``q`` is incremented
+==============  ==========================================================
+
+Each result has its own counter, so after a run the counters add up to the
+stops of the interval that were not lost or counted in ``NO_START``.
+
+A bank bins one stop per clock, including a run of hits on one bin in every
+clock. It holds stops in a buffer of eight per channel and the events of the
+start channel in a buffer of sixteen, where they wait until the horizon has
+passed them. A stop that finds its buffer full is counted in ``LOST`` and not
+binned. A start that finds its buffer full is dropped, and every later stop
+that is binned against the last kept start before it is counted in ``LOST``
+instead, because it might belong to the dropped start. Such a stop is counted
+in ``LOST`` only, even when it has no start. Bins and counters are exact while
+``LOST`` is 0. Nothing is lost while no channel delivers two
+events within 8192 LSB of each other and the bank's stops, taken in time order,
+are at least 4096 LSB apart. The buffers absorb short bursts beyond that.
+
+Settings and clearing
+^^^^^^^^^^^^^^^^^^^^^
+
+A bank is idle when ``RUN``, ``BUSY`` and ``CLEARING`` are all 0. A write to
+``HB_CTRL`` of an idle bank takes every field, and the settings hold for the
+interval that the same write opens. While ``RUN`` is set, a write to
+``HB_CTRL`` changes only ``RUN``. While the bank is busy or clearing, writes to
+``HB_CTRL`` are ignored, and ``HB_STOP_MASK`` and ``HB_OFFSET`` are written only
+while the bank is idle. Ignored writes answer OKAY.
+
+A write of 1 to ``HB_COMMAND.CLEAR`` of an idle bank starts the clear engine.
+It zeroes the bank's counters, ``OPEN`` and ``CLOSE`` at once, then writes zero
+into two bins per clock, ``BINS / 2`` clocks in all, with ``CLEARING`` set from
+the clock after the request for exactly those clocks. A clear of a bank that is
+not idle is ignored. A clearing bank takes no hits, because a write that sets
+``RUN`` is ignored until the clear has finished. At the end of the clear
+``HISTOGRAM`` is raised. After ``rst_n`` every bank clears its bins the same
+way, with ``CLEARING`` set in the first ``BINS / 2`` clocks after reset (edges
+0 to ``BINS / 2 - 1``), and without raising ``HISTOGRAM``.
+
+The host reads bin ``i`` of bank ``b`` at ``0x40000 + 0x10000 * b + 4 * i``. A
+read of an idle bank returns the bin. A read of a bank that is running, busy or
+clearing returns SLVERR with data 0, and so do every write to the bin range and
+every access to a bank of ``HST_BANKS`` or above or a bin of ``BINS`` or above.
+
+Coincidence counters
+^^^^^^^^^^^^^^^^^^^^
+
+Counter ``c`` takes the edges of the polarities selected by its ``RISING`` and
+``FALLING`` bits on the channels of its ``MASK``. All counters share one window
+``W`` in LSB and one run interval. The rule is applied to the events of the
+interval one at a time in this order: by time, then by channel number, then
+(within one channel) by bus order.
+
+Each counter keeps a used point, which lies before the first event when the
+interval opens. An edge ``e`` of the counter at time ``T`` completes a
+coincidence when every channel of the mask has an edge of the counter after the
+used point, at or before ``e`` in the order, with a time of at least ``T - W``.
+The counter then counts one and moves its used point to ``e``: that edge and
+every earlier edge are used for this counter. In effect each channel of the mask
+contributes its latest unused edge, and all of these lie within ``W`` of each
+other, because none is later than ``T``. A mask with one channel counts every
+edge of the counter, and an empty mask counts nothing. The counters are
+independent, so one edge can be used by several counters.
+
+The counters hold the edges of each channel in a buffer of eight until the
+horizon has passed them. An edge of a channel in any counter's mask that finds
+the buffer full is counted in ``CO_LOST`` and is seen by no counter. Counts are
+exact while ``CO_LOST`` is 0, and nothing is lost while no channel delivers two
+events within 8192 LSB of each other.
+
+Histogram registers
+^^^^^^^^^^^^^^^^^^^
+
+Bank ``b`` has a block of 0x100 bytes at ``0x02000 + 0x100 * b``. The blocks of
+banks ``HST_BANKS`` and above and the unmapped offsets of the range return
+SLVERR.
+
+==========  ===================  ======  ======  ==========================================================
+Offset      Name                 Access  Reset   Fields
+==========  ===================  ======  ======  ==========================================================
+0x00        HB_CTRL              RW      0       0 RUN, 1 START_FALLING, 2 STOP_RISING, 3 STOP_FALLING,
+                                                 7:4 START_CHANNEL, 13:8 SHIFT
+0x04        HB_STOP_MASK         RW      0       CHANNELS-1:0 stop channels
+0x08        HB_OFFSET            RW      0       31:0 unsigned offset in LSB
+0x0C        HB_COMMAND           WO      \-      0 CLEAR
+0x10        HB_STATUS            RO      0       0 RUN, 1 BUSY, 2 CLEARING
+0x18        HB_OPEN_LO/HI        RO      0       ``OPEN``, 58 bits
+0x20        HB_CLOSE_LO/HI       RO      0       ``CLOSE``, 58 bits
+0x28        HB_HITS_LO/HI        RO      0       Stops binned
+0x30        HB_UNDERFLOW_LO/HI   RO      0       Stops with ``e < 0``
+0x38        HB_OVERFLOW_LO/HI    RO      0       Stops with ``q >= BINS``
+0x40        HB_SATURATED_LO/HI   RO      0       Stops on a saturated bin
+0x48        HB_LOST_LO/HI        RO      0       Stops lost
+0x50        HB_NO_START_LO/HI    RO      0       Stops with no start before them
+==========  ===================  ======  ======  ==========================================================
+
+The coincidence registers start at 0x02800.
+
+==================  ===================  ======  ======  ==================================================
+Address             Name                 Access  Reset   Fields
+==================  ===================  ======  ======  ==================================================
+0x02800             CO_CTRL              RW      0       0 RUN
+0x02804             CO_WINDOW            RW      0       15:0 window ``W`` in LSB
+0x02808             CO_COMMAND           WO      \-      0 CLEAR
+0x0280C             CO_STATUS            RO      0       0 RUN, 1 BUSY
+0x02810             CO_OPEN_LO/HI        RO      0       ``OPEN``, 58 bits
+0x02818             CO_CLOSE_LO/HI       RO      0       ``CLOSE``, 58 bits
+0x02820             CO_LOST_LO/HI        RO      0       Edges lost at a full buffer
+0x02880 + 4 * c     CO_MASK              RW      0       CHANNELS-1:0 MASK, 16 RISING, 17 FALLING
+0x02900 + 8 * c     CO_COUNT_LO/HI       RO      0       Coincidences of counter ``c``
+==================  ===================  ======  ======  ==================================================
+
+``CO_WINDOW`` and ``CO_MASK`` are written only while ``RUN`` and ``BUSY`` are
+0, and a write that sets ``RUN`` while ``BUSY`` is set is ignored.
+``CO_COMMAND.CLEAR`` zeroes every coincidence counter, ``CO_LOST``, ``OPEN``
+and ``CLOSE`` at once, and is ignored while ``RUN`` or ``BUSY`` is set.
+
+Counters are 48 bits and start from 0. They are zeroed by ``rst_n``, by the
+analysis soft reset and by the clear commands above. The unit keeps its own
+snapshot register, which follows `Wide counters`_ for every ``_LO``/``_HI`` pair
+of the unit (``OPEN`` and ``CLOSE`` included) and is separate from the snapshot
+register of the global and channel counters. Bin reads do not touch it.
+
+``HISTOGRAM`` (interrupt bit 12) is raised when a bank's clear command has
+finished, and when a bank or the coincidence counters become idle after their
+interval closed. You read the status registers to find out which.
+
+The analysis soft reset closes every interval at once, discards every buffered
+event and every hit in flight, zeroes every counter, ``OPEN``, ``CLOSE``, the
+snapshot register and the bins of every bank, and keeps the other settings.
+``RUN`` reads 0 afterwards. ``reset_busy`` rises in the clock after the
+``soft_reset`` pulse and stays high for ``BINS / 2`` clocks, while the banks
+clear in parallel. A register request that arrives meanwhile is answered after
+the reset. Every other request is answered within ``HL_UNIT_ANSWER_LIMIT``
+clocks. A counter load moves the horizon, so run the analysis soft reset after
+a load before you open another interval.
 
 Wander
 ~~~~~~
 
-.. @wander@
+The wander unit measures the time error (TE) of a tested channel against a
+reference channel once per sampling interval tau0 and keeps the statistics that
+the host needs for TIE, MTIE and TDEV. The quantities follow the definitions in
+the reference document "FPGA-based time counters with a wander measurement mode",
+section V, "Wander measurement": TE is the delay from a reference edge to the
+following tested edge, a TIE sample is the difference of two successive TE
+samples, and MTIE over an observation interval of ``n`` sampling intervals is the
+largest peak-to-peak TE over every such interval. The unit is present when
+``HAS_WND = 1``. In the build with ``HAS_WND = 0`` every access to 0x03000 to
+0x030FF returns SLVERR and ``BUILD_ID`` bit 9 is 0.
+
+Runs and ticks
+^^^^^^^^^^^^^^
+
+A run starts when a write sets ``WND_CTRL.ENABLE`` while it is clear. The unit
+then latches the channel and edge fields of ``WND_CTRL``, tau0 from
+``WND_TAU0`` and the nominal period ``P`` from ``WND_PERIOD``, clears every
+result, and sets the start count
+
+    ``START = (c + 64) mod 2^46``
+
+where ``c`` is the coarse count of the sample on ``tap_data`` two clocks after
+the write reaches the unit (``coarse_count`` two clocks after its
+``unit_request``). ``WND_START`` reads ``START``. Tick ``i`` (from 0)
+is at the corrected time
+
+    ``T_i = ((START + i * tau0) * 4096) mod 2^58``
+
+and window ``i`` is the half-open interval ``[T_i, T_{i+1})``. The 64 clocks of
+lead exceed the lag of ``bus_horizon`` behind the coarse count plus
+``HL_BUS_SETTLE``, so every event that was on the analysis bus before the run
+started is before ``T_0``. A write that clears ``ENABLE`` ends the run. The window
+in progress is dropped without a count, and a sample already handed to the engine
+is finished. A start drops a sample of the previous run that the engine still
+holds, because the start clears every result anyway. Writing ``ENABLE`` while it
+is set does nothing. A counter load moves the ticks
+of a running run, so stop the run before you load the counter.
+
+Time comparisons use the rule of `Time format and records`_: time ``a`` is at or
+after time ``b`` when the 58-bit difference ``a - b`` has its top bit clear.
+
+tau0 is ``WND_TAU0.COUNT`` clocks, or a preset selected by ``WND_TAU0.PRESET``:
+
+======  =============  ============
+PRESET  tau0           Clocks
+======  =============  ============
+0       COUNT          COUNT
+1       1 ms           480,000
+2       2 ms           960,000
+3       5 ms           2,400,000
+4       10 ms          4,800,000
+5       20 ms          9,600,000
+6       1/30 s         16,000,000
+7       COUNT          COUNT
+======  =============  ============
+
+``COUNT`` is 24 bits. A value below the minimum tau0 of 8,192 clocks is
+written as 8,192. The minimum covers the engine's worst case, see
+`Engine timing`_.
+
+TE samples
+^^^^^^^^^^
+
+The reference events are the analysis-bus events of channel
+``WND_CTRL.REFERENCE`` whose polarity (``bus_falling``) equals
+``WND_CTRL.REFERENCE_FALLING``. The tested events are those of channel
+``WND_CTRL.TESTED`` with polarity ``WND_CTRL.TESTED_FALLING``. The two roles may
+name the same channel. For window ``i``:
+
+* ``R_i`` is the earliest reference event time with ``T_i <= t < T_{i+1}``.
+* ``D_i`` is the earliest tested event time with ``R_i <= t < T_{i+1}``. An event
+  that is both the reference and the tested event counts for both.
+
+If both exist, the window gives a valid sample with the raw TE
+``r = D_i - R_i``, an unsigned value below ``tau0 * 4096 < 2^36`` LSB.
+Otherwise the window is missing. A missing window is counted in
+``WND_MISSING`` and is otherwise skipped entirely: it changes no other result,
+no deque and no prefix sum, and the next valid sample follows the previous valid
+sample as if the missing window had not been there. ``k`` numbers the valid
+samples of a run from 0 and ``N`` is their count (``WND_SAMPLES``).
+
+Unwrap
+^^^^^^
+
+The raw TE wraps by one tested period whenever the phase between the two signals
+drifts past a tested edge. The unit removes these steps with ``P`` (32 bits, in
+LSB) and ``H = P >> 1``, and it keeps the unwrapped TE ``x_k`` as a 48-bit two's
+complement value:
+
+* ``x_0 = r_0``.
+* For ``k >= 1``, ``e_k = r_k - r_{k-1}`` (exact, signed). If ``e_k < -H`` then
+  ``P`` is added to ``e_k``, else if ``e_k >= P - H`` then ``P`` is subtracted
+  from it. At most one correction is made.
+  ``x_k = (x_{k-1} + e_k)`` modulo 2^48, read as two's complement.
+
+The corrected step ``e_k`` is TIE sample ``k`` and lies within
+``(-2^36 - 2^32, 2^36 + 2^32)``. With ``P = 0`` the TE is not unwrapped. When the
+tested edges come at the period ``P`` and ``P`` is set to it, every corrected
+step lies in ``[-H, P - H)``. A TE that leaves ``[-2^47, 2^47)`` (71.6 s) wraps,
+and the statistics then no longer describe the signal.
+
+Statistics
+^^^^^^^^^^
+
+For ``n`` in 1, 2, 5, 10, 20, 50, 100, 200, 500 and 1,000 (index ``j`` = 0 to 9
+in ``WND_SELECT``) the unit keeps these results, all exact integers:
+
+===================  ==========  ====================================================
+Result               Width       Value after ``N`` valid samples
+===================  ==========  ====================================================
+``SAMPLES``          40          ``N``
+``MISSING``          40          Missing windows
+``TE``               48 signed   ``x_{N-1}`` (0 while ``N = 0``)
+``TIE_SUM``          64 signed   Sum of ``e_k`` for ``k`` = 1 to ``N - 1``
+``TIE_SQUARES``      128         Sum of ``e_k^2`` for ``k`` = 1 to ``N - 1``
+``MTIE(n)``          48          See below, 0 while ``N <= n``
+``TDEV_COUNT(n)``    40          ``N - 3n + 1`` when ``N >= 3n``, else 0
+``TDEV_SUM(n)``      160         See below
+===================  ==========  ====================================================
+
+``MTIE(n)`` is the largest ``max - min`` of ``x`` over every window of ``n + 1``
+consecutive valid samples ``x_{k-n}`` to ``x_k`` seen in the run, as a 48-bit
+unsigned difference. The unit keeps it exactly with a monotonic maximum deque and
+a monotonic minimum deque per ``n`` over the last ``n + 1`` samples, so the host
+divides nothing and searches nothing.
+
+The TDEV sums use the prefix sums ``X_0 = 0`` and
+``X_{k+1} = (X_k + x_k) mod 2^64``, kept in a 4,096-entry ring. For every ``k``
+from 0 with ``k + 3n <= N``,
+
+    ``d_k = X_{k+3n} - 3 X_{k+2n} + 3 X_{k+n} - X_k``
+
+which equals ``sum(x_{k..k+n-1}) - 2 sum(x_{k+n..k+2n-1}) + sum(x_{k+2n..k+3n-1})``.
+Because ``|x| <= 2^47`` and ``n <= 1000``, ``|d_k| < 2^59`` and the 64-bit
+arithmetic is exact. ``TDEV_SUM(n)`` is the sum of ``d_k^2`` and
+``TDEV_COUNT(n)`` the number of terms. The host computes
+
+    ``TDEV(n * tau0)^2 = TDEV_SUM(n) / (6 * n^2 * TDEV_COUNT(n))``
+
+in LSB squared, and the rms TIE from ``TIE_SUM``, ``TIE_SQUARES`` and ``N - 1``.
+No result wraps within 2^40 valid samples (over 200 days at the minimum
+tau0), which bounds the length of a run.
+
+Engine timing
+^^^^^^^^^^^^^
+
+A window closes when ``bus_horizon`` has passed ``T_{i+1}`` and the last tested
+event before it has been seen, a few tens of clocks after the tick. Its sample
+is then handed to a sequential engine, which updates the ring, the TIE sums and,
+for each ``n`` in turn, both deques, ``MTIE(n)`` and ``TDEV_SUM(n)``, with one
+16 x 16 multiplier and one deque RAM. The engine needs at most ``1,000 + 3 p``
+clocks per sample, where ``p`` is the number of entries that the sample removes
+from the backs of the twenty deques, three clocks each. ``p`` is at most 1,908
+(``n + 2`` per ``n``, because one sample can empty only one deque of a pair), so
+the engine always finishes within 6,724 clocks, inside the minimum tau0 of 8,192
+clocks.
+
+Snapshots
+^^^^^^^^^
+
+Every result register reads a snapshot, never the live results. Write 1 to
+``WND_SNAPSHOT`` to take one: ``WND_STATUS.SNAPSHOT_BUSY`` is set, and at the
+first clock in which the engine holds no sample every result is copied at once,
+``SNAPSHOT_BUSY`` clears and the ``WANDER`` interrupt cause is raised (a one-clock
+pulse on ``irq_event``). A snapshot therefore always holds the results after a
+whole number of windows, ``SAMPLES + MISSING`` of them. It keeps its contents
+until the next snapshot or an analysis soft reset, and a new run does not clear
+it. A snapshot request while one is busy is merged with it. The per-``n``
+registers show the ``n`` selected by ``WND_SELECT``, and you can change the
+selection between reads without taking a new snapshot.
+
+Soft reset and register port
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The analysis soft reset ends the run (``WND_CTRL.ENABLE`` reads 0 afterwards),
+drops the window in progress and the engine's work, and clears the live results,
+the snapshot, ``WND_START`` and ``SNAPSHOT_BUSY``. The other fields of
+``WND_CTRL``, ``WND_TAU0``, ``WND_PERIOD`` and ``WND_SELECT`` are kept. It takes
+4 clocks, and a register access that arrives meanwhile is answered after it.
+Otherwise the unit answers every access within 4 clocks, well inside
+``HL_UNIT_ANSWER_LIMIT``. ``wstrb`` is honoured byte by byte, writes to read-only
+registers are ignored with OKAY, and ``WND_SNAPSHOT`` reads 0. An access to an
+offset beyond 0x74 returns SLVERR.
+
+Wander registers
+^^^^^^^^^^^^^^^^
+
+The registers are at 0x03000 plus the offset. "Snap" marks the snapshot
+registers. A 40-bit or wider value is split into 32-bit words, lowest first, and
+the top word holds the remaining bits with zero (or sign, for signed values)
+above them.
+
+======  =================  ======  ==========  ==================================================
+Offset  Name               Access  Reset       Fields
+======  =================  ======  ==========  ==================================================
+0x00    WND_CTRL           RW      0           0 ENABLE, 7:4 TESTED, 8 TESTED_FALLING,
+                                               15:12 REFERENCE, 16 REFERENCE_FALLING
+0x04    WND_TAU0           RW      0x01075300  23:0 COUNT (at least 8,192), 26:24 PRESET
+0x08    WND_PERIOD         RW      0           31:0 nominal period ``P`` in LSB, 0 off
+0x0C    WND_SNAPSHOT       WO      \-          0: take a snapshot
+0x10    WND_STATUS         RO      0           0 RUNNING, 1 SNAPSHOT_BUSY, 2 ENGINE_BUSY
+0x14    WND_START_LO       RO      0           ``START`` bits 31:0
+0x18    WND_START_HI       RO      0           13:0 ``START`` bits 45:32
+0x1C    WND_SELECT         RW      0           3:0 index ``j`` of ``n`` for the per-``n`` registers
+0x20    WND_SAMPLES_LO/HI  RO      0           Snap, ``SAMPLES`` (40 bits)
+0x28    WND_MISSING_LO/HI  RO      0           Snap, ``MISSING`` (40 bits)
+0x30    WND_TE_LO/HI       RO      0           Snap, ``TE`` (48 bits, signed)
+0x38    WND_TIE_SUM_LO/HI  RO      0           Snap, ``TIE_SUM`` (64 bits, signed)
+0x40    WND_TIE_SQUARES_0  RO      0           Snap, ``TIE_SQUARES`` in four words,
+                                               0x40 to 0x4C
+0x50    WND_N              RO      1           ``n`` of the selected index, 0 for ``j`` above 9
+0x54    WND_MTIE_LO/HI     RO      0           Snap, ``MTIE(n)`` (48 bits)
+0x5C    WND_TDEV_COUNT_LO  RO      0           Snap, ``TDEV_COUNT(n)`` (40 bits), HI at 0x60
+0x64    WND_TDEV_SUM_0     RO      0           Snap, ``TDEV_SUM(n)`` in five words, 0x64 to 0x74
+======  =================  ======  ==========  ==================================================
+
+The per-``n`` registers read 0 when ``WND_SELECT`` is above 9. ``RUNNING`` is
+set from the write that starts a run until the write that ends it or a soft
+reset. ``ENGINE_BUSY`` is set while the engine holds a sample.

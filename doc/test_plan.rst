@@ -34,7 +34,27 @@ mrg        Key order, ties, rollover marker, backpressure, winner          Prior
 dma        Ring layout, bursts, tail, flush and WSTRB, overflow records,   Ring model in the
            moderation, error stop, soft reset, stream rate                 testbench
 reg        Register map against the C header, access types, SLVERR, W1C,   C header and the
-           snapshots, apply, load, table port, soft resets, first access   specification
+           snapshots, apply, load, table port, soft resets, first access,  specification
+           unit register port, unit resets and causes, offset load
+lane       Lane delays over the whole offset range, both horizon bounds    Queue per lane in
+           reached exactly, a disabled lane's offset changed with events   the testbench
+           waiting, flushes and counter loads
+cdt        Tables and windows for K = 14 and K = 24, one bin every clock,  Python model
+           empty and single-hit lines, host writes meeting calibration
+           writes, time-out, idle channel in background mode, offset
+           runs, soft reset in mid-run with an access right after it
+hst        One bin every clock, neighbouring bins, stops and starts out    Python model
+           of time order by the largest bus step, several stops in one
+           clock, out-of-range bins, readout, clear, coincidences, soft
+           reset in mid-traffic, at 256 and 16,384 bins
+msr-bus    Every mode on every context, results near the 48-bit limit,     Python model
+           host stops, long windows and intervals
+msr        Every mode at the normal rate and the capture limit, soft       Model in the
+           reset in mid-run                                                testbench
+msr-acc    Accumulators over 2^24 results of -2^47 and 2^47 - 1            Exact integer sums
+wnd        MTIE, TDEV sums, TIE sums over 4,300 samples with the ring      NumPy model
+           wrapping and every deque growing, emptying and wrapping, at
+           the minimum tau0, missing samples, snapshots, soft reset
 =========  ==============================================================  ==================
 
 Top-level tests
@@ -59,7 +79,33 @@ top-corners    Rollover at a clock-edge hit, sixteen channels at one instant,
                end of traffic, offset apply on a live and an idle channel
 top-resets     ``rst_n`` and each soft reset alone and in mid-traffic, with an
                access in the first clock after each
+top-filters    Dead time, divider and gate filters, host table writes and
+               swaps
+top-cal-live   Calibration from live data, an edge every four clocks at PVT
+               scale 1.5
+top-cal-idle   An idle channel in background calibration times out and the
+               others are still calibrated
+top-analysis   Histograms, coincidences and intervals with offsets across
+               the whole range and two-edge samples, sixteen channels at one
+               instant, every measurement mode on every context, the
+               analysis soft reset in mid-traffic, and a disabled channel's
+               offset changed while fifteen run
+top-wander     Wander at the minimum tau0 with windows missing a tested or a
+               reference edge, and the analysis soft reset in mid-run
+top-accuracy-  Calibration, offset calibration and intervals on the
+short          two-channel build, tables and tags bit for bit
 =============  ============================================================
+
+Longer top-level runs have their own make targets and are not in the list:
+``test-top-cal-reset-075`` and ``test-top-cal-reset-150`` (calibration from
+reset), ``test-top-cal-drift`` (a scale change between background runs),
+``test-top-cal-source`` (the calibration source path and offset run),
+``test-top-cal-swap`` (a swap during a full-rate burst on all sixteen
+channels), ``test-top-histogram`` (the histogram target),
+``test-top-stream-analysis`` (the stream with every analysis unit loaded),
+``test-top-no-hst`` and ``test-top-wander-absent`` (the builds without hl_hst
+and without hl_wnd), and the targets ``test-top-accuracy`` and
+``test-top-stream-analysis-long``.
 
 Proofs
 ------
@@ -73,34 +119,23 @@ formal-merge    Merge output never decreases in time, and every queued record
                 leaves exactly once (4 channels, depth-4 FIFOs, depth 24)
 formal-dma      The stream writer never passes the host tail and keeps record
                 order
+formal-swap     No tag mixes old and new tables: a table write never lands in a
+                version that an edge in the time computation latched (without
+                table soft resets)
+formal-bin      Each histogram bin count equals its hits, with forwarding and
+                saturation (eight bins of two bits)
 ==============  ================================================================
 
 Mutants
 -------
 
-Thirty one-line faults are drawn with ``shuf`` across the units, half in
-control logic, each with an operator from a fixed list (``dv/mutants/draw.py``).
+Thirty one-line faults are drawn with ``shuf`` across the units of the
+time-tag path, half in control logic, each with an operator from a fixed list
+(``dv/mutants/draw.py``). Ten more were drawn the same way, as added rows,
+across the calibration and analysis units (``hl_lane``, ``hl_cdt``,
+``hl_hst``, ``hl_msr`` and ``hl_wnd``).
 The table ``dv/mutants/mutants.tsv`` keeps the old text, the new text and the
 test that must catch each fault. ``make mutants`` applies each fault to a copy
 of the tree and runs its test. A unit's rows run once its own tests pass
 (``dv/mutants/units.txt``). A mutant that does not build or whose line is gone
 is an error, not a kill, and a wall-clock time-out is never a kill.
-
-Cases for units not built yet
------------------------------
-
-These cases go into the tests of the calibration and analysis units when they
-are built.
-
-* Calibration from reset at PVT scales 0.75 and 1.5, and a drift test in which
-  the window-miss counter rises and a background run restores accuracy.
-* Calibration from live data with an edge every four clocks at PVT scale 1.5.
-* A channel without signal during background calibration: its run times out and
-  the other channels are still calibrated.
-* The offset of a disabled channel changed while other channels are live: no
-  edge on a live lane is skipped or repeated.
-* Coincidences, histograms and intervals with offsets that move pairs across
-  clock boundaries and with two-edge samples.
-* A table swap during a full-rate burst, and the proof that no tag mixes old and
-  new tables.
-* A tau0 window with missing tested edges.

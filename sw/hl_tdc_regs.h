@@ -223,15 +223,239 @@
 #define HL_TDC_RECORD_BYTES                8u
 
 /* Calibration registers */
-/* @calibration-registers@ */
+#define HL_TDC_CAL_CTRL                    0x00800u
+#define HL_TDC_CAL_CONFIG                  0x00804u
+#define HL_TDC_CAL_SETTLE                  0x00808u
+#define HL_TDC_CAL_TIME_LIMIT              0x0080Cu
+#define HL_TDC_CAL_OFFSET_CONFIG           0x00810u
+#define HL_TDC_CAL_STATUS                  0x00814u
+#define HL_TDC_CAL_LINE_COUNT(line)        (0x00818u + 4u * (uint32_t)(line))
+#define HL_TDC_CAL_RUN_COUNT               0x00828u
+#define HL_TDC_CAL_DONE_MASK               0x0082Cu
+#define HL_TDC_CAL_TIMEOUT_MASK            0x00830u
+#define HL_TDC_CAL_OFFSET_MASK             0x00834u
+#define HL_TDC_CAL_PROPOSED(channel)       (0x00840u + 4u * (uint32_t)(channel))
+
+#define HL_TDC_CAL_CTRL_START              (1u << 0)
+#define HL_TDC_CAL_CTRL_ABORT              (1u << 1)
+#define HL_TDC_CAL_CTRL_OFFSET_START       (1u << 2)
+#define HL_TDC_CAL_CTRL_LOAD_OFFSETS       (1u << 3)
+#define HL_TDC_CAL_CONFIG_CHANNEL_MASK     0x0000000Fu
+#define HL_TDC_CAL_CONFIG_FALLING          (1u << 4)
+#define HL_TDC_CAL_CONFIG_SOURCE           (1u << 5)
+#define HL_TDC_CAL_CONFIG_BACKGROUND       (1u << 6)
+#define HL_TDC_CAL_CONFIG_K_SHIFT          8
+#define HL_TDC_CAL_CONFIG_K_MASK           (0x1Fu << 8)
+#define HL_TDC_CAL_CONFIG_GUARD_SHIFT      16
+#define HL_TDC_CAL_CONFIG_GUARD_MASK       (0x1Fu << 16)
+#define HL_TDC_CAL_CONFIG_RESET            0x00080E00u
+#define HL_TDC_CAL_SETTLE_RESET            16u
+#define HL_TDC_CAL_OFFSET_REFERENCE_MASK   0x0000000Fu
+#define HL_TDC_CAL_OFFSET_M_SHIFT          8
+#define HL_TDC_CAL_OFFSET_M_MASK           (0x1Fu << 8)
+#define HL_TDC_CAL_OFFSET_AUTO_LOAD        (1u << 16)
+#define HL_TDC_CAL_OFFSET_CONFIG_RESET     0x00000A00u
+#define HL_TDC_CAL_STATUS_BUSY             (1u << 0)
+#define HL_TDC_CAL_STATUS_WRITING          (1u << 1)
+#define HL_TDC_CAL_STATUS_OFFSET           (1u << 2)
+#define HL_TDC_CAL_STATUS_TIMEOUT          (1u << 3)
+#define HL_TDC_CAL_STATUS_CLEARING         (1u << 4)
+#define HL_TDC_CAL_STATUS_LINES_SHIFT      8
+#define HL_TDC_CAL_STATUS_LINES_MASK       (0xFu << 8)
+#define HL_TDC_CAL_STATUS_CHANNEL_SHIFT    16
+#define HL_TDC_CAL_STATUS_CHANNEL_MASK     (0xFu << 16)
+#define HL_TDC_CAL_LINE_COUNT_MASK         0x01FFFFFFu
+#define HL_TDC_CAL_PROPOSED_MASK           0x0000FFFFu
 
 /* Measurement registers */
-/* @measurement-registers@ */
+#define HL_TDC_MSR_CONTEXTS                8u
+#define HL_TDC_MSR(context, offset)  (HL_TDC_MSR_BASE + HL_TDC_MSR_STRIDE * (uint32_t)(context) + (uint32_t)(offset))
+
+#define HL_TDC_CTX_CONTROL                 0x00u
+#define HL_TDC_CTX_MODE                    0x04u
+#define HL_TDC_CTX_START_SOURCE            0x08u
+#define HL_TDC_CTX_STOP_SOURCE             0x0Cu
+#define HL_TDC_CTX_READY_SOURCE            0x10u
+#define HL_TDC_CTX_COUNT_LIMIT             0x14u
+#define HL_TDC_CTX_PERIODS                 0x18u
+#define HL_TDC_CTX_WINDOW_LO               0x1Cu
+#define HL_TDC_CTX_WINDOW_HI               0x20u
+#define HL_TDC_CTX_OFFSET_LO               0x24u
+#define HL_TDC_CTX_OFFSET_HI               0x28u
+#define HL_TDC_CTX_STATUS                  0x30u
+#define HL_TDC_CTX_LIVE_COUNT              0x34u
+#define HL_TDC_CTX_LOST                    0x38u
+#define HL_TDC_CTX_OVERRANGE               0x3Cu
+#define HL_TDC_SNAP_STATUS                 0x40u
+#define HL_TDC_SNAP_COUNT                  0x44u
+#define HL_TDC_SNAP_SUM_0                  0x48u
+#define HL_TDC_SNAP_SUM_1                  0x4Cu
+#define HL_TDC_SNAP_SUM_2                  0x50u
+#define HL_TDC_SNAP_SQUARES_0              0x54u
+#define HL_TDC_SNAP_SQUARES_1              0x58u
+#define HL_TDC_SNAP_SQUARES_2              0x5Cu
+#define HL_TDC_SNAP_SQUARES_3              0x60u
+#define HL_TDC_SNAP_MIN_LO                 0x64u
+#define HL_TDC_SNAP_MIN_HI                 0x68u
+#define HL_TDC_SNAP_MAX_LO                 0x6Cu
+#define HL_TDC_SNAP_MAX_HI                 0x70u
+#define HL_TDC_SNAP_START_LO               0x74u
+#define HL_TDC_SNAP_START_HI               0x78u
+#define HL_TDC_SNAP_END_LO                 0x7Cu
+#define HL_TDC_SNAP_END_HI                 0x80u
+#define HL_TDC_SNAP_LOST                   0x84u
+#define HL_TDC_SNAP_OVERRANGE              0x88u
+
+/* CTX_CONTROL */
+#define HL_TDC_CTX_CONTROL_START           (1u << 0)
+#define HL_TDC_CTX_CONTROL_STOP            (1u << 1)
+
+/* CTX_MODE */
+#define HL_TDC_CTX_MODE_MASK               0x00000007u
+#define HL_TDC_CTX_MODE_INTERVAL           0u
+#define HL_TDC_CTX_MODE_ARMED_INTERVAL     1u
+#define HL_TDC_CTX_MODE_PULSE_WIDTH        2u
+#define HL_TDC_CTX_MODE_PERIOD             3u
+#define HL_TDC_CTX_MODE_FREQUENCY          4u
+#define HL_TDC_CTX_MODE_TOTALIZE_LEVEL     5u
+#define HL_TDC_CTX_MODE_TOTALIZE_WINDOW    6u
+
+/* CTX_START_SOURCE, CTX_STOP_SOURCE and CTX_READY_SOURCE */
+#define HL_TDC_CTX_SOURCE_CHANNEL_SHIFT    0
+#define HL_TDC_CTX_SOURCE_CHANNEL_MASK     0x0000000Fu
+#define HL_TDC_CTX_SOURCE_FALLING          (1u << 8)
+#define HL_TDC_CTX_SOURCE_MASK             0x0000010Fu
+
+/* Limits and wide settings */
+#define HL_TDC_CTX_COUNT_LIMIT_MASK        0x01FFFFFFu
+#define HL_TDC_CTX_COUNT_LIMIT_MAX         (1u << 24)
+#define HL_TDC_CTX_PERIODS_MASK            0x00FFFFFFu
+#define HL_TDC_CTX_WIDE_HI_MASK            0x0000FFFFu
+
+/* CTX_STATUS and SNAP_STATUS */
+#define HL_TDC_CTX_STATUS_RUNNING          (1u << 0)
+#define HL_TDC_CTX_STATUS_DONE             (1u << 1)
+#define HL_TDC_CTX_STATUS_LIMIT            (1u << 2)
+#define HL_TDC_CTX_STATUS_HOST             (1u << 3)
+#define HL_TDC_CTX_STATUS_LOST             (1u << 4)
+#define HL_TDC_CTX_STATUS_OVERRANGE        (1u << 5)
+#define HL_TDC_SNAP_STATUS_SEQUENCE_SHIFT  16
+#define HL_TDC_SNAP_STATUS_SEQUENCE_MASK   0xFFFF0000u
+#define HL_TDC_SNAP_COUNT_MASK             0x01FFFFFFu
+#define HL_TDC_SNAP_SQUARES_3_MASK         0x00FFFFFFu
+#define HL_TDC_SNAP_TIME_HI_MASK           0x03FFFFFFu
 
 /* Histogram and coincidence registers */
-/* @histogram-registers@ */
+#define HL_TDC_HB_BASE(bank)               (0x02000u + 0x100u * (uint32_t)(bank))
+#define HL_TDC_HB_CTRL(bank)               (HL_TDC_HB_BASE(bank) + 0x00u)
+#define HL_TDC_HB_STOP_MASK(bank)          (HL_TDC_HB_BASE(bank) + 0x04u)
+#define HL_TDC_HB_OFFSET(bank)             (HL_TDC_HB_BASE(bank) + 0x08u)
+#define HL_TDC_HB_COMMAND(bank)            (HL_TDC_HB_BASE(bank) + 0x0Cu)
+#define HL_TDC_HB_STATUS(bank)             (HL_TDC_HB_BASE(bank) + 0x10u)
+#define HL_TDC_HB_OPEN_LO(bank)            (HL_TDC_HB_BASE(bank) + 0x18u)
+#define HL_TDC_HB_OPEN_HI(bank)            (HL_TDC_HB_BASE(bank) + 0x1Cu)
+#define HL_TDC_HB_CLOSE_LO(bank)           (HL_TDC_HB_BASE(bank) + 0x20u)
+#define HL_TDC_HB_CLOSE_HI(bank)           (HL_TDC_HB_BASE(bank) + 0x24u)
+#define HL_TDC_HB_HITS_LO(bank)            (HL_TDC_HB_BASE(bank) + 0x28u)
+#define HL_TDC_HB_HITS_HI(bank)            (HL_TDC_HB_BASE(bank) + 0x2Cu)
+#define HL_TDC_HB_UNDERFLOW_LO(bank)       (HL_TDC_HB_BASE(bank) + 0x30u)
+#define HL_TDC_HB_UNDERFLOW_HI(bank)       (HL_TDC_HB_BASE(bank) + 0x34u)
+#define HL_TDC_HB_OVERFLOW_LO(bank)        (HL_TDC_HB_BASE(bank) + 0x38u)
+#define HL_TDC_HB_OVERFLOW_HI(bank)        (HL_TDC_HB_BASE(bank) + 0x3Cu)
+#define HL_TDC_HB_SATURATED_LO(bank)       (HL_TDC_HB_BASE(bank) + 0x40u)
+#define HL_TDC_HB_SATURATED_HI(bank)       (HL_TDC_HB_BASE(bank) + 0x44u)
+#define HL_TDC_HB_LOST_LO(bank)            (HL_TDC_HB_BASE(bank) + 0x48u)
+#define HL_TDC_HB_LOST_HI(bank)            (HL_TDC_HB_BASE(bank) + 0x4Cu)
+#define HL_TDC_HB_NO_START_LO(bank)        (HL_TDC_HB_BASE(bank) + 0x50u)
+#define HL_TDC_HB_NO_START_HI(bank)        (HL_TDC_HB_BASE(bank) + 0x54u)
+#define HL_TDC_HB_BIN(bank, bin)           (0x40000u + 0x10000u * (uint32_t)(bank) + 4u * (uint32_t)(bin))
+#define HL_TDC_HB_BINS                     16384u
+
+#define HL_TDC_HB_CTRL_RUN                 (1u << 0)
+#define HL_TDC_HB_CTRL_START_FALLING       (1u << 1)
+#define HL_TDC_HB_CTRL_STOP_RISING         (1u << 2)
+#define HL_TDC_HB_CTRL_STOP_FALLING        (1u << 3)
+#define HL_TDC_HB_CTRL_START_SHIFT         4
+#define HL_TDC_HB_CTRL_START_MASK          (0xFu << 4)
+#define HL_TDC_HB_CTRL_SHIFT_SHIFT         8
+#define HL_TDC_HB_CTRL_SHIFT_MASK          (0x3Fu << 8)
+#define HL_TDC_HB_CTRL_MASK                0x00003FFFu
+#define HL_TDC_HB_COMMAND_CLEAR            (1u << 0)
+#define HL_TDC_HB_STATUS_RUN               (1u << 0)
+#define HL_TDC_HB_STATUS_BUSY              (1u << 1)
+#define HL_TDC_HB_STATUS_CLEARING          (1u << 2)
+
+#define HL_TDC_CO_CTRL                     0x02800u
+#define HL_TDC_CO_WINDOW                   0x02804u
+#define HL_TDC_CO_COMMAND                  0x02808u
+#define HL_TDC_CO_STATUS                   0x0280Cu
+#define HL_TDC_CO_OPEN_LO                  0x02810u
+#define HL_TDC_CO_OPEN_HI                  0x02814u
+#define HL_TDC_CO_CLOSE_LO                 0x02818u
+#define HL_TDC_CO_CLOSE_HI                 0x0281Cu
+#define HL_TDC_CO_LOST_LO                  0x02820u
+#define HL_TDC_CO_LOST_HI                  0x02824u
+#define HL_TDC_CO_MASK(counter)            (0x02880u + 4u * (uint32_t)(counter))
+#define HL_TDC_CO_COUNT_LO(counter)        (0x02900u + 8u * (uint32_t)(counter))
+#define HL_TDC_CO_COUNT_HI(counter)        (0x02904u + 8u * (uint32_t)(counter))
+#define HL_TDC_CO_COUNTERS                 16u
+
+#define HL_TDC_CO_CTRL_RUN                 (1u << 0)
+#define HL_TDC_CO_WINDOW_MASK              0x0000FFFFu
+#define HL_TDC_CO_COMMAND_CLEAR            (1u << 0)
+#define HL_TDC_CO_STATUS_RUN               (1u << 0)
+#define HL_TDC_CO_STATUS_BUSY              (1u << 1)
+#define HL_TDC_CO_MASK_CHANNELS_MASK       0x0000FFFFu
+#define HL_TDC_CO_MASK_RISING              (1u << 16)
+#define HL_TDC_CO_MASK_FALLING             (1u << 17)
+#define HL_TDC_HST_COUNTER_HI_MASK         0x0000FFFFu
+#define HL_TDC_HST_TIME_HI_MASK            0x03FFFFFFu
+#define HL_TDC_HST_OPEN_LEAD               32768u
 
 /* Wander registers */
-/* @wander-registers@ */
+#define HL_TDC_WND_CTRL                    0x03000u
+#define HL_TDC_WND_TAU0                    0x03004u
+#define HL_TDC_WND_PERIOD                  0x03008u
+#define HL_TDC_WND_SNAPSHOT                0x0300Cu
+#define HL_TDC_WND_STATUS                  0x03010u
+#define HL_TDC_WND_START_LO                0x03014u
+#define HL_TDC_WND_START_HI                0x03018u
+#define HL_TDC_WND_SELECT                  0x0301Cu
+#define HL_TDC_WND_SAMPLES_LO              0x03020u
+#define HL_TDC_WND_SAMPLES_HI              0x03024u
+#define HL_TDC_WND_MISSING_LO              0x03028u
+#define HL_TDC_WND_MISSING_HI              0x0302Cu
+#define HL_TDC_WND_TE_LO                   0x03030u
+#define HL_TDC_WND_TE_HI                   0x03034u
+#define HL_TDC_WND_TIE_SUM_LO              0x03038u
+#define HL_TDC_WND_TIE_SUM_HI              0x0303Cu
+#define HL_TDC_WND_TIE_SQUARES(word)       (0x03040u + 4u * (uint32_t)(word))
+#define HL_TDC_WND_N                       0x03050u
+#define HL_TDC_WND_MTIE_LO                 0x03054u
+#define HL_TDC_WND_MTIE_HI                 0x03058u
+#define HL_TDC_WND_TDEV_COUNT_LO           0x0305Cu
+#define HL_TDC_WND_TDEV_COUNT_HI           0x03060u
+#define HL_TDC_WND_TDEV_SUM(word)          (0x03064u + 4u * (uint32_t)(word))
+
+#define HL_TDC_WND_CTRL_ENABLE             (1u << 0)
+#define HL_TDC_WND_CTRL_TESTED_SHIFT       4
+#define HL_TDC_WND_CTRL_TESTED_FALLING     (1u << 8)
+#define HL_TDC_WND_CTRL_REFERENCE_SHIFT    12
+#define HL_TDC_WND_CTRL_REFERENCE_FALLING  (1u << 16)
+#define HL_TDC_WND_TAU0_COUNT_MASK         0x00FFFFFFu
+#define HL_TDC_WND_TAU0_PRESET_SHIFT       24
+#define HL_TDC_WND_TAU0_MIN                8192u
+#define HL_TDC_WND_PRESET_COUNT            0u
+#define HL_TDC_WND_PRESET_1MS              1u
+#define HL_TDC_WND_PRESET_2MS              2u
+#define HL_TDC_WND_PRESET_5MS              3u
+#define HL_TDC_WND_PRESET_10MS             4u
+#define HL_TDC_WND_PRESET_20MS             5u
+#define HL_TDC_WND_PRESET_30TH             6u
+#define HL_TDC_WND_SNAPSHOT_TAKE           (1u << 0)
+#define HL_TDC_WND_STATUS_RUNNING          (1u << 0)
+#define HL_TDC_WND_STATUS_SNAPSHOT_BUSY    (1u << 1)
+#define HL_TDC_WND_STATUS_ENGINE_BUSY      (1u << 2)
+#define HL_TDC_WND_N_COUNT                 10u
 
 #endif

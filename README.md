@@ -4,20 +4,26 @@ Handloom-TDC is the digital back end of a sixteen-channel time-to-digital
 converter. It takes the sampled taps of one delay-line macro per channel (four
 independent lines of 192 taps), turns every input edge into a 58-bit time tag
 with a 0.51 ps LSB, and writes the tags of all channels as one time-ordered
-stream into a ring in host memory over AXI4. Everything runs on one 480 MHz
-clock.
+stream into a ring in host memory over AXI4. Beside the stream it calibrates
+the delay lines by code density, and it runs measurement contexts, histograms,
+coincidence counters and wander statistics on the tags. Everything runs on one
+480 MHz clock.
 
 ```
             +--------------------------- hl_channel x 16 ---------------------------+
 tap_data -->| hl_cap -----> hl_fin ------------> hl_chq --(queue)--+                |
             | capture,      tables, period       filters,          |                |
             | dead time     choice, offset       counters, loss    |                |
-            +------------------------^---------------------------- | ---------------+
-                                     |                             v
-                          hl_crs ----+---(rollover)---------> hl_mrg ----> hl_dma ----> m_axi_*
-                          coarse count                        17-way      128-bit
-                                                              merge       AXI4 writer
-s_axil_* <--> hl_reg (registers, apply token, interrupts) ----------------------------> irq
+            +-----|------------^-----------------------|---------- | ---------------+
+                  | cal hits   | tables                | lanes     v
+cal_select <-- hl_cdt ---------+         hl_lane <-----+      hl_mrg ----> hl_dma ----> m_axi_*
+               calibration               lane delays          17-way      128-bit
+                                              |               merge       AXI4 writer
+                                              v
+                                 hl_msr, hl_hst, hl_wnd
+                                 measurement, histograms and coincidences, wander
+                          hl_crs: coarse count, rollover
+s_axil_* <--> hl_reg (registers, apply token, interrupts, unit register port) --------> irq
 ```
 
 ## Features
@@ -29,6 +35,10 @@ s_axil_* <--> hl_reg (registers, apply token, interrupts) ----------------------
   46-bit coarse counter with rollover markers.
 - Double-buffered 13-bit tables in register-file macros, reset to a linear
   16 ps table, with host writes and swaps at a sample boundary.
+- Code-density calibration of one channel and polarity at a time, from live
+  data or the calibration source, with 2^14 to 2^24 hits per line, single runs
+  or background runs over every enabled channel, a per-channel time limit, and
+  channel-offset calibration against a reference channel.
 - Signed 16-bit channel offsets, changed only on an idle channel.
 - Per-channel edge select, gating by another channel, dead time and event
   divider, a 1,024-entry queue, and loss reported in the stream.
@@ -36,8 +46,20 @@ s_axil_* <--> hl_reg (registers, apply token, interrupts) ----------------------
   idle channel never stalls it.
 - A 128-bit AXI4 stream writer with 256-byte bursts, 16 bursts in flight, a
   host ring with head and tail, flush, interrupt moderation and error stop.
+- An analysis bus that delays each channel's filtered tags by the whole-clock
+  part of its offset, with a time horizon so the analysis units decide in time
+  order whatever the arrival order.
+- Eight measurement contexts (time interval, armed time interval, pulse width,
+  period, frequency over N periods, totalize by level or window) with exact
+  count, sum and sum of squares over up to 2^24 results.
+- Four histogram banks of 16,384 32-bit bins with start-multistop binning at
+  one hit per clock per bank, and sixteen coincidence counters over channel
+  masks with one window.
+- TE sampling at tau0, TIE sums, exact MTIE and the TDEV sums for n = 1 to
+  1,000 samples over a 4,096-sample ring.
 - An AXI4-Lite register block with shadow registers, an apply token,
-  interrupts and a build ID. The C header is `sw/hl_tdc_regs.h`.
+  interrupts, a build ID and a register port to the calibration and analysis
+  units. The C header is `sw/hl_tdc_regs.h`.
 
 The specification is `doc/interface.rst`. The designers' view is
 `doc/microarchitecture.rst`, the review of the plan `doc/design_review.rst` and
@@ -51,58 +73,113 @@ The test command is
 make check
 ```
 
-It runs `make lint test elab`, then the proofs (`make formal`) and the mutants
+It runs three groups side by side: the top-level tests, the unit tests, and
+`make lint elab` followed by the proofs (`make formal`) and the mutants
 (`make mutants`). `lint` runs Verilator `-Wall` and slang on each shipped build,
-with the waivers and their reasons in `rtl/lint_waivers.vlt`. `test` runs every
-test in `dv/testlist.txt`, and every RTL test runs under the simulator and under Verilator.
-`elab` reads the whole design in synthesis and refuses latches, combinational
-loops and undriven or multiply driven nets. `make synth` synthesizes the
-sixteen-channel build for the ASAP7 slow corner at 480 MHz (see
+with the waivers and their reasons in `rtl/lint_waivers.vlt`. The tests are
+listed in `dv/testlist.txt`, and every RTL test in it runs under the simulator
+and under Verilator. `elab` reads the whole design in synthesis and refuses
+latches, combinational loops and undriven or multiply driven nets. `make synth`
+synthesizes the sixteen-channel build for the ASAP7 slow corner at 480 MHz (see
 `syn/README.rst`). The tools, their versions and the step each one runs are
-listed in `tools/README.rst`. A full `make check` takes about 25 minutes on
-eight cores, most of it the Verilator build of the sixteen-channel top.
+listed in `tools/README.rst`.
+
+Some runs are kept out of `make check` for their run time. Each has its own
+make target:
+
+| Target | What it runs |
+|---|---|
+| `make test-top-stream-long` | The stream target, 2^20 tags |
+| `make test-top-accuracy` | The interval accuracy target on the two-channel build, simulator only |
+| `make test-top-histogram` | The histogram intake target |
+| `make test-top-stream-analysis-long` | The stream target with every analysis unit loaded, 2^20 tags |
+| `make test-top-cal-reset-075`, `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap` | Further top-level calibration tests |
+| `make test-top-stream-analysis`, `test-top-no-hst`, `test-top-wander-absent` | Stream with analysis load at 2^16 tags, and the builds without hl_hst and without hl_wnd |
+| `make test-cdt-long` | The K = 24 calibration unit run under the simulator |
 
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Stream rate, 2^20 tags, write latency 100 to 400 clocks | 1.0000 tags per clock, no loss, no overflow record | 1 tag per clock | `make test-top-stream-long` |
-| Stream rate, 2^16 tags | 0.9997 tags per clock, no loss | 1 tag per clock | `make test-top-stream` |
+| Stream rate, 2^20 tags, write latency 100 to 400 clocks, no analysis load | 1.0000 tags per clock, no loss, no overflow record | 1 tag per clock | `make test-top-stream-long` (before the analysis units were added) |
+| Stream rate, 2^16 tags, all sixteen channels at one edge every four clocks into the histograms, coincidence counters and eight contexts | 0.9998 tags per clock, no loss, no overflow record | 1 tag per clock over 2^20 tags | `make test-top-stream-analysis-sim` |
+| Interval accuracy, 2^18-hit calibration, offset calibration, 20,000 intervals of 10 ns to 1 us, PVT scale 0.75 | sigma 3.155 ps, mean +0.019 ps | sigma at most 6 ps, mean at most 1 ps | `make test-top-accuracy` |
+| The same at PVT scale 1.0 | sigma 4.034 ps, mean -0.281 ps | as above | `make test-top-accuracy` |
+| The same at PVT scale 1.5 | sigma 5.448 ps, mean +0.201 ps | as above | `make test-top-accuracy` |
+| Histogram intake, four banks, one bank in a single bin | 4.000 hits per clock (20,480 stops per bank in 20,482 clocks), every bin equal to the model | 4 hits per clock | `make test-top-histogram-sim` |
 | Ring held full for 10,000 clocks at one tag per clock | every loss reported with its exact count, order kept | | `make test-top-corners` |
-| Sixteen-channel build, slow corner | 113,800 um2, 446,277 cells, 194 macros, worst slack +58 ps (about +117 ps by the layout estimate) | 480 MHz | `make synth` |
-| Simulator speed, sixteen-channel top | 5,500 to 16,700 clocks per second under the simulator, 2,100 to 2,460 under Verilator | | `make test-top-stream` |
-| Mutants | 29 of 30 killed, 1 waived as equivalent | | `make mutants` |
+| Sixteen-channel build, slow corner | 293,400 um2, 1,070,700 cells, 522 macros, worst slack -129 ps in the coincidence window compare of hl_hst (see the known issues) | 480 MHz | `make synth` |
+| Mutants | 39 of 40 killed or waived: 37 killed, 2 waived as equivalent, and one hl_msr mutant survives (see the known issues) | | `make mutants` |
 
 The proofs in `make formal` pass: capture output order (unbounded), coarse
 assignment (unbounded), merge order and exactly-once delivery (unbounded, see
-the known issues for its time window), and the stream writer's tail rule
-(unbounded at reduced size) and record order (bounded, depth 18).
+the known issues for its time window), the stream writer's tail rule
+(unbounded at reduced size) and record order (bounded, depth 18), the table
+swap rule (unbounded, without table soft resets) and the histogram bin counts
+with forwarding (unbounded, eight bins of two bits).
 
 ## Known issues
 
-- The calibration unit (hl_cdt), the measurement contexts (hl_msr), the
-  histogram and coincidence unit (hl_hst) and the wander unit (hl_wnd) are not
-  built. Their register ranges return SLVERR, and `HAS_HST` and `HAS_WND` only
-  change the build ID. The interval accuracy target and the histogram intake
-  target are therefore not measured.
-- The analysis bus lane delays are not built. The lanes leave the channel
-  filters undelayed.
+- The full build misses 480 MHz in synthesis by 129 ps (`make synth`, with
+  synthesis aimed at 95% of the period), in the coincidence window compare of
+  hl_hst (`u_coinc.check_last_reg`, a three-operand subtract against a window
+  register with a wide fan-out) and in the lost counter of each histogram bank.
+  hl_hst met the clock when synthesized alone. The multiplier stage of hl_msr
+  failed by 136 ps in the first full-build run and was split into two stages;
+  the lost counter was given a register stage. The coincidence compare has not
+  been changed yet. No layout has been run.
+- The stream target with analysis load is measured at 2^16 tags only
+  (`make test-top-stream-analysis-sim`, 0.9998 tags per clock). The 2^20-tag
+  run (`make test-top-stream-analysis-long`) was started and stopped at about
+  98,000 of 2.2 million clocks, so the target is not shown yet.
+- The interval accuracy target was run at PVT scales 0.75, 1.0 and 1.5 only.
+  The run at a scale drawn at random in that range was not made.
+- The longer top-level tests outside `make check` (`test-top-cal-reset-075`,
+  `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`,
+  `test-top-cal-swap`, `test-top-histogram`, `test-top-stream-analysis` and
+  `test-top-no-hst`) have passed under the simulator only. Their Verilator
+  halves have not been run. `test-top-wander-absent` has passed under both.
+- The hl_msr mutant M36 survives. It clears the window's near flag when the
+  window closes, and every read of that flag is gated by the window being open,
+  so the mutant is equivalent by this argument, but it was not proved, and two
+  waivers (M22 and M33) are already used. The hl_msr mutants therefore do not
+  run in `make mutants` yet.
+- A table soft reset with edges still in a channel pipeline can give those
+  edges entries of either table. The specification tells you to set the channel
+  bit in the same write. The swap proof assumes no table soft reset.
+- A table soft reset during a calibration write phase leaves a mixed table. The
+  specification tells you to stop calibration first; the hardware does not
+  prevent it.
+- An offset calibration run needs calibration-source edges of the calibrated
+  polarity at least four periods apart, as the specification states. A faster
+  source biases the proposals (about +22 ps of mean interval error was seen
+  with a source toggling every 0.5 to 1 period).
+- hl_hst compares buffered times on their low 24 bits, which is exact while
+  every event leaves its buffer within a bounded time. That bound is argued,
+  not proven. Pairing and the coincidence step order are checked in simulation
+  only, and bins are exact only while the bank's LOST counter is 0. Saturated
+  bins are covered by the bin proof only, since 2^32 hits are out of reach in
+  simulation.
+- A measurement run starts about 21 clocks after its START write, at a time the
+  host reads back in the snapshot, and a host stop ends at the horizon the
+  context has reached, a few clocks behind the bus.
+- After a counter load the analysis units must be cleared with the analysis
+  soft reset, and a wander run must be stopped first. The units do not detect a
+  load themselves.
 - Coverage (`make coverage`, 90% of lines and branches) and place and route
   (`make pnr`) are not set up yet and have not been run.
-- The full build meets 480 MHz with 58 ps of slack before layout. No layout
-  has been run, and the merge tree holds the worst paths.
 - The merge proof takes times from two fixed bases plus a 6-bit offset, one
   base just below the wrap. Other times are covered by simulation only. The
   stream writer's order proof is bounded at depth 18, three steps short of the
   first wrapped ring write, and its tail proof runs at a reduced ring size.
 - The key-order property of the two edges of one sample is checked in
   simulation only. Its proof did not finish.
-- The top-level tests do not drive the dead time, divider, gate, table writes
-  and swaps or the calibration source. Those are covered by the unit tests only.
 - The top-level checker works out merge order, loss accounting and ring layout
   itself instead of calling the reference model's stream module, so those rules
   exist twice in the testbench code. There are also two AXI4 write memory
-  models, one for the stream writer's unit test and one for the top level.
+  models, one for the stream writer's unit test and one for the top level. The
+  calibration tests use their own checker, because the top-level checker
+  predicts tags from the linear table only.
 - Uncalibrated tags read about one tap delay plus the line skew late (12 to
   47 ps at PVT scale 1.0), and on the reset table an edge first seen in a
   sample that could not accept it is accepted from a later sample. Both are
@@ -110,5 +187,4 @@ the known issues for its time window), and the stream writer's tail rule
 - Tags still in the channel pipelines at a channel soft reset, and records
   waiting for a burst at a DMA soft reset, are discarded without an overflow
   record.
-- `make check` takes about 25 minutes, over the ten-minute aim for lint, test
-  and elab.
+- `make check` takes @CITIME@ on eight cores, over the ten-minute aim for lint, test and elab.
