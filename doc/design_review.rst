@@ -161,3 +161,48 @@ exist yet. The README's known-issues list names every test that fails.
        ``CAL_TIMEOUT`` and moves on.
      - ``cdt`` (time-out) and ``top-cal-idle`` (an idle channel in background
        mode).
+
+Changes found during design
+---------------------------
+
+These faults in the plan came up while the calibration and analysis units were
+built and verified. Each fix is in the specification. They have not been put
+through a separate review of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 35 25
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The plan bounds the lane skew at two clocks, but the fine-time range of
+       an edge (an average from -0.75 to 2 periods) adds to the offset
+       remainder and the held bit, so tags can arrive out of time order by up
+       to 15,358 LSB.
+     - high
+     - The analysis bus carries a horizon derived from the count. Consumers
+       keep each event until the horizon has passed its time, which takes at
+       most four clocks.
+     - ``lane`` (both bounds reached exactly), ``hst``, ``msr-bus`` and
+       ``top-analysis``.
+   * - A table soft reset rewrites both versions while edges latched before it
+       are still in the pipeline, so such a tag can mix two tables.
+     - medium
+     - Specified: write the channel bit in the same ``SOFT_RESET`` write to
+       discard those edges. The swap proof assumes no table soft reset.
+     - ``formal-swap`` finds the case when table soft resets are left free.
+       Listed in the README's known issues.
+   * - After a counter load that moves the count back, the per-channel order
+       clamp holds every new tag to the last time before the load.
+     - high
+     - The clamp forgets the last time at an accepted counter load.
+     - ``chq``, ``top-resets`` and ``top-corners`` (checked with the rule).
+   * - An offset calibration run with a calibration source faster than the dead
+       time pairs tags of different source edges, and biases the proposals.
+     - medium
+     - Specified: the source gives edges of the calibrated polarity at least
+       four periods apart during an offset run.
+     - ``top-accuracy-short`` and ``test-top-accuracy``, which use such a
+       source.
