@@ -198,7 +198,8 @@ through a separate review of their own.
        clamp holds every new tag to the last time before the load.
      - high
      - The clamp forgets the last time at an accepted counter load.
-     - ``chq``, ``top-resets`` and ``top-corners`` (checked with the rule).
+     - Not covered by a test yet. The top-level checker applies the rule, but no
+       test loads the counter backwards with tags before and after the load.
    * - An offset calibration run with a calibration source faster than the dead
        time pairs tags of different source edges, and biases the proposals.
      - medium

@@ -163,6 +163,9 @@ with forwarding (unbounded, eight bins of two bits).
 - A measurement run starts about 21 clocks after its START write, at a time the
   host reads back in the snapshot, and a host stop ends at the horizon the
   context has reached, a few clocks behind the bus.
+- The per-channel order clamp now forgets the last time at a counter load, so
+  a load that moves the count back does not hold new tags to an old time. No
+  test loads the counter backwards with tags on both sides yet.
 - After a counter load the analysis units must be cleared with the analysis
   soft reset, and a wander run must be stopped first. The units do not detect a
   load themselves.
