@@ -29,7 +29,7 @@ all: lint test elab
 # Everything CI runs: the top-level tests under each simulator, the unit tests
 # and the static checks with the proofs and mutants run side by side
 check:
-	$(MAKE) --no-print-directory -j 4 --output-sync=line check-top check-top-verilator check-unit check-static
+	$(MAKE) --no-print-directory -j 4 check-top check-top-verilator check-unit check-static
 
 check-top:
 	dv/run_tests.sh dv/testlist.txt top
