@@ -428,6 +428,8 @@ module tb_hl_tdc_smoke #(
 
     // Calibration source select reaches its port
     write(`HL_REG_CAL_SELECT, 32'h1 << (CHANNELS - 1));
+    // Give the calibration unit's output register its clock
+    repeat (2) @(posedge clk);
     check(cal_select == CHANNELS'(1) << (CHANNELS - 1), "cal_select does not follow CAL_SELECT");
 
     repeat (2) @(posedge clk);
