@@ -31,19 +31,21 @@ all: lint test elab
 check:
 	$(MAKE) --no-print-directory -j 4 check-top check-top-verilator check-unit check-static
 
+# Each group starts its own makes without the job server of this one, so the
+# Verilator builds inside the tests keep their own parallel jobs
 check-top:
-	dv/run_tests.sh dv/testlist.txt top
+	MAKEFLAGS= dv/run_tests.sh dv/testlist.txt top
 
 check-top-verilator:
-	dv/run_tests.sh dv/testlist.txt top-verilator
+	MAKEFLAGS= dv/run_tests.sh dv/testlist.txt top-verilator
 
 check-unit:
-	dv/run_tests.sh dv/testlist.txt unit
+	MAKEFLAGS= dv/run_tests.sh dv/testlist.txt unit
 
 check-static:
-	$(MAKE) --no-print-directory lint elab
-	$(MAKE) --no-print-directory -j 4 formal
-	$(MAKE) --no-print-directory mutants
+	MAKEFLAGS= $(MAKE) --no-print-directory lint elab
+	MAKEFLAGS= $(MAKE) --no-print-directory -j 4 formal
+	MAKEFLAGS= $(MAKE) --no-print-directory mutants
 
 # Lint
 LINT_TOP ?= hl_tdc

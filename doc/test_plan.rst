@@ -96,6 +96,10 @@ top-accuracy-  Calibration, offset calibration and intervals on the
 short          two-channel build, tables and tags bit for bit
 =============  ============================================================
 
+The tests above from top-filters on run under the simulator in the list, and
+under Verilator in ``make test-top-verilator-extra``, because the sixteen-channel
+Verilator build with every analysis unit takes about half an hour.
+
 Longer top-level runs have their own make targets and are not in the list:
 ``test-top-cal-reset-075`` and ``test-top-cal-reset-150`` (calibration from
 reset), ``test-top-cal-drift`` (a scale change between background runs),

@@ -69,3 +69,10 @@ test-top-stream-long-sim:
 test-top-stream-long-verilator:
 	@echo "test-top-stream-long: Verilator, seed $(SEED), $(TOP_STREAM_LONG_TAGS) tags"
 	$(call TOP_VERILATE,stream,stream-long,+TARGET=test-top-stream-long-verilator +TAGS=$(TOP_STREAM_LONG_TAGS) +TIMEOUT=4000000)
+
+# Verilator halves of the newer top-level tests, kept out of the test list for
+# the run time of the sixteen-channel Verilator build
+.PHONY: test-top-verilator-extra
+
+test-top-verilator-extra: test-top-wander-verilator test-top-filters-verilator test-top-cal-live-verilator \
+	test-top-cal-idle-verilator test-top-analysis-verilator test-top-accuracy-short-verilator

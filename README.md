@@ -77,8 +77,13 @@ It runs three groups side by side: the top-level tests, the unit tests, and
 `make lint elab` followed by the proofs (`make formal`) and the mutants
 (`make mutants`). `lint` runs Verilator `-Wall` and slang on each shipped build,
 with the waivers and their reasons in `rtl/lint_waivers.vlt`. The tests are
-listed in `dv/testlist.txt`, and every RTL test in it runs under the simulator
-and under Verilator. `elab` reads the whole design in synthesis and refuses
+listed in `dv/testlist.txt`. Every unit test runs under the simulator and under
+Verilator, and so do the top-level tests main, stream, corners and resets. The
+newer top-level tests (wander, filters, cal-live, cal-idle, analysis and
+accuracy-short) run under the simulator in `make check`. Their Verilator halves
+are in `make test-top-verilator-extra`, outside `make check`, because the
+sixteen-channel Verilator build with every analysis unit takes about half an
+hour. `elab` reads the whole design in synthesis and refuses
 latches, combinational loops and undriven or multiply driven nets. `make synth`
 synthesizes the sixteen-channel build for the ASAP7 slow corner at 480 MHz (see
 `syn/README.rst`). The tools, their versions and the step each one runs are
@@ -96,6 +101,7 @@ make target:
 | `make test-top-cal-reset-075`, `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap` | Further top-level calibration tests |
 | `make test-top-stream-analysis`, `test-top-no-hst`, `test-top-wander-absent` | Stream with analysis load at 2^16 tags, and the builds without hl_hst and without hl_wnd |
 | `make test-cdt-long` | The K = 24 calibration unit run under the simulator |
+| `make test-top-verilator-extra` | The Verilator halves of the newer top-level tests in the test list |
 
 ## Measured results
 
@@ -134,6 +140,9 @@ with forwarding (unbounded, eight bins of two bits).
   98,000 of 2.2 million clocks, so the target is not shown yet.
 - The interval accuracy target was run at PVT scales 0.75, 1.0 and 1.5 only.
   The run at a scale drawn at random in that range was not made.
+- The Verilator halves of the newer top-level tests (`make
+  test-top-verilator-extra`) are not in `make check`, for the Verilator build
+  time. They have not been run yet.
 - The longer top-level tests outside `make check` (`test-top-cal-reset-075`,
   `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`,
   `test-top-cal-swap`, `test-top-histogram`, `test-top-stream-analysis` and
