@@ -89,6 +89,11 @@ elab:
 	@echo "elab: $(ELAB_TOP) from $(ELAB_FILES) $(ELAB_PARAMS)"
 	$(call ELAB,$(ELAB_FILES),$(ELAB_TOP),$(ELAB_PARAMS))
 	@echo "elab: passed"
+	@echo "elab: build without histograms"
+	$(call ELAB,rtl/hl_tdc_no_hst.f,hl_tdc,HAS_HST=0)
+	@echo "elab: build without wander analysis"
+	$(call ELAB,rtl/hl_tdc_no_wnd.f,hl_tdc,HAS_WND=0)
+	@echo "elab: every shipped build passed"
 
 # Synthesis of the sixteen-channel build at the slow corner
 SYNTH_TOP ?= hl_tdc
