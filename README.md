@@ -83,7 +83,7 @@ newer top-level tests (wander, filters, cal-live, cal-idle, analysis and
 accuracy-short) run under the simulator in `make check`. Their Verilator halves
 are in `make test-top-verilator-extra`, outside `make check`, because the
 sixteen-channel Verilator build with every analysis unit takes about half an
-hour. `elab` reads the whole design in synthesis and refuses
+hour. `elab` reads each shipped build in synthesis and refuses
 latches, combinational loops and undriven or multiply driven nets. `make synth`
 synthesizes the sixteen-channel build for the ASAP7 slow corner at 480 MHz (see
 `syn/README.rst`). The tools, their versions and the step each one runs are
@@ -114,7 +114,7 @@ make target:
 | The same at PVT scale 1.5 | sigma 5.448 ps, mean +0.201 ps | as above | `make test-top-accuracy` |
 | Histogram intake, four banks, one bank in a single bin | 4.000 hits per clock (20,480 stops per bank in 20,482 clocks), every bin equal to the model | 4 hits per clock | `make test-top-histogram-sim` |
 | Ring held full for 10,000 clocks at one tag per clock | every loss reported with its exact count, order kept | | `make test-top-corners` |
-| Sixteen-channel build, slow corner | 293,400 um2, 1,070,700 cells, 522 macros, worst slack -129 ps in the coincidence window compare of hl_hst (see the known issues) | 480 MHz | `make synth` |
+| Sixteen-channel build, slow corner | 293,400 um2, 1,070,700 cells, 522 macros, worst slack -129 ps in the coincidence window compare of hl_hst (see the known issues), measured before the register stage of the histogram lost counters was added | 480 MHz | `make synth` |
 | Mutants | 39 of 40 killed or waived: 37 killed, 2 waived as equivalent, and one hl_msr mutant survives (see the known issues) | | `make mutants` |
 
 The proofs in `make formal` pass: capture output order (unbounded), coarse
