@@ -54,9 +54,11 @@ exist yet. The README's known-issues list names every test that fails.
      - Linear reset table over the whole line with ``W = 192``, calibration hits
        with the window fully open, a guard of eight codes and a window-miss
        counter.
-     - ``cap`` (window and miss cases), ``top-cal-reset-075`` and
-       ``top-cal-reset-150`` (calibration from reset) and ``top-cal-drift``
-       (scale changed between background runs, the next run follows it).
+     - ``cap`` (window and miss cases), and the make targets
+       ``test-top-cal-reset-075`` and ``test-top-cal-reset-150`` (calibration
+       from reset) and ``test-top-cal-drift`` (scale changed between background
+       runs, the next run follows it), which are not in the list for their run
+       time.
    * - DR5
      - Analysis units that read the lanes in capture order pair a stop with the
        wrong start when offsets or held edges reorder them.
