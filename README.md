@@ -199,4 +199,8 @@ with forwarding (unbounded, eight bins of two bits).
 - Tags still in the channel pipelines at a channel soft reset, and records
   waiting for a burst at a DMA soft reset, are discarded without an overflow
   record.
-- `make check` takes @CITIME@ on eight cores, over the ten-minute aim for lint, test and elab.
+- `make check` is at or over the 45-minute CI limit. A run of it here on eight
+  cores had not finished after 39 minutes, with the proofs and the
+  sixteen-channel Verilator build (about half an hour on its own, most of it
+  one large compile) the longest steps. It is far over the ten-minute aim for
+  lint, test and elab.
