@@ -13,16 +13,12 @@ module fakeregfile_64x64 (
 );
 
   reg [63:0] memory[0:63];
-  integer bit_index;
 
-  // Write the masked bits
+  // Write the masked bits as one word, so that a simulator keeps one
+  // statement per write instead of one per bit
   always @(posedge wclk) begin
     if (wen_in) begin
-      for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
-        if (wmask_in[bit_index]) begin
-          memory[waddr_in][bit_index] <= wdata_in[bit_index];
-        end
-      end
+      memory[waddr_in] <= (memory[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
 
