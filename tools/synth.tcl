@@ -59,6 +59,16 @@ foreach parameter [env_or SYNTH_PARAMS {}] {
 }
 read_rtl -top $top {*}$sources
 
+# Copy the registers that drive many macro pins, so that no copy drives more than 16.
+# Copies of registers without a reset are allowed, because the write port's data
+# and address registers have none and only the reset write enable qualifies them.
+if {[llength [env_or SYNTH_COPIES {}]] > 0} {
+  set_register_policy -unreset free
+}
+foreach pattern [env_or SYNTH_COPIES {}] {
+  set_register_copies -max_fanout 16 $pattern
+}
+
 # Keep register polarity so that equivalence checks can pair registers
 set_design_rules -same_polarity
 

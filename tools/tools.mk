@@ -37,6 +37,7 @@ SYNTH = mkdir -p $(4) && \
 	SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' \
 	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
 	SYNTH_THREADS='$(SYNTH_THREADS)' \
+	SYNTH_COPIES='$(SYNTH_COPIES)' \
 	$(SYN) tools/synth.tcl 2>&1 | tee $(4)/synth.log
 
 SYNTH_THREADS ?= $(shell nproc)
