@@ -16,6 +16,8 @@ MACRO_MODELS := $(foreach cell,$(MACRO_CELLS),dv/models/$(cell).v)
 SYNTH_CELL_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz,$(PLATFORM)/lib/NLDM/asap7sc7p5t_$(group))
 SYNTH_MACRO_LIBS := $(foreach cell,$(MACRO_CELLS),$(PLATFORM)/lib/NLDM/$(cell).lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+# Registers that drive the write pins of a whole bank of RAM macros get copies
+SYNTH_COPIES := *u_rmw.write_*
 
 REQUIRED_TOOLS := verilator slang sby yosys-abc python3 gcc shuf
 
@@ -32,15 +34,19 @@ check:
 	$(MAKE) --no-print-directory -j 4 check-top check-top-verilator check-unit check-static
 
 # Each group starts its own makes without the job server of this one, so the
-# Verilator builds inside the tests keep their own parallel jobs
+# Verilator builds inside the tests keep their own parallel jobs. The test
+# groups run two tests at a time.
+CHECK_TEST_JOBS ?= 2
+
 check-top:
-	MAKEFLAGS= dv/run_tests.sh dv/testlist.txt top
+	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt top
 
 check-top-verilator:
-	MAKEFLAGS= dv/run_tests.sh dv/testlist.txt top-verilator
+	MAKEFLAGS= $(MAKE) --no-print-directory build-top-verilator
+	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator
 
 check-unit:
-	MAKEFLAGS= dv/run_tests.sh dv/testlist.txt unit
+	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt unit
 
 check-static:
 	MAKEFLAGS= $(MAKE) --no-print-directory lint elab
@@ -74,11 +80,28 @@ test:
 	dv/run_tests.sh dv/testlist.txt
 
 # Verilator build of a testbench, for the second simulator and for coverage
-# $(call VERILATOR_RUN,file list,top,build folder[,more options])
-VERILATOR_RUN = verilator --binary --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
+# $(call VERILATOR_BUILD,file list,top,build folder[,more options])
+VERILATOR_BUILD = verilator --binary --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
 	-Wno-fatal -j $(shell nproc) --top-module $(2) -f $(1) -Mdir $(3) -o $(2) $(4) > $(3).build.log 2>&1 \
-	|| { tail -n 40 $(3).build.log; exit 1; }; \
-	$(3)/$(2) +verilator+seed+$(SEED) +verilator+rand+reset+2
+	|| { tail -n 40 $(3).build.log; exit 1; }
+
+# Run a Verilator build with its seed and a random start state
+# $(call VERILATOR_EXEC,build folder,top)
+VERILATOR_EXEC = $(1)/$(2) +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# Build and run in one step
+# $(call VERILATOR_RUN,file list,top,build folder[,more options])
+VERILATOR_RUN = $(call VERILATOR_BUILD,$(1),$(2),$(3),$(4)); $(call VERILATOR_EXEC,$(3),$(2))
+
+# Options for the builds of the whole block. The capture line is built once
+# as its own block for its 64 instances, and the modules stay apart, so the
+# C++ stays small enough to compile in minutes. The testbench's initial block
+# takes every test task inline and becomes one very large function, so its
+# class is compiled without optimization, and without the precompiled header,
+# which is only valid for the optimized flags.
+# $(call VERILATOR_TOP_OPTIONS,top)
+VERILATOR_TOP_OPTIONS = --hierarchical -fno-inline dv/verilator_top.vlt \
+	-MAKEFLAGS '--eval=V$(1)_$(1)__%.o:OPT_FAST=-O0' -MAKEFLAGS '--eval=V$(1)_$(1)__%.o:VK_PCH_I_FAST='
 
 # Elaboration check
 ELAB_TOP ?= hl_tdc

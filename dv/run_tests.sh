@@ -5,68 +5,95 @@ set -uo pipefail
 
 list=${1:-dv/testlist.txt}
 only_kind=${2:-}
+jobs=${TEST_JOBS:-1}
 log_dir=build/tests
+result_dir=$log_dir/results${only_kind:+-$only_kind}
 mkdir -p "$log_dir"
-
-passed=0
-failed=0
-known_failed=0
-failures=()
-known_failures=()
-xpasses=()
+rm -rf "$result_dir"
+mkdir -p "$result_dir"
 
 if [[ ! -r $list ]]; then
   echo "cannot read test list $list" >&2
   exit 1
 fi
+if [[ ! $jobs =~ ^[1-9][0-9]*$ ]]; then
+  echo "TEST_JOBS must be a positive count, not '$jobs'" >&2
+  exit 1
+fi
 
+# Run one test and leave its outcome in the result folder
+run_test() {
+  local name=$1 kind=$2 target=$3 expect=$4
+  local log=$log_dir/$name.log
+  local start=$SECONDS
+  local command status time outcome
+  if [[ $target == */* ]]; then
+    command=("$target")
+  else
+    command=(make --no-print-directory "$target")
+  fi
+  echo "RUN  $name ($kind)"
+  "${command[@]}" < /dev/null > "$log" 2>&1
+  status=$?
+  time=$((SECONDS - start))
+
+  if [[ $status -eq 0 && $expect == pass ]]; then
+    outcome=pass
+    echo "PASS $name (${time} s)"
+  elif [[ $status -eq 0 ]]; then
+    outcome=xpass
+    echo "XPASS $name (${time} s): listed as known-fail"
+  elif [[ $expect == known-fail ]]; then
+    outcome=known-fail
+    echo "KNOWN-FAIL $name (${time} s), log in $log"
+  else
+    outcome=fail
+    { echo "FAIL $name (${time} s), last lines of $log:"; tail -n 20 "$log" | sed 's/^/    /'; } | cat
+  fi
+  echo "$outcome" > "$result_dir/$name"
+}
+
+# Start every test of the list, at most $jobs at a time
+names=()
+malformed=()
 while read -r name kind target expect extra; do
   # Skip comments and blank lines
   [[ -z ${name:-} || $name == \#* ]] && continue
 
   if [[ -z ${target:-} || ( $expect != pass && $expect != known-fail ) || -n ${extra:-} ]]; then
     echo "FAIL $name: malformed line in $list"
-    failed=$((failed + 1))
-    failures+=("$name")
+    malformed+=("$name")
     continue
   fi
 
   # Take only the tests of one kind when asked
   [[ -n $only_kind && $kind != "$only_kind" ]] && continue
 
-  # Run a script by path, anything else as a make target
-  log=$log_dir/$name.log
-  echo "RUN  $name ($kind)"
-  start=$SECONDS
-  if [[ $target == */* ]]; then
-    command=("$target")
-  else
-    command=(make --no-print-directory "$target")
-  fi
-  "${command[@]}" < /dev/null > "$log" 2>&1
-  status=$?
-  time=$((SECONDS - start))
-
-  if [[ $status -eq 0 && $expect == pass ]]; then
-    echo "PASS $name (${time} s)"
-    passed=$((passed + 1))
-  elif [[ $status -eq 0 ]]; then
-    echo "XPASS $name (${time} s): listed as known-fail"
-    passed=$((passed + 1))
-    xpasses+=("$name")
-  elif [[ $expect == known-fail ]]; then
-    echo "KNOWN-FAIL $name (${time} s), log in $log"
-    known_failed=$((known_failed + 1))
-    known_failures+=("$name")
-  else
-    echo "FAIL $name (${time} s), last lines of $log:"
-    tail -n 20 "$log" | sed 's/^/    /'
-    failed=$((failed + 1))
-    failures+=("$name")
-  fi
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
+    wait -n
+  done
+  names+=("$name")
+  run_test "$name" "$kind" "$target" "$expect" &
 done < "$list"
+wait
 
-# Summarize
+# Summarize in list order
+passed=0
+failed=${#malformed[@]}
+known_failed=0
+failures=("${malformed[@]}")
+known_failures=()
+xpasses=()
+for name in "${names[@]}"; do
+  outcome=$(cat "$result_dir/$name" 2> /dev/null || echo missing)
+  case $outcome in
+    pass) passed=$((passed + 1)) ;;
+    xpass) passed=$((passed + 1)); xpasses+=("$name") ;;
+    known-fail) known_failed=$((known_failed + 1)); known_failures+=("$name") ;;
+    *) failed=$((failed + 1)); failures+=("$name") ;;
+  esac
+done
+
 echo
 [[ ${#xpasses[@]} -gt 0 ]] && echo "xpass: ${xpasses[*]}"
 [[ ${#failures[@]} -gt 0 ]] && echo "failed: ${failures[*]}"

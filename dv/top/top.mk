@@ -4,7 +4,6 @@ TOP_TB := dv/top/tb_hl_tdc.f
 TOP_LEVEL_BUILD := $(BUILD)/test/top-level
 TOP_LEVEL_VERILATOR := $(TOP_LEVEL_BUILD)/verilator
 TOP_TESTS := main stream corners resets
-TOP_STREAM_LONG_TAGS := 1048576
 
 .PHONY: test-top test-top-env test-top-delay-line test-top-axi \
 	$(foreach test,$(TOP_TESTS),test-top-$(test) test-top-$(test)-sim test-top-$(test)-verilator) \
@@ -36,9 +35,24 @@ TOP_SIM = mkdir -p $(TOP_LEVEL_BUILD)/$(2)-sim-$(SEED) && \
 		$(call SIM_TWO_STATE,$(SEED),hl_tdc)) && \
 	python3 dv/top/check_top.py --simulator simulator $(TOP_LEVEL_BUILD)/$(2)-sim-$(SEED)
 
-# The Verilator build is shared by the tests, so only the first one compiles it
+# One Verilator build of the sixteen-channel testbench serves every top-level
+# test. It is a file target, so tests that run side by side never rebuild it.
+TOP_VERILATOR_BIN := $(TOP_LEVEL_VERILATOR)/tb_hl_tdc
+TOP_VERILATOR_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh dv/bind/*.sv dv/models/*.v dv/axi/*.sv \
+	dv/top/*.sv dv/top/*.svh dv/top/*.f dv/sim_models.f dv/verilator_top.vlt)
+
+.PHONY: build-top-verilator
+
+build-top-verilator: $(TOP_VERILATOR_BIN)
+
+$(TOP_VERILATOR_BIN): $(TOP_VERILATOR_SOURCES)
+	@echo "build-top-verilator: sixteen channels"
+	rm -f $@
+	mkdir -p $(TOP_LEVEL_BUILD)
+	$(call VERILATOR_BUILD,$(TOP_TB),tb_hl_tdc,$(TOP_LEVEL_VERILATOR),$(call VERILATOR_TOP_OPTIONS,tb_hl_tdc))
+
 TOP_VERILATE = mkdir -p $(TOP_LEVEL_BUILD)/$(2)-verilator-$(SEED) && \
-	$(call VERILATOR_RUN,$(TOP_TB),tb_hl_tdc,$(TOP_LEVEL_VERILATOR)) +TEST=$(1) +SEED=$(SEED) \
+	$(call VERILATOR_EXEC,$(TOP_LEVEL_VERILATOR),tb_hl_tdc) +TEST=$(1) +SEED=$(SEED) \
 		+verilator+error+limit+1000 +OUT=$(TOP_LEVEL_BUILD)/$(2)-verilator-$(SEED) $(3) && \
 	python3 dv/top/check_top.py --simulator Verilator $(TOP_LEVEL_BUILD)/$(2)-verilator-$(SEED)
 
@@ -49,7 +63,7 @@ test-top-$(1)-sim:
 	@echo "test-top-$(1): simulator, seed $(SEED)"
 	$$(call TOP_SIM,$(1),$(1),+TARGET=test-top-$(1)-sim $(2))
 
-test-top-$(1)-verilator:
+test-top-$(1)-verilator: $(TOP_VERILATOR_BIN)
 	@echo "test-top-$(1): Verilator, seed $(SEED)"
 	$$(call TOP_VERILATE,$(1),$(1),+TARGET=test-top-$(1)-verilator $(2))
 endef
@@ -59,20 +73,15 @@ $(eval $(call TOP_TEST_RULES,stream,+TAGS=65536 +TIMEOUT=400000))
 $(eval $(call TOP_TEST_RULES,corners,))
 $(eval $(call TOP_TEST_RULES,resets,))
 
-# The full stream target, kept out of the test list for its run time
+# The analysis and calibration tests, whose files are read before this one,
+# run the same build
+$(foreach test,$(TOP_ANALYSIS_TESTS),test-top-$(test)-verilator) test-top-stream-analysis-long-verilator \
+	$(foreach test,$(CAL_TOP_TESTS),test-top-$(test)-verilator): $(TOP_VERILATOR_BIN)
+
+# The full stream target of the requirements, with all sixteen channels into
+# the analysis units, kept out of the test list for its run time
 test-top-stream-long: test-top-stream-long-sim test-top-stream-long-verilator
 
-test-top-stream-long-sim:
-	@echo "test-top-stream-long: simulator, seed $(SEED), $(TOP_STREAM_LONG_TAGS) tags"
-	$(call TOP_SIM,stream,stream-long,+TARGET=test-top-stream-long-sim +TAGS=$(TOP_STREAM_LONG_TAGS) +TIMEOUT=4000000)
+test-top-stream-long-sim: test-top-stream-analysis-long-sim
 
-test-top-stream-long-verilator:
-	@echo "test-top-stream-long: Verilator, seed $(SEED), $(TOP_STREAM_LONG_TAGS) tags"
-	$(call TOP_VERILATE,stream,stream-long,+TARGET=test-top-stream-long-verilator +TAGS=$(TOP_STREAM_LONG_TAGS) +TIMEOUT=4000000)
-
-# Verilator halves of the newer top-level tests, kept out of the test list for
-# the run time of the sixteen-channel Verilator build
-.PHONY: test-top-verilator-extra
-
-test-top-verilator-extra: test-top-wander-verilator test-top-filters-verilator test-top-cal-live-verilator \
-	test-top-cal-idle-verilator test-top-analysis-verilator test-top-accuracy-short-verilator
+test-top-stream-long-verilator: test-top-stream-analysis-long-verilator

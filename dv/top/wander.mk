@@ -29,7 +29,8 @@ test-top-wander-absent-sim: wander-absent-files
 test-top-wander-absent-verilator: wander-absent-files
 	@echo "test-top-wander-absent: Verilator, $(WANDER_ABSENT_CHANNELS) channels, seed $(SEED)"
 	mkdir -p $(WANDER_ABSENT_BUILD)/verilator-$(SEED)
-	$(call VERILATOR_RUN,$(WANDER_ABSENT_TB),tb_hl_tdc,$(WANDER_ABSENT_BUILD)/verilator,-GCHANNELS=$(WANDER_ABSENT_CHANNELS)) \
+	$(call VERILATOR_RUN,$(WANDER_ABSENT_TB),tb_hl_tdc,$(WANDER_ABSENT_BUILD)/verilator,-GCHANNELS=$(WANDER_ABSENT_CHANNELS) \
+		$(call VERILATOR_TOP_OPTIONS,tb_hl_tdc)) \
 		+TEST=wander-absent +SEED=$(SEED) +verilator+error+limit+1000 +OUT=$(WANDER_ABSENT_BUILD)/verilator-$(SEED) \
 		+TARGET=test-top-wander-absent-verilator
 	python3 dv/top/check_top.py --channels $(WANDER_ABSENT_CHANNELS) --simulator Verilator $(WANDER_ABSENT_BUILD)/verilator-$(SEED)

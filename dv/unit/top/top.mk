@@ -15,9 +15,9 @@ test-top-smoke-random-start:
 	@echo "test-top-smoke: simulator, random start state, seed $(SEED)"
 	$(call SIM_RUN,$(TOP_SMOKE_TB),tb_hl_tdc_smoke,$(SEED),$(call SIM_TWO_STATE,$(SEED),hl_tdc))
 
-# Build the two-channel layout size, because the sixteen-channel C++ takes
-# far longer to compile than the CI budget allows
+# Build the two-channel layout size, to keep the C++ build short
 test-top-smoke-verilator:
 	@echo "test-top-smoke: Verilator, 2 channels, seed $(SEED)"
 	mkdir -p $(TOP_SMOKE_BUILD)
-	$(call VERILATOR_RUN,$(TOP_SMOKE_TB),tb_hl_tdc_smoke,$(TOP_SMOKE_BUILD)/verilator,--assert -GCHANNELS=2)
+	$(call VERILATOR_RUN,$(TOP_SMOKE_TB),tb_hl_tdc_smoke,$(TOP_SMOKE_BUILD)/verilator,--assert -GCHANNELS=2 \
+		$(call VERILATOR_TOP_OPTIONS,tb_hl_tdc_smoke))
