@@ -28,4 +28,6 @@ rtl/hl_fin_table.v
 rtl/hl_fin_linear.v
 rtl/hl_fin_time.v
 rtl/hl_fin.v
+dv/unit/fin/hl_crs_instance.svh
+dv/unit/fin/hl_fin_instance.svh
 dv/formal/coarse/coarse_harness.sv

@@ -45,85 +45,9 @@ module coarse_harness (
   localparam int LOAD_HISTORY = CAP_LATENCY + LOAD_DELAY + 2;
   localparam int SUM_WIDTH = VALUE_WIDTH + 4;
 
-  logic [`HL_CHOICE_COPIES*COUNT_WIDTH-1:0] choice_count;
-  logic [TIME_WIDTH-1:0]                    wm_base;
-  logic [COUNT_WIDTH-1:0]                   coarse_count;
-  logic [`HL_EPOCH_WIDTH-1:0]               epoch;
-  logic                                     rollover_valid;
-  logic [`HL_MREC_WIDTH-1:0]                rollover_record;
-  logic [TIME_WIDTH-1:0]                    rollover_watermark;
-  logic                                     rollover_event;
-  logic                                     table_write_ready;
-  logic                                     tag_valid;
-  logic                                     tag_falling;
-  logic [TIME_WIDTH-1:0]                    tag_time;
-  logic                                     tag_missing;
-  logic                                     token_out;
-  logic                                     offset_error;
-  logic [OFFSET_WIDTH-1:0]                  active_offset;
-  logic                                     active_version;
-  logic [LINES*`HL_CODE_WIDTH-1:0]          active_window;
-  logic [LINES*`HL_GUARD_WIDTH-1:0]         active_guard;
-  logic                                     table_ready;
-  logic                                     table_busy;
-  logic                                     busy;
+  `include "hl_crs_instance.svh"
 
-  hl_crs u_crs (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .load_valid        (load_valid),
-    .load_value        (load_value),
-    .choice_count      (choice_count),
-    .wm_base           (wm_base),
-    .coarse_count      (coarse_count),
-    .epoch             (epoch),
-    .rollover_valid    (rollover_valid),
-    .rollover_ready    (rollover_ready),
-    .rollover_record   (rollover_record),
-    .rollover_watermark(rollover_watermark),
-    .rollover_event    (rollover_event)
-  );
-
-  hl_fin u_fin (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .flush              (flush),
-    .table_reset        (table_reset),
-    .edge_valid         (edge_valid),
-    .edge_falling       (edge_falling),
-    .edge_held          (edge_held),
-    .edge_version       (edge_version),
-    .edge_code          (edge_code),
-    .edge_late          (edge_late),
-    .edge_source        (edge_source),
-    .edge_missing       (edge_missing),
-    .token_in           (token_in),
-    .choice_count       (choice_count),
-    .pending_offset     (pending_offset),
-    .channel_idle       (channel_idle),
-    .table_write_valid  (table_write_valid),
-    .window_write_valid (window_write_valid),
-    .table_write_ready  (table_write_ready),
-    .table_write_line   (table_write_line),
-    .table_write_code   (table_write_code),
-    .table_write_value  (table_write_value),
-    .window_write_window(window_write_window),
-    .window_write_guard (window_write_guard),
-    .table_swap         (table_swap),
-    .tag_valid          (tag_valid),
-    .tag_falling        (tag_falling),
-    .tag_time           (tag_time),
-    .tag_missing        (tag_missing),
-    .token_out          (token_out),
-    .offset_error       (offset_error),
-    .active_offset      (active_offset),
-    .active_version     (active_version),
-    .active_window      (active_window),
-    .active_guard       (active_guard),
-    .table_ready        (table_ready),
-    .table_busy         (table_busy),
-    .busy               (busy)
-  );
+  `include "hl_fin_instance.svh"
 
   // Observe the words the abstract table RAMs return, one clock after each lookup
   logic [LINES*`HL_TABLE_WORD_WIDTH-1:0] table_word;

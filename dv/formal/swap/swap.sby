@@ -37,4 +37,5 @@ rtl/hl_fin_table.v
 rtl/hl_fin_linear.v
 rtl/hl_fin_time.v
 rtl/hl_fin.v
+dv/unit/fin/hl_fin_instance.svh
 dv/formal/swap/swap_harness.sv

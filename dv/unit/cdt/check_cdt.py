@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Calibration unit checker: the testbench log against the reference model."""
 
-import argparse
 import bisect
 import sys
 from collections import defaultdict
@@ -11,6 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import hl_check  # noqa: E402
 from hl_model import calibration  # noqa: E402
 
 LINES = calibration.LINES
@@ -52,24 +52,6 @@ HOST_PASS = 3
 DONE_LAG = 1
 # Clocks after the unit stops before BUSY must read 0
 STOP_SLACK = 400
-
-
-class Report:
-    def __init__(self, limit=10):
-        self.errors = 0
-        self.limit = limit
-        self.shown = defaultdict(int)
-
-    def error(self, kind, text):
-        self.errors += 1
-        self.shown[kind] += 1
-        if self.shown[kind] <= self.limit:
-            print(f"ERROR {kind}: {text}")
-        elif self.shown[kind] == self.limit + 1:
-            print(f"ERROR {kind}: further errors of this kind not shown")
-
-    def note(self, text):
-        print(f"check_cdt: {text}")
 
 
 def mix(values):
@@ -796,13 +778,10 @@ def check_soft_resets(runs, log, report):
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Check a calibration unit testbench log against the model.")
-    parser.add_argument("log")
-    args = parser.parse_args(argv)
-    report = Report()
+    args = hl_check.arguments("Check a calibration unit testbench log against the model.", "log", argv=argv)
+    report = hl_check.Report("check_cdt", limit=10)
     path = Path(args.log)
-    if not path.exists():
-        print(f"FAIL check_cdt: {path} is missing")
+    if hl_check.missing("check_cdt", path):
         return 1
     log = Log(path, report)
     if log.end is None:
@@ -821,14 +800,8 @@ def main(argv=None):
     check_loads(offsets, log, registers, report)
     check_reads(runs, offsets, log, registers, report)
     check_soft_resets(runs, log, report)
-    if log.end[1]:
-        report.error("testbench", f"the testbench reported {log.end[1]} errors")
     report.note(f"{len(runs)} code-density runs, {len(offsets)} offset runs, {log.end[0]} cycles")
-    if report.errors:
-        print(f"FAIL check_cdt: {report.errors} errors")
-        return 1
-    print("PASS check_cdt")
-    return 0
+    return hl_check.finish(report, "check_cdt", log.end[1])
 
 
 if __name__ == "__main__":

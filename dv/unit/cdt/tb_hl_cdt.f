@@ -6,4 +6,6 @@ rtl/hl_cdt.f
 dv/sim_models.f
 dv/bind/hl_cdt_checker.sv
 dv/bind/hl_cdt_bind.sv
+dv/unit/cdt/hl_cdt_ports.sv
+dv/unit/cdt/hl_cdt_harness.sv
 dv/unit/cdt/tb_hl_cdt.sv

@@ -43,107 +43,17 @@ module tb_hl_cdt;
 
   always #1.0417 clk = !clk;
 
-  // Unit ports
-  logic                                       unit_request;
-  logic                                       unit_write;
-  logic [`HL_AXIL_ADDR_WIDTH-1:0]             unit_address;
-  logic [`HL_AXIL_DATA_WIDTH-1:0]             unit_write_data;
-  logic [`HL_AXIL_DATA_WIDTH/8-1:0]           unit_write_strobe;
-  logic                                       unit_done;
-  logic [`HL_AXIL_DATA_WIDTH-1:0]             unit_read_data;
-  logic                                       unit_error;
-  logic                                       soft_reset;
-  logic                                       reset_busy;
-  logic                                       done_event;
-  logic                                       timeout_event;
-  logic [CHANNELS-1:0]                        channel_enabled;
-  logic [CHANNELS*`HL_OFFSET_WIDTH-1:0]       active_offset;
-  logic [CHANNELS-1:0]                        cal_enable;
-  logic                                       cal_falling;
-  logic [CHANNELS*LINES-1:0]                  cal_hit_valid;
-  logic [CHANNELS*LINES*`HL_CODE_WIDTH-1:0]   cal_hit_code;
-  logic [CHANNELS-1:0]                        host_cal_select;
-  logic [CHANNELS-1:0]                        cal_select;
-  logic [CHANNELS-1:0]                        cal_source;
-  logic [CHANNELS-1:0]                        cal_tag_valid;
-  logic [CHANNELS-1:0]                        cal_tag_falling;
-  logic [CHANNELS*`HL_TIME_WIDTH-1:0]         cal_tag_time;
-  logic [CHANNELS-1:0]                        host_table_write_valid;
-  logic [CHANNELS-1:0]                        host_window_write_valid;
-  logic [CHANNELS-1:0]                        host_table_write_ready;
-  logic [1:0]                                 host_table_write_line;
-  logic [`HL_CODE_WIDTH-1:0]                  host_table_write_code;
-  logic [`HL_TABLE_WIDTH-1:0]                 host_table_write_value;
-  logic [`HL_CODE_WIDTH-1:0]                  host_window_write_window;
-  logic [`HL_GUARD_WIDTH-1:0]                 host_window_write_guard;
-  logic [CHANNELS-1:0]                        host_table_swap;
-  logic [CHANNELS-1:0]                        table_write_valid;
-  logic [CHANNELS-1:0]                        window_write_valid;
-  logic [CHANNELS-1:0]                        table_write_ready;
-  logic [1:0]                                 table_write_line;
-  logic [`HL_CODE_WIDTH-1:0]                  table_write_code;
-  logic [`HL_TABLE_WIDTH-1:0]                 table_write_value;
-  logic [`HL_CODE_WIDTH-1:0]                  window_write_window;
-  logic [`HL_GUARD_WIDTH-1:0]                 window_write_guard;
-  logic [CHANNELS-1:0]                        table_swap;
-  logic [CHANNELS-1:0]                        table_busy;
-  logic [CHANNELS-1:0]                        active_version;
-  logic                                       offset_load;
-  logic [CHANNELS-1:0]                        offset_load_mask;
-  logic [CHANNELS*`HL_OFFSET_WIDTH-1:0]       proposed_offset;
-
-  hl_cdt #(
+  // Unit under test
+  hl_cdt_ports #(
     .CHANNELS(CHANNELS)
-  ) u_dut (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .unit_request            (unit_request),
-    .unit_write              (unit_write),
-    .unit_address            (unit_address),
-    .unit_write_data         (unit_write_data),
-    .unit_write_strobe       (unit_write_strobe),
-    .unit_done               (unit_done),
-    .unit_read_data          (unit_read_data),
-    .unit_error              (unit_error),
-    .soft_reset              (soft_reset),
-    .reset_busy              (reset_busy),
-    .done_event              (done_event),
-    .timeout_event           (timeout_event),
-    .channel_enabled         (channel_enabled),
-    .active_offset           (active_offset),
-    .cal_enable              (cal_enable),
-    .cal_falling             (cal_falling),
-    .cal_hit_valid           (cal_hit_valid),
-    .cal_hit_code            (cal_hit_code),
-    .host_cal_select         (host_cal_select),
-    .cal_select              (cal_select),
-    .cal_source              (cal_source),
-    .cal_tag_valid           (cal_tag_valid),
-    .cal_tag_falling         (cal_tag_falling),
-    .cal_tag_time            (cal_tag_time),
-    .host_table_write_valid  (host_table_write_valid),
-    .host_window_write_valid (host_window_write_valid),
-    .host_table_write_ready  (host_table_write_ready),
-    .host_table_write_line   (host_table_write_line),
-    .host_table_write_code   (host_table_write_code),
-    .host_table_write_value  (host_table_write_value),
-    .host_window_write_window(host_window_write_window),
-    .host_window_write_guard (host_window_write_guard),
-    .host_table_swap         (host_table_swap),
-    .table_write_valid       (table_write_valid),
-    .window_write_valid      (window_write_valid),
-    .table_write_ready       (table_write_ready),
-    .table_write_line        (table_write_line),
-    .table_write_code        (table_write_code),
-    .table_write_value       (table_write_value),
-    .window_write_window     (window_write_window),
-    .window_write_guard      (window_write_guard),
-    .table_swap              (table_swap),
-    .table_busy              (table_busy),
-    .active_version          (active_version),
-    .offset_load             (offset_load),
-    .offset_load_mask        (offset_load_mask),
-    .proposed_offset         (proposed_offset)
+  ) cdt ();
+
+  hl_cdt_harness #(
+    .CHANNELS(CHANNELS)
+  ) u_harness (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .cdt  (cdt)
   );
 
   // Run settings
@@ -250,8 +160,8 @@ module tb_hl_cdt;
           end
         end
       end
-      cal_hit_valid <= valid;
-      cal_hit_code <= codes;
+      cdt.cal_hit_valid <= valid;
+      cdt.cal_hit_code <= codes;
 
       // Tags whose channel was on the source within five cycles of capture
       while (tag_queue.size() > 0 && tag_queue[0].capture + TAG_LATENCY <= cycle) begin
@@ -267,26 +177,26 @@ module tb_hl_cdt;
         log_line($sformatf("TAG %0d %0d %0d %0d %0d", cycle, item.channel, item.capture, item.falling,
                            item.time_value));
       end
-      cal_tag_valid <= tags;
-      cal_tag_falling <= tag_edges;
-      cal_tag_time <= tag_times;
+      cdt.cal_tag_valid <= tags;
+      cdt.cal_tag_falling <= tag_edges;
+      cdt.cal_tag_time <= tag_times;
 
       // Freed version in use for a while after each swap
       for (int channel = 0; channel < CHANNELS; channel++) begin
         automatic bit ready = (busy_left[channel] == 0) && (($urandom % 100) < ready_percent);
-        table_write_ready[channel] <= ready;
-        table_busy[channel] <= (busy_left[channel] != 0);
-        active_version[channel] <= version[channel];
+        cdt.table_write_ready[channel] <= ready;
+        cdt.table_busy[channel] <= (busy_left[channel] != 0);
+        cdt.active_version[channel] <= version[channel];
       end
     end else begin
-      cal_hit_valid <= '0;
-      cal_hit_code <= '0;
-      cal_tag_valid <= '0;
-      cal_tag_falling <= '0;
-      cal_tag_time <= '0;
-      table_write_ready <= '0;
-      table_busy <= '0;
-      active_version <= '0;
+      cdt.cal_hit_valid <= '0;
+      cdt.cal_hit_code <= '0;
+      cdt.cal_tag_valid <= '0;
+      cdt.cal_tag_falling <= '0;
+      cdt.cal_tag_time <= '0;
+      cdt.table_write_ready <= '0;
+      cdt.table_busy <= '0;
+      cdt.active_version <= '0;
     end
   end
 
@@ -310,97 +220,97 @@ module tb_hl_cdt;
   always @(negedge clk) begin
     #0.2;
     if (rst_n) begin
-      if ($isunknown({unit_done, reset_busy, done_event, timeout_event, cal_enable, cal_falling, cal_select,
-                      cal_source, host_table_write_ready, table_write_valid, window_write_valid, table_swap,
-                      offset_load}))
+      if ($isunknown({cdt.unit_done, cdt.reset_busy, cdt.done_event, cdt.timeout_event, cdt.cal_enable, cdt.cal_falling, cdt.cal_select,
+                      cdt.cal_source, cdt.host_table_write_ready, cdt.table_write_valid, cdt.window_write_valid, cdt.table_swap,
+                      cdt.offset_load}))
         fail("unknown control output");
 
-      enable_history[cycle % HISTORY] = cal_enable;
-      select_history[cycle % HISTORY] = cal_select;
-      if (cal_enable != last_enable) log_line($sformatf("EN %0d %h", cycle, cal_enable));
-      if (cal_select != last_select) log_line($sformatf("SEL %0d %h", cycle, cal_select));
-      if (cal_source != last_source) log_line($sformatf("SRC %0d %h", cycle, cal_source));
-      if (cal_falling != last_falling) log_line($sformatf("FA %0d %0d", cycle, cal_falling));
-      if (host_cal_select != last_host_select) log_line($sformatf("HSEL %0d %h", cycle, host_cal_select));
-      if (channel_enabled != last_channel_enabled) log_line($sformatf("CHEN %0d %h", cycle, channel_enabled));
-      if (reset_busy != last_reset_busy) log_line($sformatf("RB %0d %0d", cycle, reset_busy));
-      if (active_offset != last_offsets)
+      enable_history[cycle % HISTORY] = cdt.cal_enable;
+      select_history[cycle % HISTORY] = cdt.cal_select;
+      if (cdt.cal_enable != last_enable) log_line($sformatf("EN %0d %h", cycle, cdt.cal_enable));
+      if (cdt.cal_select != last_select) log_line($sformatf("SEL %0d %h", cycle, cdt.cal_select));
+      if (cdt.cal_source != last_source) log_line($sformatf("SRC %0d %h", cycle, cdt.cal_source));
+      if (cdt.cal_falling != last_falling) log_line($sformatf("FA %0d %0d", cycle, cdt.cal_falling));
+      if (cdt.host_cal_select != last_host_select) log_line($sformatf("HSEL %0d %h", cycle, cdt.host_cal_select));
+      if (cdt.channel_enabled != last_channel_enabled) log_line($sformatf("CHEN %0d %h", cycle, cdt.channel_enabled));
+      if (cdt.reset_busy != last_reset_busy) log_line($sformatf("RB %0d %0d", cycle, cdt.reset_busy));
+      if (cdt.active_offset != last_offsets)
         for (int channel = 0; channel < CHANNELS; channel++)
-          log_line($sformatf("OFS %0d %0d %0d", cycle, channel, offset_of(active_offset, channel)));
-      if ((cal_select & last_host_select) != last_host_select)
-        fail($sformatf("cal_select 0x%h misses CAL_SELECT 0x%h", cal_select, last_host_select));
-      last_enable = cal_enable;
-      last_select = cal_select;
-      last_source = cal_source;
-      last_falling = cal_falling;
-      last_host_select = host_cal_select;
-      last_channel_enabled = channel_enabled;
-      last_reset_busy = reset_busy;
-      last_offsets = active_offset;
-      if (cal_enable & (cal_enable - 1)) fail($sformatf("cal_enable 0x%h is not one-hot", cal_enable));
+          log_line($sformatf("OFS %0d %0d %0d", cycle, channel, offset_of(cdt.active_offset, channel)));
+      if ((cdt.cal_select & last_host_select) != last_host_select)
+        fail($sformatf("cal_select 0x%h misses CAL_SELECT 0x%h", cdt.cal_select, last_host_select));
+      last_enable = cdt.cal_enable;
+      last_select = cdt.cal_select;
+      last_source = cdt.cal_source;
+      last_falling = cdt.cal_falling;
+      last_host_select = cdt.host_cal_select;
+      last_channel_enabled = cdt.channel_enabled;
+      last_reset_busy = cdt.reset_busy;
+      last_offsets = cdt.active_offset;
+      if (cdt.cal_enable & (cdt.cal_enable - 1)) fail($sformatf("cal_enable 0x%h is not one-hot", cdt.cal_enable));
 
       // Channel table port
-      if ((table_write_valid & window_write_valid) != '0) fail("table and window write in one clock");
-      if ($countones(table_write_valid | window_write_valid) > 1) fail("table port write to two channels");
+      if ((cdt.table_write_valid & cdt.window_write_valid) != '0) fail("table and window write in one clock");
+      if ($countones(cdt.table_write_valid | cdt.window_write_valid) > 1) fail("table port write to two channels");
       for (int channel = 0; channel < CHANNELS; channel++) begin
-        if (table_write_valid[channel] && table_write_ready[channel])
-          log_line($sformatf("TW %0d %0d %0d %0d %0d", cycle, channel, table_write_line, table_write_code,
-                             table_write_value));
-        if (window_write_valid[channel] && table_write_ready[channel])
-          log_line($sformatf("WW %0d %0d %0d %0d %0d", cycle, channel, table_write_line, window_write_window,
-                             window_write_guard));
-        if ((table_write_valid[channel] || window_write_valid[channel]) && table_busy[channel] &&
-            table_write_ready[channel])
+        if (cdt.table_write_valid[channel] && cdt.table_write_ready[channel])
+          log_line($sformatf("TW %0d %0d %0d %0d %0d", cycle, channel, cdt.table_write_line, cdt.table_write_code,
+                             cdt.table_write_value));
+        if (cdt.window_write_valid[channel] && cdt.table_write_ready[channel])
+          log_line($sformatf("WW %0d %0d %0d %0d %0d", cycle, channel, cdt.table_write_line, cdt.window_write_window,
+                             cdt.window_write_guard));
+        if ((cdt.table_write_valid[channel] || cdt.window_write_valid[channel]) && cdt.table_busy[channel] &&
+            cdt.table_write_ready[channel])
           fail($sformatf("channel %0d written while its freed version is in use", channel));
       end
-      if (table_swap != '0) begin
-        log_line($sformatf("SW %0d %h", cycle, table_swap));
+      if (cdt.table_swap != '0) begin
+        log_line($sformatf("SW %0d %h", cycle, cdt.table_swap));
         swaps_seen++;
         for (int channel = 0; channel < CHANNELS; channel++) begin
-          if (!table_swap[channel]) continue;
+          if (!cdt.table_swap[channel]) continue;
           version[channel] = !version[channel];
           busy_left[channel] = 4 + $urandom % 40;
         end
       end
       for (int channel = 0; channel < CHANNELS; channel++)
-        if (busy_left[channel] > 0 && table_swap[channel] == 1'b0) busy_left[channel]--;
+        if (busy_left[channel] > 0 && cdt.table_swap[channel] == 1'b0) busy_left[channel]--;
 
       // Host table port
       host_taken = 0;
       for (int channel = 0; channel < CHANNELS; channel++) begin
-        if ((host_table_write_valid[channel] || host_window_write_valid[channel]) && host_table_write_ready[channel]) begin
+        if ((cdt.host_table_write_valid[channel] || cdt.host_window_write_valid[channel]) && cdt.host_table_write_ready[channel]) begin
           host_taken = 1;
-          if (host_table_write_valid[channel])
-            log_line($sformatf("HW %0d %0d %0d %0d %0d", cycle, channel, host_table_write_line,
-                               host_table_write_code, host_table_write_value));
+          if (cdt.host_table_write_valid[channel])
+            log_line($sformatf("HW %0d %0d %0d %0d %0d", cycle, channel, cdt.host_table_write_line,
+                               cdt.host_table_write_code, cdt.host_table_write_value));
           else
-            log_line($sformatf("HV %0d %0d %0d %0d %0d", cycle, channel, host_table_write_line,
-                               host_window_write_window, host_window_write_guard));
+            log_line($sformatf("HV %0d %0d %0d %0d %0d", cycle, channel, cdt.host_table_write_line,
+                               cdt.host_window_write_window, cdt.host_window_write_guard));
         end
       end
-      if (host_table_swap != '0) log_line($sformatf("HS %0d %h", cycle, host_table_swap));
+      if (cdt.host_table_swap != '0) log_line($sformatf("HS %0d %h", cycle, cdt.host_table_swap));
 
       // Events and offset loads
-      if (done_event) begin
+      if (cdt.done_event) begin
         log_line($sformatf("DONE %0d", cycle));
         done_events++;
       end
-      if (timeout_event) begin
+      if (cdt.timeout_event) begin
         log_line($sformatf("TO %0d", cycle));
         timeout_events++;
       end
-      if (offset_load) begin
-        log_line($sformatf("LOAD %0d %h", cycle, offset_load_mask));
+      if (cdt.offset_load) begin
+        log_line($sformatf("LOAD %0d %h", cycle, cdt.offset_load_mask));
         for (int channel = 0; channel < CHANNELS; channel++)
-          if (offset_load_mask[channel])
-            log_line($sformatf("LOADV %0d %0d %0d", cycle, channel, offset_of(proposed_offset, channel)));
+          if (cdt.offset_load_mask[channel])
+            log_line($sformatf("LOADV %0d %0d %0d", cycle, channel, offset_of(cdt.proposed_offset, channel)));
       end
 
       // Register answers
-      if (unit_done) begin
+      if (cdt.unit_done) begin
         response_seen = 1;
-        response_data = unit_read_data;
-        response_error = unit_error;
+        response_data = cdt.unit_read_data;
+        response_error = cdt.unit_error;
       end
       cycle++;
     end
@@ -424,16 +334,16 @@ module tb_hl_cdt;
                         output logic [31:0] read_data, output bit error, input logic [3:0] strobe = 4'hF,
                         input bit expect_prompt = 1);
     @(negedge clk);
-    unit_request = 1'b1;
-    unit_write = write;
-    unit_address = address;
-    unit_write_data = data;
-    unit_write_strobe = strobe;
+    cdt.unit_request = 1'b1;
+    cdt.unit_write = write;
+    cdt.unit_address = address;
+    cdt.unit_write_data = data;
+    cdt.unit_write_strobe = strobe;
     response_seen = 0;
     last_request_cycle = cycle;
     log_line($sformatf("RQ %0d %0d %05h %08h %h", cycle, write, address, data, strobe));
     @(negedge clk);
-    unit_request = 1'b0;
+    cdt.unit_request = 1'b0;
     answer_clocks = 1;
     #0.5;
     while (!response_seen) begin
@@ -493,40 +403,34 @@ module tb_hl_cdt;
                      done_target, timeout_target));
   endtask
 
-  // Host table port, as the register block drives it
-  task automatic host_table_write(int channel, int line, int code, int value);
+  // Host table port, as the register block drives it: a table entry (code and value) or a line's
+  // window and guard, held until taken
+  task automatic host_write(bit window, int channel, int line, int first, int second);
     @(negedge clk);
-    host_table_write_valid = CHANNELS'(1) << channel;
-    host_table_write_line = 2'(line);
-    host_table_write_code = 8'(code);
-    host_table_write_value = 13'(value);
+    cdt.host_table_write_line = 2'(line);
+    if (window) begin
+      cdt.host_window_write_valid = CHANNELS'(1) << channel;
+      cdt.host_window_write_window = 8'(first);
+      cdt.host_window_write_guard = 5'(second);
+    end else begin
+      cdt.host_table_write_valid = CHANNELS'(1) << channel;
+      cdt.host_table_write_code = 8'(first);
+      cdt.host_table_write_value = 13'(second);
+    end
     #0.5;
     while (!host_taken) begin
       @(negedge clk);
       #0.5;
     end
-    host_table_write_valid = '0;
-  endtask
-
-  task automatic host_window_write(int channel, int line, int window, int guard);
-    @(negedge clk);
-    host_window_write_valid = CHANNELS'(1) << channel;
-    host_table_write_line = 2'(line);
-    host_window_write_window = 8'(window);
-    host_window_write_guard = 5'(guard);
-    #0.5;
-    while (!host_taken) begin
-      @(negedge clk);
-      #0.5;
-    end
-    host_window_write_valid = '0;
+    cdt.host_table_write_valid = '0;
+    cdt.host_window_write_valid = '0;
   endtask
 
   task automatic host_swap(logic [CHANNELS-1:0] mask);
     @(negedge clk);
-    host_table_swap = host_table_swap | mask;
+    cdt.host_table_swap = cdt.host_table_swap | mask;
     @(negedge clk);
-    host_table_swap = host_table_swap & ~mask;
+    cdt.host_table_swap = cdt.host_table_swap & ~mask;
   endtask
 
   function automatic logic [31:0] config_word(int channel, bit falling, bit source, bit background, int k, int guard);
@@ -610,9 +514,9 @@ module tb_hl_cdt;
     random_patterns(3, 220);
     start_run(3, 0, 0, 0, 14, 8, 16, 0);
     wait_clocks(3000);
-    host_cal_select = 16'h0008;
+    cdt.host_cal_select = 16'h0008;
     wait_clocks(100);
-    host_cal_select = '0;
+    cdt.host_cal_select = '0;
     poll_run(8000, 200);
     wait_events(done_events + 1, timeout_events);
     wait_idle();
@@ -666,7 +570,7 @@ module tb_hl_cdt;
 
     // ABORT in the write phase of a background run: the run finishes, and no other starts
     note("background: ABORT in the write phase of channel 4");
-    channel_enabled = 16'h0030;
+    cdt.channel_enabled = 16'h0030;
     start_run(4, 0, 0, 1, 14, 8, 16, 0);
     do begin
       read_register(CAL_STATUS, status);
@@ -674,7 +578,7 @@ module tb_hl_cdt;
     write_register(CAL_CTRL, CMD_ABORT);
     wait_idle();
     read_results();
-    channel_enabled = '1;
+    cdt.channel_enabled = '1;
   endtask
 
   // Host table writes and swaps around a calibration write phase
@@ -688,9 +592,9 @@ module tb_hl_cdt;
         for (int step = 0; step < 3000 && done_events == done_before; step++) begin
           automatic int channel = ($urandom % 2) ? 9 : 2;
           case ($urandom % 8)
-            0: host_window_write(channel, $urandom % 4, $urandom % 256, $urandom % 32);
+            0: host_write(1, channel, $urandom % 4, $urandom % 256, $urandom % 32);
             1: if (channel == 2) host_swap(CHANNELS'(1) << 2);
-            default: host_table_write(channel, $urandom % 4, $urandom % 192, $urandom % 8192);
+            default: host_write(0, channel, $urandom % 4, $urandom % 192, $urandom % 8192);
           endcase
         end
       end
@@ -704,7 +608,7 @@ module tb_hl_cdt;
       end
     join
     wait_events(done_before + 1, timeout_events);
-    for (int step = 0; step < 20; step++) host_table_write(9, step % 4, step, step);
+    for (int step = 0; step < 20; step++) host_write(0, 9, step % 4, step, step);
     host_swap(CHANNELS'(1) << 9);
     wait_idle();
     read_results();
@@ -719,13 +623,13 @@ module tb_hl_cdt;
     start_run(1, 1, 1, 0, 16, 8, 16, 0);
     wait_clocks(9000);
     @(negedge clk);
-    soft_reset = 1'b1;
+    cdt.soft_reset = 1'b1;
     log_line($sformatf("SOFT %0d", cycle));
     @(negedge clk);
-    soft_reset = 1'b0;
+    cdt.soft_reset = 1'b0;
     #0.5;
-    if (!reset_busy) fail("reset_busy low in the clock after the soft reset pulse");
-    while (reset_busy) begin
+    if (!cdt.reset_busy) fail("reset_busy low in the clock after the soft reset pulse");
+    while (cdt.reset_busy) begin
       @(negedge clk);
       #0.5;
     end
@@ -736,10 +640,10 @@ module tb_hl_cdt;
 
     // An access that arrives while the reset runs waits for its end
     @(negedge clk);
-    soft_reset = 1'b1;
+    cdt.soft_reset = 1'b1;
     log_line($sformatf("SOFT %0d", cycle));
     @(negedge clk);
-    soft_reset = 1'b0;
+    cdt.soft_reset = 1'b0;
     access(0, CAL_STATUS, '0, data, error, 4'hF, 0);
     wait_clocks(200);
     read_results();
@@ -752,7 +656,7 @@ module tb_hl_cdt;
     random_patterns(2, 256);
     for (int line = 0; line < LINES; line++) set_pattern(6, line, PATTERN_NONE, 0, 0);
     random_patterns(11, 256);
-    channel_enabled = 16'h0844;
+    cdt.channel_enabled = 16'h0844;
     start_run(4, 0, 0, 1, 14, 6, 16, 24000);
     wait_events(done_events + 2, timeout_events + 1);
     poll_run(2000, 300);
@@ -761,18 +665,18 @@ module tb_hl_cdt;
     // Disable the channel under calibration, which abandons its run
     wait_clocks(4000);
     note("background: channel under calibration disabled");
-    channel_enabled = 16'h0044;
+    cdt.channel_enabled = 16'h0044;
     wait_clocks(30000);
-    channel_enabled = 16'h0000;
+    cdt.channel_enabled = 16'h0000;
     note("background: no channel enabled");
     wait_clocks(8000);
     read_register(CAL_STATUS, data);
-    channel_enabled = 16'h0004;
+    cdt.channel_enabled = 16'h0004;
     wait_clocks(6000);
     write_register(CAL_CTRL, CMD_ABORT);
     wait_idle();
     read_results();
-    channel_enabled = '1;
+    cdt.channel_enabled = '1;
   endtask
 
   // Offset run with a shared source
@@ -790,7 +694,7 @@ module tb_hl_cdt;
         item.channel = channel;
         item.capture = raw / 4096 + 1 + ($urandom % 2);
         item.falling = ($urandom % 5) != 0;
-        item.time_value = 58'(raw + longint'(offset_of(active_offset, channel)));
+        item.time_value = 58'(raw + longint'(offset_of(cdt.active_offset, channel)));
         insert_tag(item);
       end
       wait_clocks(6 + $urandom % 6);
@@ -807,14 +711,14 @@ module tb_hl_cdt;
     int skews [CHANNELS];
     logic [31:0] data;
     note("offsets: reference 0, M 5, automatic load");
-    channel_enabled = 16'hFFF7;
+    cdt.channel_enabled = 16'hFFF7;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       skews[channel] = int'($urandom % 1601) - 800;
-      active_offset[channel * 16 +: 16] = 16'(int'($urandom % 4001) - 2000);
+      cdt.active_offset[channel * 16 +: 16] = 16'(int'($urandom % 4001) - 2000);
     end
     // Proposals near the reference's high offset saturate
-    active_offset[15 * 16 +: 16] = 16'h8000;
-    active_offset[0 +: 16] = 16'd32700;
+    cdt.active_offset[15 * 16 +: 16] = 16'h8000;
+    cdt.active_offset[0 +: 16] = 16'd32700;
     skews[0] = -800;
     for (int channel = 1; channel < 15; channel++) skews[channel] = int'($urandom % 1501) - 700;
     skews[15] = -2300;
@@ -853,7 +757,7 @@ module tb_hl_cdt;
     for (int channel = 0; channel < CHANNELS; channel++) read_register(CAL_PROPOSED + 20'(4 * channel), data);
     read_register(CAL_OFFSET_MASK, data);
     read_results();
-    channel_enabled = '1;
+    cdt.channel_enabled = '1;
   endtask
 
   // The longest run, K = 24, with hits on every line in every clock
@@ -878,23 +782,9 @@ module tb_hl_cdt;
     if (log_file == 0) $fatal(1, "cannot write %s", log_path);
     log_line($sformatf("BEGIN %0d %0d %0d %0d %016h", seed, CHANNELS, TAG_LATENCY, CAP_LATENCY, hash_key));
 
-    unit_request = 0;
-    unit_write = 0;
-    unit_address = '0;
-    unit_write_data = '0;
-    unit_write_strobe = '0;
-    soft_reset = 0;
-    channel_enabled = '1;
-    active_offset = '0;
-    host_cal_select = '0;
-    host_table_write_valid = '0;
-    host_window_write_valid = '0;
-    host_table_write_line = '0;
-    host_table_write_code = '0;
-    host_table_write_value = '0;
-    host_window_write_window = '0;
-    host_window_write_guard = '0;
-    host_table_swap = '0;
+    cdt.clear_host();
+    cdt.channel_enabled = '1;
+    cdt.active_offset = '0;
     foreach (busy_left[channel]) busy_left[channel] = 0;
     foreach (version[channel]) version[channel] = 0;
     foreach (enable_history[index]) begin

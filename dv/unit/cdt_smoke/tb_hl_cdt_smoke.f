@@ -23,4 +23,6 @@ dv/bind/hl_fin_checker.sv
 dv/bind/hl_chq_checker.sv
 dv/bind/hl_cdt_checker.sv
 dv/bind/hl_cdt_bind.sv
+dv/unit/cdt/hl_cdt_ports.sv
+dv/unit/cdt/hl_cdt_harness.sv
 dv/unit/cdt_smoke/tb_hl_cdt_smoke.sv

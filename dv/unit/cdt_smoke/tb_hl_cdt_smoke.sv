@@ -53,53 +53,9 @@ module tb_hl_cdt_smoke;
   logic [CHANNELS-1:0]                  channel_idle;
 
   // Calibration unit
-  logic                                 unit_request;
-  logic                                 unit_write;
-  logic [`HL_AXIL_ADDR_WIDTH-1:0]       unit_address;
-  logic [31:0]                          unit_write_data;
-  logic [3:0]                           unit_write_strobe;
-  logic                                 unit_done;
-  logic [31:0]                          unit_read_data;
-  logic                                 unit_error;
-  logic                                 soft_reset;
-  logic                                 reset_busy;
-  logic                                 done_event;
-  logic                                 timeout_event;
-  logic [CHANNELS-1:0]                  channel_enabled;
-  logic [CHANNELS*OFFSET_WIDTH-1:0]     active_offset;
-  logic [CHANNELS-1:0]                  cal_enable;
-  logic                                 cal_falling;
-  logic [CHANNELS*LINES-1:0]            cal_hit_valid;
-  logic [CHANNELS*LINES*CODE_WIDTH-1:0] cal_hit_code;
-  logic [CHANNELS-1:0]                  host_cal_select;
-  logic [CHANNELS-1:0]                  cal_select;
-  logic [CHANNELS-1:0]                  cal_source;
-  logic [CHANNELS-1:0]                  cal_tag_valid;
-  logic [CHANNELS-1:0]                  cal_tag_falling;
-  logic [CHANNELS*TIME_WIDTH-1:0]       cal_tag_time;
-  logic [CHANNELS-1:0]                  host_table_write_valid;
-  logic [CHANNELS-1:0]                  host_window_write_valid;
-  logic [CHANNELS-1:0]                  host_table_write_ready;
-  logic [1:0]                           host_table_write_line;
-  logic [CODE_WIDTH-1:0]                host_table_write_code;
-  logic [`HL_TABLE_WIDTH-1:0]           host_table_write_value;
-  logic [CODE_WIDTH-1:0]                host_window_write_window;
-  logic [`HL_GUARD_WIDTH-1:0]           host_window_write_guard;
-  logic [CHANNELS-1:0]                  host_table_swap;
-  logic [CHANNELS-1:0]                  table_write_valid;
-  logic [CHANNELS-1:0]                  window_write_valid;
-  logic [CHANNELS-1:0]                  table_write_ready;
-  logic [1:0]                           table_write_line;
-  logic [CODE_WIDTH-1:0]                table_write_code;
-  logic [`HL_TABLE_WIDTH-1:0]           table_write_value;
-  logic [CODE_WIDTH-1:0]                window_write_window;
-  logic [`HL_GUARD_WIDTH-1:0]           window_write_guard;
-  logic [CHANNELS-1:0]                  table_swap;
-  logic [CHANNELS-1:0]                  table_busy;
-  logic [CHANNELS-1:0]                  active_version;
-  logic                                 offset_load;
-  logic [CHANNELS-1:0]                  offset_load_mask;
-  logic [CHANNELS*OFFSET_WIDTH-1:0]     proposed_offset;
+  hl_cdt_ports #(
+    .CHANNELS(CHANNELS)
+  ) cdt ();
 
   int errors = 0;
 
@@ -164,22 +120,22 @@ module tb_hl_cdt_smoke;
       .pending_divider    ('0),
       .token_out          (token_out[channel]),
       .offset_error       (offset_error),
-      .cal_enable         (cal_enable[channel]),
-      .cal_falling        (cal_falling),
-      .cal_source         (cal_source[channel]),
+      .cal_enable         (cdt.cal_enable[channel]),
+      .cal_falling        (cdt.cal_falling),
+      .cal_source         (cdt.cal_source[channel]),
       .table_reset        (table_reset),
-      .table_write_valid  (table_write_valid[channel]),
-      .window_write_valid (window_write_valid[channel]),
-      .table_write_ready  (table_write_ready[channel]),
-      .table_write_line   (table_write_line),
-      .table_write_code   (table_write_code),
-      .table_write_value  (table_write_value),
-      .window_write_window(window_write_window),
-      .window_write_guard (window_write_guard),
-      .table_swap         (table_swap[channel]),
+      .table_write_valid  (cdt.table_write_valid[channel]),
+      .window_write_valid (cdt.window_write_valid[channel]),
+      .table_write_ready  (cdt.table_write_ready[channel]),
+      .table_write_line   (cdt.table_write_line),
+      .table_write_code   (cdt.table_write_code),
+      .table_write_value  (cdt.table_write_value),
+      .window_write_window(cdt.window_write_window),
+      .window_write_guard (cdt.window_write_guard),
+      .table_swap         (cdt.table_swap[channel]),
       .table_ready        (table_ready[channel]),
-      .table_busy         (table_busy[channel]),
-      .active_version     (active_version[channel]),
+      .table_busy         (cdt.table_busy[channel]),
+      .active_version     (cdt.active_version[channel]),
       .choice_count       (choice_count),
       .wm_base            (wm_base),
       .gate_levels        (gate_levels),
@@ -191,13 +147,13 @@ module tb_hl_cdt_smoke;
       .lane_valid         (lane_valid),
       .lane_falling       (lane_falling),
       .lane_time          (lane_time),
-      .cal_hit_valid      (cal_hit_valid[channel*LINES+:LINES]),
-      .cal_hit_code       (cal_hit_code[channel*LINES*CODE_WIDTH+:LINES*CODE_WIDTH]),
-      .cal_tag_valid      (cal_tag_valid[channel]),
-      .cal_tag_falling    (cal_tag_falling[channel]),
-      .cal_tag_time       (cal_tag_time[channel*TIME_WIDTH+:TIME_WIDTH]),
-      .active_offset      (active_offset[channel*OFFSET_WIDTH+:OFFSET_WIDTH]),
-      .channel_enabled    (channel_enabled[channel]),
+      .cal_hit_valid      (cdt.cal_hit_valid[channel*LINES+:LINES]),
+      .cal_hit_code       (cdt.cal_hit_code[channel*LINES*CODE_WIDTH+:LINES*CODE_WIDTH]),
+      .cal_tag_valid      (cdt.cal_tag_valid[channel]),
+      .cal_tag_falling    (cdt.cal_tag_falling[channel]),
+      .cal_tag_time       (cdt.cal_tag_time[channel*TIME_WIDTH+:TIME_WIDTH]),
+      .active_offset      (cdt.active_offset[channel*OFFSET_WIDTH+:OFFSET_WIDTH]),
+      .channel_enabled    (cdt.channel_enabled[channel]),
       .counter_select     ('0),
       .counter_value      (counter_value),
       .queue_level        (queue_level),
@@ -216,7 +172,7 @@ module tb_hl_cdt_smoke;
       if (edge_log.exists(cycle - 16)) begin
         edge_log.delete(cycle - 16);
       end
-      if (rst_n && cal_tag_valid[channel] && !(edge_log.exists(cycle - TAG_LAG + HIT_LAG)
+      if (rst_n && cdt.cal_tag_valid[channel] && !(edge_log.exists(cycle - TAG_LAG + HIT_LAG)
                                                 && edge_log[cycle - TAG_LAG + HIT_LAG])) begin
         fail($sformatf("channel %0d tag without an edge %0d clocks before", channel, TAG_LAG - HIT_LAG));
       end
@@ -234,58 +190,12 @@ module tb_hl_cdt_smoke;
     end
   end
 
-  hl_cdt #(
+  hl_cdt_harness #(
     .CHANNELS(CHANNELS)
-  ) u_dut (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .unit_request            (unit_request),
-    .unit_write              (unit_write),
-    .unit_address            (unit_address),
-    .unit_write_data         (unit_write_data),
-    .unit_write_strobe       (unit_write_strobe),
-    .unit_done               (unit_done),
-    .unit_read_data          (unit_read_data),
-    .unit_error              (unit_error),
-    .soft_reset              (soft_reset),
-    .reset_busy              (reset_busy),
-    .done_event              (done_event),
-    .timeout_event           (timeout_event),
-    .channel_enabled         (channel_enabled),
-    .active_offset           (active_offset),
-    .cal_enable              (cal_enable),
-    .cal_falling             (cal_falling),
-    .cal_hit_valid           (cal_hit_valid),
-    .cal_hit_code            (cal_hit_code),
-    .host_cal_select         (host_cal_select),
-    .cal_select              (cal_select),
-    .cal_source              (cal_source),
-    .cal_tag_valid           (cal_tag_valid),
-    .cal_tag_falling         (cal_tag_falling),
-    .cal_tag_time            (cal_tag_time),
-    .host_table_write_valid  (host_table_write_valid),
-    .host_window_write_valid (host_window_write_valid),
-    .host_table_write_ready  (host_table_write_ready),
-    .host_table_write_line   (host_table_write_line),
-    .host_table_write_code   (host_table_write_code),
-    .host_table_write_value  (host_table_write_value),
-    .host_window_write_window(host_window_write_window),
-    .host_window_write_guard (host_window_write_guard),
-    .host_table_swap         (host_table_swap),
-    .table_write_valid       (table_write_valid),
-    .window_write_valid      (window_write_valid),
-    .table_write_ready       (table_write_ready),
-    .table_write_line        (table_write_line),
-    .table_write_code        (table_write_code),
-    .table_write_value       (table_write_value),
-    .window_write_window     (window_write_window),
-    .window_write_guard      (window_write_guard),
-    .table_swap              (table_swap),
-    .table_busy              (table_busy),
-    .active_version          (active_version),
-    .offset_load             (offset_load),
-    .offset_load_mask        (offset_load_mask),
-    .proposed_offset         (proposed_offset)
+  ) u_harness (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .cdt  (cdt)
   );
 
   // Delay lines. Time is in taps, sample n is taken at n * PERIOD_TAPS, and
@@ -308,7 +218,7 @@ module tb_hl_cdt_smoke;
 
   always @(posedge clk) begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      select_history[channel][cycle] = cal_select[channel];
+      select_history[channel][cycle] = cdt.cal_select[channel];
       if (select_history[channel].exists(cycle - HISTORY)) begin
         select_history[channel].delete(cycle - HISTORY);
       end
@@ -334,20 +244,20 @@ module tb_hl_cdt_smoke;
 
   always @(posedge clk) begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      select_log[channel][cycle] = cal_select[channel];
+      select_log[channel][cycle] = cdt.cal_select[channel];
     end
-    if (rst_n && |cal_enable && (run_start < 0)) begin
+    if (rst_n && |cdt.cal_enable && (run_start < 0)) begin
       run_start = cycle;
-      run_channel = cal_enable[1] ? 1 : 0;
+      run_channel = cdt.cal_enable[1] ? 1 : 0;
     end
     if (rst_n && (run_start >= 0)) begin
       for (int line = 0; line < LINES; line++) begin
-        if (cal_hit_valid[run_channel * LINES + line]) begin
+        if (cdt.cal_hit_valid[run_channel * LINES + line]) begin
           int  sample;
           int  code;
           bit  settled;
           sample = cycle - HIT_LAG;
-          code = cal_hit_code[(run_channel * LINES + line) * CODE_WIDTH+:CODE_WIDTH];
+          code = cdt.cal_hit_code[(run_channel * LINES + line) * CODE_WIDTH+:CODE_WIDTH];
           settled = (sample >= run_start + run_settle);
           for (int past = sample - run_settle; past <= sample; past++) begin
             if (!select_log[run_channel].exists(past) || (select_log[run_channel][past] != run_source)) begin
@@ -375,17 +285,17 @@ module tb_hl_cdt_smoke;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int channel = 0; channel < CHANNELS; channel++) begin
-        if (u_dut.own_port_reg && table_write_valid[channel] && table_write_ready[channel]) begin
-          written_values[table_write_line][table_write_code] = table_write_value;
+        if (u_harness.u_dut.own_port_reg && cdt.table_write_valid[channel] && cdt.table_write_ready[channel]) begin
+          written_values[cdt.table_write_line][cdt.table_write_code] = cdt.table_write_value;
           table_writes++;
           last_write_cycle = cycle;
         end
-        if (u_dut.own_port_reg && window_write_valid[channel] && table_write_ready[channel]) begin
-          written_windows[table_write_line] = window_write_window;
-          written_guards[table_write_line] = window_write_guard;
+        if (u_harness.u_dut.own_port_reg && cdt.window_write_valid[channel] && cdt.table_write_ready[channel]) begin
+          written_windows[cdt.table_write_line] = cdt.window_write_window;
+          written_guards[cdt.table_write_line] = cdt.window_write_guard;
           window_writes++;
         end
-        if (table_swap[channel]) begin
+        if (cdt.table_swap[channel]) begin
           swaps[channel]++;
         end
       end
@@ -396,18 +306,18 @@ module tb_hl_cdt_smoke;
   task automatic register_access(input bit write, input logic [7:0] offset, input logic [31:0] data,
                                  output logic [31:0] read_data, output logic error);
     @(negedge clk);
-    unit_request = 1'b1;
-    unit_write = write;
-    unit_address = CAL_BASE + offset;
-    unit_write_data = data;
-    unit_write_strobe = 4'hF;
+    cdt.unit_request = 1'b1;
+    cdt.unit_write = write;
+    cdt.unit_address = CAL_BASE + offset;
+    cdt.unit_write_data = data;
+    cdt.unit_write_strobe = 4'hF;
     @(negedge clk);
-    unit_request = 1'b0;
-    while (!unit_done) begin
+    cdt.unit_request = 1'b0;
+    while (!cdt.unit_done) begin
       @(negedge clk);
     end
-    read_data = unit_read_data;
-    error = unit_error;
+    read_data = cdt.unit_read_data;
+    error = cdt.unit_error;
   endtask
 
   task automatic write_register(input logic [7:0] offset, input logic [31:0] data);
@@ -467,10 +377,10 @@ module tb_hl_cdt_smoke;
     write_register(`HL_CDT_REG_CONFIG, (guard << 16) | (k << 8) | (source << 5) | channel);
     write_register(`HL_CDT_REG_CTRL, 32'h1);
     deadline = cycle + (1 << k) * 3 + 5000;
-    while (!done_event && (cycle < deadline)) begin
+    while (!cdt.done_event && (cycle < deadline)) begin
       @(posedge clk);
     end
-    if (!done_event) begin
+    if (!cdt.done_event) begin
       fail($sformatf("run on channel %0d did not finish", channel));
       return;
     end
@@ -522,8 +432,8 @@ module tb_hl_cdt_smoke;
   always @(posedge clk) begin
     if (collect_tags) begin
       for (int channel = 0; channel < CHANNELS; channel++) begin
-        if (cal_tag_valid[channel] && !cal_tag_falling[channel]) begin
-          tags[channel].push_back('{cycle, longint'(cal_tag_time[channel*TIME_WIDTH+:TIME_WIDTH])});
+        if (cdt.cal_tag_valid[channel] && !cdt.cal_tag_falling[channel]) begin
+          tags[channel].push_back('{cycle, longint'(cdt.cal_tag_time[channel*TIME_WIDTH+:TIME_WIDTH])});
         end
       end
     end
@@ -555,16 +465,16 @@ module tb_hl_cdt_smoke;
     write_register(`HL_CDT_REG_SETTLE, settle);
     write_register(`HL_CDT_REG_OFFSET_CONFIG, (m << 8) | 0);
     write_register(`HL_CDT_REG_CTRL, 32'h4);
-    while (!(&cal_select)) begin
+    while (!(&cdt.cal_select)) begin
       @(posedge clk);
     end
     start_cycle = cycle;
     deadline = cycle + (1 << m) * 8 + 3000;
-    while (!done_event && (cycle < deadline)) begin
+    while (!cdt.done_event && (cycle < deadline)) begin
       @(posedge clk);
     end
     collect_tags = 1'b0;
-    if (!done_event) begin
+    if (!cdt.done_event) begin
       fail("offset run did not finish");
       return;
     end
@@ -626,21 +536,7 @@ module tb_hl_cdt_smoke;
     int          runs;
     logic        error;
 
-    unit_request = 1'b0;
-    unit_write = 1'b0;
-    unit_address = '0;
-    unit_write_data = '0;
-    unit_write_strobe = '0;
-    soft_reset = 1'b0;
-    host_cal_select = '0;
-    host_table_write_valid = '0;
-    host_window_write_valid = '0;
-    host_table_write_line = '0;
-    host_table_write_code = '0;
-    host_table_write_value = '0;
-    host_window_write_window = '0;
-    host_window_write_guard = '0;
-    host_table_swap = '0;
+    cdt.clear_host();
     apply_token = 1'b0;
     table_reset = 1'b0;
     source_period = 150 + $urandom_range(0, 40);
@@ -682,28 +578,28 @@ module tb_hl_cdt_smoke;
     fork
       code_density(1, 14, 0, 1'b0, 5);
       begin
-        while (!u_dut.own_port_reg) @(posedge clk);
-        version = active_version[1];
+        while (!u_harness.u_dut.own_port_reg) @(posedge clk);
+        version = cdt.active_version[1];
         @(negedge clk);
-        host_table_swap[1] = 1'b1;
-        host_table_write_valid[0] = 1'b1;
-        host_table_write_line = 2'd2;
-        host_table_write_code = 8'd7;
-        host_table_write_value = 13'd77;
+        cdt.host_table_swap[1] = 1'b1;
+        cdt.host_table_write_valid[0] = 1'b1;
+        cdt.host_table_write_line = 2'd2;
+        cdt.host_table_write_code = 8'd7;
+        cdt.host_table_write_value = 13'd77;
         @(negedge clk);
-        host_table_swap[1] = 1'b0;
+        cdt.host_table_swap[1] = 1'b0;
         host_taken = 0;
         while (!host_taken) begin
           @(posedge clk);
-          if (host_table_write_ready[0]) begin
+          if (cdt.host_table_write_ready[0]) begin
             host_taken = cycle;
           end
         end
         @(negedge clk);
-        host_table_write_valid[0] = 1'b0;
+        cdt.host_table_write_valid[0] = 1'b0;
         if (host_taken <= last_write_cycle) fail("host write taken before the calibration writes ended");
         wait_cycles(4);
-        if (active_version[1] != version) fail("host swap did not follow the calibration swap");
+        if (cdt.active_version[1] != version) fail("host swap did not follow the calibration swap");
       end
     join
     live_period[1] = PERIOD_TAPS + 11;
@@ -714,8 +610,8 @@ module tb_hl_cdt_smoke;
     write_register(`HL_CDT_REG_CONFIG, (8 << 16) | (14 << 8));
     write_register(`HL_CDT_REG_CTRL, 32'h1);
     finished = cycle + 3000;
-    while (!timeout_event && cycle < finished) @(posedge clk);
-    if (!timeout_event) fail("no time-out");
+    while (!cdt.timeout_event && cycle < finished) @(posedge clk);
+    if (!cdt.timeout_event) fail("no time-out");
     read_register(`HL_CDT_REG_TIMEOUT_MASK, value);
     if (value[1:0] != 2'b01) fail($sformatf("CAL_TIMEOUT_MASK 0x%0x", value));
     read_register(`HL_CDT_REG_STATUS, value);
@@ -729,13 +625,13 @@ module tb_hl_cdt_smoke;
     write_register(`HL_CDT_REG_CTRL, 32'h1);
     wait_cycles(500);
     @(negedge clk);
-    soft_reset = 1'b1;
+    cdt.soft_reset = 1'b1;
     @(negedge clk);
-    soft_reset = 1'b0;
-    if (!reset_busy) fail("reset_busy low after the soft reset");
-    while (reset_busy) @(negedge clk);
+    cdt.soft_reset = 1'b0;
+    if (!cdt.reset_busy) fail("reset_busy low after the soft reset");
+    while (cdt.reset_busy) @(negedge clk);
     read_register(`HL_CDT_REG_STATUS, value);
-    if (value[`HL_CDT_STATUS_BUSY] || |cal_enable) fail($sformatf("busy after the soft reset, status 0x%08x", value));
+    if (value[`HL_CDT_STATUS_BUSY] || |cdt.cal_enable) fail($sformatf("busy after the soft reset, status 0x%08x", value));
 
     $display("tb_hl_cdt_smoke: calibration source with a settle time, channel 0");
     code_density(0, 14, 40, 1'b1, 8);
@@ -762,8 +658,8 @@ module tb_hl_cdt_smoke;
     finished = cycle + 120000;
     while (events.len() < 4 && cycle < finished) begin
       @(posedge clk);
-      if (done_event) events = {events, $sformatf("%0d", u_dut.run_channel_reg)};
-      if (timeout_event) events = {events, "t"};
+      if (cdt.done_event) events = {events, $sformatf("%0d", u_harness.u_dut.run_channel_reg)};
+      if (cdt.timeout_event) events = {events, "t"};
     end
     write_register(`HL_CDT_REG_CTRL, 32'h2);
     finished = cycle + 40000;
@@ -788,10 +684,11 @@ module tb_hl_cdt_smoke;
     end
   end
 
-  // Check the offset load pulse
+  // Check the offset load pulse. Before reset the unit's registers may hold anything, because the
+  // random-start runs begin from random register contents.
   always @(posedge clk) begin
-    if (offset_load && offset_load_mask != 2'b10) begin
-      fail($sformatf("offset_load with mask 0x%0x", offset_load_mask));
+    if (rst_n && cdt.offset_load && cdt.offset_load_mask != 2'b10) begin
+      fail($sformatf("offset_load with mask 0x%0x", cdt.offset_load_mask));
     end
   end
 

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/fin
 rtl/hl_ram_1r1w.v
 rtl/hl_crs_counter.v
 rtl/hl_crs.v

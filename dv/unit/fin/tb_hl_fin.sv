@@ -59,15 +59,9 @@ module tb_hl_fin;
   // Coarse counter
   logic                                  load_valid;
   logic [COUNT_WIDTH-1:0]                load_value;
-  logic [COPIES*COUNT_WIDTH-1:0]         choice_count;
-  logic [TIME_WIDTH-1:0]                 wm_base;
-  logic [COUNT_WIDTH-1:0]                coarse_count;
-  logic [`HL_EPOCH_WIDTH-1:0]            epoch;
-  logic                                  rollover_valid;
   logic                                  rollover_ready;
-  logic [`HL_MREC_WIDTH-1:0]             rollover_record;
-  logic [TIME_WIDTH-1:0]                 rollover_watermark;
-  logic                                  rollover_event;
+
+  `include "hl_crs_instance.svh"
 
   // Fine-time correction
   logic                                  flush;
@@ -85,83 +79,14 @@ module tb_hl_fin;
   logic                                  channel_idle;
   logic                                  table_write_valid;
   logic                                  window_write_valid;
-  logic                                  table_write_ready;
   logic [1:0]                            table_write_line;
   logic [`HL_CODE_WIDTH-1:0]             table_write_code;
   logic [`HL_TABLE_WIDTH-1:0]            table_write_value;
   logic [`HL_CODE_WIDTH-1:0]             window_write_window;
   logic [`HL_GUARD_WIDTH-1:0]            window_write_guard;
   logic                                  table_swap;
-  logic                                  tag_valid;
-  logic                                  tag_falling;
-  logic [TIME_WIDTH-1:0]                 tag_time;
-  logic                                  tag_missing;
-  logic                                  token_out;
-  logic                                  offset_error;
-  logic [`HL_OFFSET_WIDTH-1:0]           active_offset;
-  logic                                  active_version;
-  logic [LINES*`HL_CODE_WIDTH-1:0]       active_window;
-  logic [LINES*`HL_GUARD_WIDTH-1:0]      active_guard;
-  logic                                  table_ready;
-  logic                                  table_busy;
-  logic                                  busy;
 
-  hl_crs u_crs (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .load_valid        (load_valid),
-    .load_value        (load_value),
-    .choice_count      (choice_count),
-    .wm_base           (wm_base),
-    .coarse_count      (coarse_count),
-    .epoch             (epoch),
-    .rollover_valid    (rollover_valid),
-    .rollover_ready    (rollover_ready),
-    .rollover_record   (rollover_record),
-    .rollover_watermark(rollover_watermark),
-    .rollover_event    (rollover_event)
-  );
-
-  hl_fin u_fin (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .flush              (flush),
-    .table_reset        (table_reset),
-    .edge_valid         (edge_valid),
-    .edge_falling       (edge_falling),
-    .edge_held          (edge_held),
-    .edge_version       (edge_version),
-    .edge_code          (edge_code),
-    .edge_late          (edge_late),
-    .edge_source        (edge_source),
-    .edge_missing       (edge_missing),
-    .token_in           (token_in),
-    .choice_count       (choice_count),
-    .pending_offset     (pending_offset),
-    .channel_idle       (channel_idle),
-    .table_write_valid  (table_write_valid),
-    .window_write_valid (window_write_valid),
-    .table_write_ready  (table_write_ready),
-    .table_write_line   (table_write_line),
-    .table_write_code   (table_write_code),
-    .table_write_value  (table_write_value),
-    .window_write_window(window_write_window),
-    .window_write_guard (window_write_guard),
-    .table_swap         (table_swap),
-    .tag_valid          (tag_valid),
-    .tag_falling        (tag_falling),
-    .tag_time           (tag_time),
-    .tag_missing        (tag_missing),
-    .token_out          (token_out),
-    .offset_error       (offset_error),
-    .active_offset      (active_offset),
-    .active_version     (active_version),
-    .active_window      (active_window),
-    .active_guard       (active_guard),
-    .table_ready        (table_ready),
-    .table_busy         (table_busy),
-    .busy               (busy)
-  );
+  `include "hl_fin_instance.svh"
 
   // Reference state, written from the interface specification
   int          cycle = -1;
@@ -219,39 +144,45 @@ module tb_hl_fin;
     return int'(((64'(2 * code + 1) * 1030792) + 32768) >> 16);
   endfunction
 
+  // Both versions back to the linear table and the reset window and guard
+  function automatic void reset_table_model();
+    for (int version = 0; version < 2; version++) begin
+      for (int line = 0; line < LINES; line++) begin
+        window_model[version][line] = int'(`HL_WINDOW_RESET);
+        guard_model[version][line] = int'(`HL_GUARD_DEFAULT);
+        for (int code = 0; code < CODES; code++) begin
+          table_model[version][line][code] = linear_value(code);
+        end
+      end
+    end
+  endfunction
+
   function automatic longint floor_quarter(longint value);
     return (value >= 0) ? value / 4 : -((3 - value) / 4);
   endfunction
 
-  // Time of an edge from the equation of the interface specification
-  function automatic longint model_time(edge_t edge_item, int offset);
+  // Rounded average of the four looked-up values, a late line's value taken one period back
+  function automatic longint model_average(edge_t edge_item);
     longint sum;
-    longint average;
-    longint count;
-    int     line;
     int     from;
     sum = 0;
-    for (line = 0; line < LINES; line++) begin
-      from = edge_item.source[line];
-      sum += longint'(table_model[edge_item.version][from][edge_item.code[from]]);
-      sum -= edge_item.late[from] ? 4096 : 0;
-    end
-    average = floor_quarter(sum + 2);
-    count = sample_count[edge_item.sample];
-    return (count * 4096 - average + longint'(offset)) & TIME_MASK;
-  endfunction
-
-  function automatic int model_period(edge_t edge_item);
-    longint sum;
-    longint average;
-    int     line;
-    int     from;
-    sum = 0;
-    for (line = 0; line < LINES; line++) begin
+    for (int line = 0; line < LINES; line++) begin
       from = edge_item.source[line];
       sum += longint'(table_model[edge_item.version][from][edge_item.code[from]]) - (edge_item.late[from] ? 64'sd4096 : 64'sd0);
     end
-    average = floor_quarter(sum + 2);
+    return floor_quarter(sum + 2);
+  endfunction
+
+  // Time of an edge from the equation of the interface specification
+  function automatic longint model_time(edge_t edge_item, int offset);
+    longint count;
+    count = sample_count[edge_item.sample];
+    return (count * 4096 - model_average(edge_item) + longint'(offset)) & TIME_MASK;
+  endfunction
+
+  function automatic int model_period(edge_t edge_item);
+    longint average;
+    average = model_average(edge_item);
     return (average <= 0) ? 0 : (average <= 4096) ? 1 : 2;
   endfunction
 
@@ -569,15 +500,7 @@ module tb_hl_fin;
     // Version and table reset
     if (table_reset) begin
       version_model = 1'b0;
-      for (int version = 0; version < 2; version++) begin
-        for (int line = 0; line < LINES; line++) begin
-          window_model[version][line] = int'(`HL_WINDOW_RESET);
-          guard_model[version][line] = int'(`HL_GUARD_DEFAULT);
-          for (int code = 0; code < CODES; code++) begin
-            table_model[version][line][code] = linear_value(code);
-          end
-        end
-      end
+      reset_table_model();
       tables_started = 1'b0;
       table_reset_cycle = cycle + 1;
     end else if (table_swap && table_ready) begin
@@ -821,15 +744,7 @@ module tb_hl_fin;
     tables_started = 1'b0;
     table_reset_cycle = 0;
     sample_count[0] = 0;
-    for (int version = 0; version < 2; version++) begin
-      for (int line = 0; line < LINES; line++) begin
-        window_model[version][line] = int'(`HL_WINDOW_RESET);
-        guard_model[version][line] = int'(`HL_GUARD_DEFAULT);
-        for (int code = 0; code < CODES; code++) begin
-          table_model[version][line][code] = linear_value(code);
-        end
-      end
-    end
+    reset_table_model();
 
     // Quiet inputs through reset
     load_valid = 1'b0;

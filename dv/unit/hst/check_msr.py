@@ -105,7 +105,9 @@ def main(argv=None):
                 report.error("stop", f"context {context.index}: ended by the host without a STOP")
             else:
                 low, high = horizon(run["stop"][0] - HORIZON_BACK), horizon(run["stop"][1])
-                if not (end - low) & TIME_MASK <= (high - low) & TIME_MASK:
+                # A stop written before the start time has passed ends the run at its start time
+                before_start = end == start and (start - high) & TIME_MASK < 1 << 57
+                if not before_start and not (end - low) & TIME_MASK <= (high - low) & TIME_MASK:
                     report.error("stop", f"context {context.index}: end time 0x{end:x} is not the horizon of clocks "
                                  f"{run['stop'][0] - HORIZON_BACK} to {run['stop'][1]}")
             result = measure.run_context(events, run["settings"], start, end)

@@ -4,6 +4,7 @@
 rtl/hl_ram_1r1w.v
 -f rtl/hl_hst.f
 dv/unit/hst/tb_hl_hst.sv
+dv/bind/hl_unit_port_checker.sv
 dv/bind/hl_hst_checker.sv
 dv/bind/hl_hst_bin_checker.sv
 dv/bind/hl_hst_fifo_checker.sv

@@ -14,6 +14,7 @@ module tb_hl_hst #(
   localparam logic [19:0] COINCIDENCE_BASE = 20'h02800;
   localparam logic [19:0] BIN_BASE = `HL_REG_BIN_BASE;
   localparam longint      LIMIT_CLOCKS = 4000000;
+  localparam string       BENCH = "tb_hl_hst";
 
   // Bank registers
   localparam logic [7:0] HB_CTRL = 8'h00;
@@ -37,82 +38,13 @@ module tb_hl_hst #(
   localparam logic [19:0] CO_MASK = 20'h02880;
   localparam logic [19:0] CO_COUNT = 20'h02900;
 
-  logic clk = 0;
-  logic rst_n = 0;
-
-  always #1.0416 clk = !clk;
-
-  // Unit ports
-  logic                               unit_request = 0;
-  logic                               unit_write = 0;
-  logic [`HL_AXIL_ADDR_WIDTH-1:0]     unit_address = '0;
-  logic [`HL_AXIL_DATA_WIDTH-1:0]     unit_write_data = '0;
-  logic [`HL_AXIL_DATA_WIDTH/8-1:0]   unit_write_strobe = '0;
-  logic                               unit_done;
-  logic [`HL_AXIL_DATA_WIDTH-1:0]     unit_read_data;
-  logic                               unit_error;
-  logic                               soft_reset = 0;
-  logic                               reset_busy;
-  logic                               irq_event;
-  logic [CHANNELS-1:0]                bus_valid;
-  logic [CHANNELS-1:0]                bus_falling;
-  logic [CHANNELS*`HL_TIME_WIDTH-1:0] bus_time;
-  logic [`HL_TIME_WIDTH-1:0]          bus_horizon;
+  `include "hl_analysis_bench.svh"
 
   hl_hst #(
     .CHANNELS (CHANNELS),
     .HST_BANKS(HST_BANKS),
     .BINS     (BINS)
-  ) u_dut (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .unit_request     (unit_request),
-    .unit_write       (unit_write),
-    .unit_address     (unit_address),
-    .unit_write_data  (unit_write_data),
-    .unit_write_strobe(unit_write_strobe),
-    .unit_done        (unit_done),
-    .unit_read_data   (unit_read_data),
-    .unit_error       (unit_error),
-    .soft_reset       (soft_reset),
-    .reset_busy       (reset_busy),
-    .irq_event        (irq_event),
-    .bus_valid        (bus_valid),
-    .bus_falling      (bus_falling),
-    .bus_time         (bus_time),
-    .bus_horizon      (bus_horizon)
-  );
-
-  `include "hl_bus_driver.svh"
-  `include "hl_unit_driver.svh"
-
-  int     seed = 1;
-  string  out_dir = ".";
-  int     errors = 0;
-  int     log_file = 0;
-
-  function automatic void fail(string text);
-    errors++;
-    $error("tb_hl_hst: %s", text);
-  endfunction
-
-  function automatic void note(string text);
-    $fdisplay(log_file, "X %0d %s", bus_clock, text);
-    $display("tb_hl_hst: clock %0d: %s", bus_clock, text);
-  endfunction
-
-  task automatic wait_clocks(longint count);
-    repeat (count) @(negedge clk);
-  endtask
-
-  // Interrupt pulses
-  always @(negedge clk) begin
-    if (rst_n && irq_event === 1'b1 && log_file != 0) $fdisplay(log_file, "I %0d", bus_clock);
-  end
-
-  always @(negedge clk) begin
-    if (bus_clock > LIMIT_CLOCKS) $fatal(1, "tb_hl_hst: watchdog after %0d clocks", bus_clock);
-  end
+  ) u_dut (.*);
 
   // Register helpers
   function automatic logic [19:0] bank_register(int bank, logic [7:0] offset);
@@ -137,10 +69,7 @@ module tb_hl_hst #(
     read_register(address + 20'h4, data);
   endtask
 
-  // Traffic plan, fed to the bus just in time for each event's earliest arrival
-  bus_event_t plan [$];
-  int         lane_lag [CHANNELS];
-
+  // Traffic plan
   function automatic void plan_event(int channel, bit falling, longint offset);
     plan.push_back('{channel, falling, offset});
   endfunction
@@ -148,20 +77,6 @@ module tb_hl_hst #(
   function automatic void plan_sort();
     plan.sort() with (item.offset);
   endfunction
-
-  always @(negedge clk) begin : feed_plan
-    bus_event_t item;
-    while (plan.size() != 0 && plan[0].offset < horizon_offset(bus_clock + BUS_SETTLE + 2)) begin
-      item = plan.pop_front();
-      if (!post(item.channel, item.falling, item.offset, lane_lag[item.channel]))
-        fail("bus plan breaks the lane rules");
-    end
-  end
-
-  task automatic wait_plan();
-    while (plan.size() != 0 || arrivals.size() != 0) @(negedge clk);
-    wait_clocks(BUS_SETTLE + 4);
-  endtask
 
   // Earliest time a new plan may use
   function automatic longint plan_start();

@@ -9,95 +9,17 @@ module tb_hl_msr #(
 );
 
   localparam longint LIMIT_CLOCKS = 2000000;
+  localparam string  BENCH = "tb_hl_msr";
   localparam longint RESULT_TOP = (longint'(1) << 47) - 1;
 
-  logic clk = 0;
-  logic rst_n = 0;
-
-  always #1.0416 clk = !clk;
-
-  logic                               unit_request = 0;
-  logic                               unit_write = 0;
-  logic [`HL_AXIL_ADDR_WIDTH-1:0]     unit_address = '0;
-  logic [`HL_AXIL_DATA_WIDTH-1:0]     unit_write_data = '0;
-  logic [`HL_AXIL_DATA_WIDTH/8-1:0]   unit_write_strobe = '0;
-  logic                               unit_done;
-  logic [`HL_AXIL_DATA_WIDTH-1:0]     unit_read_data;
-  logic                               unit_error;
-  logic                               soft_reset = 0;
-  logic                               reset_busy;
-  logic                               irq_event;
-  logic [CHANNELS-1:0]                bus_valid;
-  logic [CHANNELS-1:0]                bus_falling;
-  logic [CHANNELS*`HL_TIME_WIDTH-1:0] bus_time;
-  logic [`HL_TIME_WIDTH-1:0]          bus_horizon;
+  `include "hl_analysis_bench.svh"
 
   hl_msr #(
     .CHANNELS(CHANNELS)
-  ) u_dut (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .unit_request     (unit_request),
-    .unit_write       (unit_write),
-    .unit_address     (unit_address),
-    .unit_write_data  (unit_write_data),
-    .unit_write_strobe(unit_write_strobe),
-    .unit_done        (unit_done),
-    .unit_read_data   (unit_read_data),
-    .unit_error       (unit_error),
-    .soft_reset       (soft_reset),
-    .reset_busy       (reset_busy),
-    .irq_event        (irq_event),
-    .bus_valid        (bus_valid),
-    .bus_falling      (bus_falling),
-    .bus_time         (bus_time),
-    .bus_horizon      (bus_horizon)
-  );
+  ) u_dut (.*);
 
-  `include "hl_bus_driver.svh"
-  `include "hl_unit_driver.svh"
-
-  int     seed = 1;
-  string  out_dir = ".";
-  int     errors = 0;
-  int     log_file = 0;
   bit     channel_level [CHANNELS];
   longint channel_last [CHANNELS];
-  bus_event_t plan [$];
-  int     lane_lag [CHANNELS];
-
-  function automatic void fail(string text);
-    errors++;
-    $error("tb_hl_msr: %s", text);
-  endfunction
-
-  function automatic void note(string text);
-    $fdisplay(log_file, "X %0d %s", bus_clock, text);
-    $display("tb_hl_msr: clock %0d: %s", bus_clock, text);
-  endfunction
-
-  task automatic wait_clocks(longint count);
-    repeat (count) @(negedge clk);
-  endtask
-
-  always @(negedge clk) begin
-    if (rst_n && irq_event === 1'b1 && log_file != 0) $fdisplay(log_file, "I %0d", bus_clock);
-    if (bus_clock > LIMIT_CLOCKS) $fatal(1, "tb_hl_msr: watchdog after %0d clocks", bus_clock);
-  end
-
-  always @(negedge clk) begin : feed_plan
-    bus_event_t item;
-    while (plan.size() != 0 && plan[0].offset < horizon_offset(bus_clock + BUS_SETTLE + 2)) begin
-      item = plan.pop_front();
-      if (!post(item.channel, item.falling, item.offset, lane_lag[item.channel]))
-        fail("bus plan breaks the lane rules");
-    end
-  end
-
-  task automatic wait_plan();
-    while (plan.size() != 0 || arrivals.size() != 0) @(negedge clk);
-    wait_clocks(BUS_SETTLE + 4);
-  endtask
 
   function automatic logic [19:0] context_register(int index, int offset);
     return `HL_REG_MSR_BASE + 20'h100 * 20'(index) + 20'(offset);

@@ -12,9 +12,9 @@ module tb_hl_msr;
   localparam int TIME_WIDTH = `HL_TIME_WIDTH;
   localparam int PERIOD = `HL_PERIOD_LSB;
   localparam int SETTLE = `HL_BUS_SETTLE;
-  localparam int ANSWER_LIMIT = `HL_UNIT_ANSWER_LIMIT;
   localparam int CYCLES = 90000;
-  localparam longint WATCHDOG = 400000;
+  localparam longint LIMIT_CLOCKS = 400000;
+  localparam string BENCH = "tb_hl_msr";
   localparam logic [TIME_WIDTH-1:0] TIME_MASK = {TIME_WIDTH{1'b1}};
   localparam longint RESULT_MAX = (64'sd1 <<< 47) - 1;
   localparam longint RESULT_MIN = -(64'sd1 <<< 47);
@@ -24,61 +24,19 @@ module tb_hl_msr;
   localparam int BURST_TO = 42000;
   localparam int QUIET_FROM = 80000;
 
-  logic                           clk = 1'b0;
-  logic                           rst_n;
-  logic                           unit_request;
-  logic                           unit_write;
-  logic [`HL_AXIL_ADDR_WIDTH-1:0] unit_address;
-  logic [`HL_AXIL_DATA_WIDTH-1:0] unit_write_data;
-  logic [                    3:0] unit_write_strobe;
-  wire                            unit_done;
-  wire  [`HL_AXIL_DATA_WIDTH-1:0] unit_read_data;
-  wire                            unit_error;
-  logic                           soft_reset;
-  wire                            reset_busy;
-  wire                            irq_event;
-  logic [           CHANNELS-1:0] bus_valid;
-  logic [           CHANNELS-1:0] bus_falling;
-  logic [CHANNELS*TIME_WIDTH-1:0] bus_time;
-  logic [         TIME_WIDTH-1:0] bus_horizon;
+  `include "hl_analysis_bench.svh"
 
   hl_msr #(
       .CHANNELS(CHANNELS)
-  ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .unit_request     (unit_request),
-      .unit_write       (unit_write),
-      .unit_address     (unit_address),
-      .unit_write_data  (unit_write_data),
-      .unit_write_strobe(unit_write_strobe),
-      .unit_done        (unit_done),
-      .unit_read_data   (unit_read_data),
-      .unit_error       (unit_error),
-      .soft_reset       (soft_reset),
-      .reset_busy       (reset_busy),
-      .irq_event        (irq_event),
-      .bus_valid        (bus_valid),
-      .bus_falling      (bus_falling),
-      .bus_time         (bus_time),
-      .bus_horizon      (bus_horizon)
-  );
-
-  always #1.0416 clk = ~clk;
+  ) u_dut (.*);
 
   // Events of each channel, in lane order, with times relative to the first horizon
   longint event_time[CHANNELS][$];
   bit     event_falling[CHANNELS][$];
   int     event_cycle[CHANNELS][$];
-  int     driven[CHANNELS];
-  logic [TIME_WIDTH-1:0] base;
 
-  int  cycle = -1;
-  int  errors = 0;
-  int  unsigned seed = 1;
   int  interrupts = 0;
   int  snapshots = 0;
-  longint delivered = 0;
 
   // Settings of one run
   typedef struct {
@@ -163,7 +121,8 @@ module tb_hl_msr;
     end
   endtask
 
-  // Deliver each event in a clock that the horizon rules allow, as late or as early as they allow
+  // Deliver each event in a clock that the horizon rules allow, as late or as early as they allow, and
+  // post it to the bus driver with that lag
   task automatic draw_delivery();
     int earliest;
     int latest[$];
@@ -193,86 +152,33 @@ module tb_hl_msr;
           endcase
         end
         event_cycle[channel].push_back(chosen);
+        if (!post(channel, event_falling[channel][index], event_time[channel][index],
+                  chosen - int'(first_arrival(event_time[channel][index])))) errors++;
         previous = chosen;
       end
-      driven[channel] = 0;
     end
   endtask
 
-  // Drive the bus and the horizon for the next clock
-  always @(negedge clk) begin
-    if (rst_n) begin
-      cycle <= cycle + 1;
-      bus_horizon <= base + TIME_WIDTH'((cycle + 1) * PERIOD);
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        bus_valid[channel] <= 1'b0;
-        if (driven[channel] < event_cycle[channel].size() &&
-            event_cycle[channel][driven[channel]] == cycle + 1) begin
-          bus_valid[channel] <= 1'b1;
-          bus_falling[channel] <= event_falling[channel][driven[channel]];
-          bus_time[channel*TIME_WIDTH+:TIME_WIDTH] <= base + TIME_WIDTH'(event_time[channel][driven[channel]]);
-          driven[channel] = driven[channel] + 1;
-          delivered++;
-        end
-      end
-    end else begin
-      bus_valid <= '0;
-      bus_horizon <= base;
-    end
-  end
-
-  // Stop a hung test
   always @(posedge clk) begin
-    if (cycle > WATCHDOG) begin
-      $error("tb_hl_msr: watchdog at clock %0d", cycle);
-      $fatal(1);
-    end
     if (rst_n && irq_event) interrupts++;
   end
+
+  function automatic logic [19:0] context_register(input int context_index, input logic [7:0] offset);
+    return `HL_REG_MSR_BASE + 20'(context_index * 'h100) + 20'(offset);
+  endfunction
 
   // One register access through the unit port
   task automatic access(input bit write, input int context_index, input logic [7:0] offset,
                         input logic [31:0] data, output logic [31:0] read_data, output bit error);
-    int waited;
-    @(negedge clk);
-    unit_request = 1'b1;
-    unit_write = write;
-    unit_address = `HL_REG_MSR_BASE + 20'(context_index * 'h100) + 20'(offset);
-    unit_write_data = data;
-    unit_write_strobe = 4'hF;
-    @(negedge clk);
-    unit_request = 1'b0;
-    waited = 1;
-    while (!unit_done) begin
-      @(negedge clk);
-      waited++;
-      if (waited > ANSWER_LIMIT + 20) begin
-        $error("access: no answer to %h after %0d clocks", unit_address, waited);
-        errors++;
-        break;
-      end
-    end
-    read_data = unit_read_data;
-    error = unit_error;
+    unit_access(write, context_register(context_index, offset), data, 4'hF, read_data, error);
   endtask
 
   task automatic write_register(input int context_index, input logic [7:0] offset, input logic [31:0] data);
-    logic [31:0] unused;
-    bit error;
-    access(1'b1, context_index, offset, data, unused, error);
-    if (error) begin
-      $error("write of context %0d offset %h answered SLVERR", context_index, offset);
-      errors++;
-    end
+    unit_write_register(context_register(context_index, offset), data);
   endtask
 
   task automatic read_register(input int context_index, input logic [7:0] offset, output logic [31:0] data);
-    bit error;
-    access(1'b0, context_index, offset, 32'd0, data, error);
-    if (error) begin
-      $error("read of context %0d offset %h answered SLVERR", context_index, offset);
-      errors++;
-    end
+    unit_read_register(context_register(context_index, offset), data);
   endtask
 
   // Program a context and start its run
@@ -510,7 +416,7 @@ module tb_hl_msr;
   // Time from the first horizon, across a wrap of the time format
   function automatic longint relative_time(input logic [TIME_WIDTH-1:0] at);
     logic [63:0] difference;
-    difference = ({6'd0, at} - {6'd0, base}) & {6'd0, TIME_MASK};
+    difference = ({6'd0, at} - {6'd0, horizon_base}) & {6'd0, TIME_MASK};
     return longint'(difference);
   endfunction
 
@@ -570,18 +476,18 @@ module tb_hl_msr;
     logic [31:0] status;
     bit done[CONTEXTS];
     int pending;
-    int deadline;
+    longint deadline;
     for (int context_index = 0; context_index < CONTEXTS; context_index++) begin
       settings[context_index] = draw_settings(context_index, allow_far);
       start_context(context_index);
       done[context_index] = 1'b0;
     end
-    deadline = cycle + stop_after;
+    deadline = bus_clock + stop_after;
     pending = CONTEXTS;
     while (pending != 0) begin
       for (int context_index = 0; context_index < CONTEXTS; context_index++) begin
         if (done[context_index]) continue;
-        if (cycle > deadline && settings[context_index].host_stop) begin
+        if (bus_clock > deadline && settings[context_index].host_stop) begin
           write_register(context_index, `HL_MSR_CTX_CONTROL, 32'd1 << `HL_MSR_CONTROL_STOP);
           settings[context_index].host_stop = 1'b0;
         end
@@ -590,7 +496,7 @@ module tb_hl_msr;
           done[context_index] = 1'b1;
           pending--;
           check_context(context_index, phase);
-        end else if (cycle > deadline + 4000) begin
+        end else if (bus_clock > deadline + 4000) begin
           write_register(context_index, `HL_MSR_CTX_CONTROL, 32'd1 << `HL_MSR_CONTROL_STOP);
         end
       end
@@ -601,18 +507,13 @@ module tb_hl_msr;
   task automatic check_soft_reset();
     logic [31:0] value;
     bit error;
+    longint start;
+    longint finish;
     settings[0] = draw_settings(0, 1'b0);
     settings[0].limit = 0;
     start_context(0);
     repeat (300) @(negedge clk);
-    soft_reset = 1'b1;
-    @(negedge clk);
-    soft_reset = 1'b0;
-    if (!reset_busy) begin
-      $error("soft reset: reset_busy not raised");
-      errors++;
-    end
-    while (reset_busy) @(negedge clk);
+    soft_reset_pulse(start, finish);
     access(1'b0, 0, `HL_MSR_CTX_STATUS, 32'd0, value, error);
     if (value != 0 || error) begin
       $error("soft reset: status %h after the reset", value);
@@ -692,19 +593,11 @@ module tb_hl_msr;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    base = (seed % 2 == 0) ? (TIME_MASK - TIME_WIDTH'(40000 * PERIOD)) : TIME_WIDTH'({$urandom, $urandom});
-    rst_n = 1'b0;
-    soft_reset = 1'b0;
-    unit_request = 1'b0;
-    unit_write = 1'b0;
-    unit_address = '0;
-    unit_write_data = '0;
-    unit_write_strobe = '0;
-    bus_falling = '0;
-    bus_time = '0;
+    horizon_base = (seed % 2 == 0) ? (TIME_MASK - TIME_WIDTH'(40000 * PERIOD)) : TIME_WIDTH'({$urandom, $urandom});
+    bus_reset_lanes();
     draw_stimulus();
     draw_delivery();
-    $display("tb_hl_msr: seed %0d, time base %h, %0d and %0d edges on channels 0 and 15, first clocks %0d %0d", seed, base, event_time[0].size(), event_time[15].size(), event_cycle[0][0], event_cycle[0][1]);
+    $display("tb_hl_msr: seed %0d, time base %h, %0d and %0d edges on channels 0 and 15, first clocks %0d %0d", seed, horizon_base, event_time[0].size(), event_time[15].size(), event_cycle[0][0], event_cycle[0][1]);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -712,13 +605,14 @@ module tb_hl_msr;
     check_control();
     run_phase("normal rate", 6000, 1'b0);
     run_phase("long windows", 3000, 1'b1);
-    while (cycle < BURST_FROM) @(negedge clk);
+    while (bus_clock < BURST_FROM) @(negedge clk);
     run_phase("capture limit", 5000, 1'b0);
     run_phase("after the burst", 6000, 1'b1);
     check_soft_reset();
-    while (cycle < QUIET_FROM) @(negedge clk);
+    while (bus_clock < QUIET_FROM) @(negedge clk);
 
-    $display("tb_hl_msr: %0d events delivered, %0d interrupts, %0d clocks", delivered, interrupts, cycle);
+    errors += unit_errors;
+    $display("tb_hl_msr: %0d events delivered, %0d interrupts, %0d clocks", bus_events, interrupts, bus_clock);
     if (interrupts != snapshots) begin
       $error("tb_hl_msr: %0d interrupts for %0d snapshots", interrupts, snapshots);
       errors++;
