@@ -134,7 +134,8 @@ module hl_hst_bank #(
   );
 
   // Count every stop's result. The lost count is registered first, because the
-  // loss popcount and the counter add do not fit one clock together.
+  // loss popcount and the counter add do not fit one clock together, and the
+  // bank stays busy until it has landed.
   always @(posedge clk) begin
     if (!rst_n || clear_start) begin
       lost_increment_reg <= 6'd0;
@@ -196,7 +197,7 @@ module hl_hst_bank #(
   );
 
   // Report the work left after the close, and its end
-  assign work_left = active || !pair_empty || bin_busy;
+  assign work_left = active || !pair_empty || bin_busy || (|lost_increment_reg);
   assign busy = !running && work_left;
 
   always @(posedge clk) begin

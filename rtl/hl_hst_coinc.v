@@ -37,6 +37,34 @@ module hl_hst_coinc #(
   localparam integer PAIRS = CHANNELS * CHANNELS;
   localparam [AGE_WIDTH-1:0] AGE_STALE = {AGE_WIDTH{1'b1}};
   localparam [AGE_WIDTH-1:0] AGE_ONE = 1;
+  localparam integer PART_WIDTH = 8;
+  localparam integer LOW_PARTS = 2;
+  localparam integer LOW_WIDTH = LOW_PARTS * PART_WIDTH;
+  localparam integer TOP_WIDTH = NEAR_WIDTH - LOW_WIDTH;
+
+  // Sign of a - b - borrow over the compare width. The low bits are compared
+  // in parts whose results are chained into the low carry, and the carry then
+  // picks one of two top differences. Synthesis builds a plain compare as one
+  // ripple chain, which is too slow here.
+  function negative;
+    input [NEAR_WIDTH-1:0] a;
+    input [NEAR_WIDTH-1:0] b;
+    input borrow;
+    reg   [ TOP_WIDTH-1:0] top_difference;
+    reg   [ TOP_WIDTH-1:0] top_difference_borrowed;
+    reg                    carry;
+    integer                part;
+    begin
+      carry = !borrow;
+      for (part = 0; part < LOW_PARTS; part = part + 1) begin
+        carry = (a[part*PART_WIDTH+:PART_WIDTH] > b[part*PART_WIDTH+:PART_WIDTH]) ||
+                ((a[part*PART_WIDTH+:PART_WIDTH] == b[part*PART_WIDTH+:PART_WIDTH]) && carry);
+      end
+      top_difference = a[NEAR_WIDTH-1:LOW_WIDTH] - b[NEAR_WIDTH-1:LOW_WIDTH];
+      top_difference_borrowed = a[NEAR_WIDTH-1:LOW_WIDTH] + ~b[NEAR_WIDTH-1:LOW_WIDTH];
+      negative = carry ? top_difference[TOP_WIDTH-1] : top_difference_borrowed[TOP_WIDTH-1];
+    end
+  endfunction
 
   // Intake
   wire [                 CHANNELS-1:0] take;
@@ -49,6 +77,7 @@ module hl_hst_coinc #(
   wire [                 CHANNELS-1:0] step_valid;
   wire [                 CHANNELS-1:0] step_falling;
   wire [      CHANNELS*NEAR_WIDTH-1:0] step_time;
+  wire [      CHANNELS*NEAR_WIDTH-1:0] step_floor;
   wire [                          4:0] lost_step;
   wire                                 step_empty;
   wire                                 step_any;
@@ -126,9 +155,11 @@ module hl_hst_coinc #(
       .event_falling(event_falling),
       .event_time   (event_time),
       .horizon      (horizon),
+      .window_limit (window_limit_reg),
       .step_valid   (step_valid),
       .step_falling (step_falling),
       .step_time    (step_time),
+      .step_floor   (step_floor),
       .lost_step    (lost_step),
       .empty        (step_empty)
   );
@@ -146,42 +177,33 @@ module hl_hst_coinc #(
 
   // Compare the edges of the step with each other and with the latest edges
   // before it. An edge that precedes another is never later, so each
-  // difference below is small and positive where it is used.
+  // difference below is small and positive where it is used. The floor of an
+  // edge is its time less the window and one, so an edge j lies within the
+  // window of edge i when floor i - time j is negative.
   genvar edge_i;
   genvar edge_j;
   generate
     for (edge_i = 0; edge_i < CHANNELS; edge_i = edge_i + 1) begin : g_edge
       for (edge_j = 0; edge_j < CHANNELS; edge_j = edge_j + 1) begin : g_with
-        wire [NEAR_WIDTH-1:0] since_edge;
-        wire [NEAR_WIDTH-1:0] since_rising;
-        wire [NEAR_WIDTH-1:0] since_falling;
-
-        // Subtract the window and one more in the same sum, so each test is
-        // one carry chain: the difference is at most W when this is negative
-        assign since_edge = step_time[edge_i*NEAR_WIDTH+:NEAR_WIDTH] - step_time[edge_j*NEAR_WIDTH+:NEAR_WIDTH] -
-                            window_limit_reg;
-        assign since_rising = step_time[edge_i*NEAR_WIDTH+:NEAR_WIDTH] -
-                              last_time_reg[(2*edge_j)*NEAR_WIDTH+:NEAR_WIDTH] - window_limit_reg;
-        assign since_falling = step_time[edge_i*NEAR_WIDTH+:NEAR_WIDTH] -
-                               last_time_reg[(2*edge_j+1)*NEAR_WIDTH+:NEAR_WIDTH] - window_limit_reg;
-
         // Edge j comes at or before edge i
         if (edge_i == edge_j) begin : g_self
           assign order[CHANNELS*edge_i+edge_j] = step_valid[edge_j];
         end else begin : g_other
-          wire [NEAR_WIDTH-1:0] ahead;
-          assign ahead = step_time[edge_j*NEAR_WIDTH+:NEAR_WIDTH] - step_time[edge_i*NEAR_WIDTH+:NEAR_WIDTH] -
-                         {{(NEAR_WIDTH - 1) {1'b0}}, (edge_j < edge_i)};
-          assign order[CHANNELS*edge_i+edge_j] = step_valid[edge_j] && ahead[NEAR_WIDTH-1];
+          assign order[CHANNELS*edge_i+edge_j] =
+              step_valid[edge_j] && negative(step_time[edge_j*NEAR_WIDTH+:NEAR_WIDTH],
+                                             step_time[edge_i*NEAR_WIDTH+:NEAR_WIDTH], (edge_j < edge_i));
         end
 
-        assign near[CHANNELS*edge_i+edge_j] = since_edge[NEAR_WIDTH-1];
+        assign near[CHANNELS*edge_i+edge_j] =
+            negative(step_floor[edge_i*NEAR_WIDTH+:NEAR_WIDTH], step_time[edge_j*NEAR_WIDTH+:NEAR_WIDTH], 1'b0);
         assign near_last[2*(CHANNELS*edge_i+edge_j)] =
             last_seen_reg[2*edge_j] && (last_age_reg[(2*edge_j)*AGE_WIDTH+:AGE_WIDTH] != AGE_STALE) &&
-            since_rising[NEAR_WIDTH-1];
+            negative(step_floor[edge_i*NEAR_WIDTH+:NEAR_WIDTH],
+                     last_time_reg[(2*edge_j)*NEAR_WIDTH+:NEAR_WIDTH], 1'b0);
         assign near_last[2*(CHANNELS*edge_i+edge_j)+1] =
             last_seen_reg[2*edge_j+1] && (last_age_reg[(2*edge_j+1)*AGE_WIDTH+:AGE_WIDTH] != AGE_STALE) &&
-            since_falling[NEAR_WIDTH-1];
+            negative(step_floor[edge_i*NEAR_WIDTH+:NEAR_WIDTH],
+                     last_time_reg[(2*edge_j+1)*NEAR_WIDTH+:NEAR_WIDTH], 1'b0);
       end
     end
   endgenerate

@@ -95,6 +95,7 @@ module hl_hst_pair #(
   reg  [       TIME_WIDTH-1:0] pair_start_reg;
   reg                          pair_no_start_reg;
   reg                          pair_tainted_reg;
+  reg  [           CHANNELS:0] drop_reg;
   reg  [                  4:0] lost_count;
   reg  [       TIME_WIDTH-1:0] start_time;
   wire                         start_take;
@@ -267,14 +268,25 @@ module hl_hst_pair #(
     end
   end
 
-  // Register the pair
-  always @(*) begin
-    lost_count = {4'd0, start_drop && start_lane_stop};
-    for (lane = 0; lane < CHANNELS; lane = lane + 1) begin
-      lost_count = lost_count + {4'd0, stop_drop[lane]};
+  // Register the drops ahead of their count, because a drop is decided late
+  // in the clock by the grant
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      drop_reg <= {(CHANNELS + 1) {1'b0}};
+    end else begin
+      drop_reg <= {start_drop && start_lane_stop, stop_drop};
     end
   end
 
+  // Count the drops of the clock before
+  always @(*) begin
+    lost_count = 5'd0;
+    for (lane = 0; lane <= CHANNELS; lane = lane + 1) begin
+      lost_count = lost_count + {4'd0, drop_reg[lane]};
+    end
+  end
+
+  // Register the pair
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       pair_valid_reg <= 1'b0;
@@ -298,7 +310,7 @@ module hl_hst_pair #(
   assign pair_no_start = pair_no_start_reg;
   assign pair_tainted  = pair_tainted_reg;
   assign lost_step     = lost_count;
-  assign empty         = start_empty && (&stop_empty) && !pair_valid_reg;
+  assign empty         = start_empty && (&stop_empty) && !pair_valid_reg && !(|drop_reg);
 
   wire unused_pair = ^{start_next[ENTRY_START:NEAR_WIDTH], start_full, stop_head_valid,
                        horizon[TIME_WIDTH-1:NEAR_WIDTH]};

@@ -66,7 +66,16 @@ module hl_hst_rmw #(
 
   // Clear engine
   reg  [     WORD_BITS:0] clear_left_reg;
-  wire [     WORD_BITS:0] clear_word;
+  reg  [     WORD_BITS:0] clear_left_next;
+  wire                    clearing_next;
+  wire [     WORD_BITS:0] clear_word_next;
+
+  // Write port, registered so that no logic sits before the macro pins
+  reg                     write_enable_reg;
+  reg  [   WORD_BITS-1:0] write_address_reg;
+  reg  [ VALUE_WIDTH-1:0] write_value_reg;
+  reg                     write_high_mask_reg;
+  reg                     write_low_mask_reg;
 
   // Read the word of the bin; a host read comes only while no hit is in flight
   assign ram_rd_en   = hit_valid || read_request;
@@ -138,28 +147,42 @@ module hl_hst_rmw #(
   // Count the clear down from the last word. It starts on request and with
   // reset, where the extra count makes it last BINS / 2 clocks after reset.
   // The bank holds no hits while it runs.
-  always @(posedge clk) begin
+  always @(*) begin
     if (!rst_n) begin
-      clear_left_reg <= WORD_COUNT + ONE_WORD;
+      clear_left_next = WORD_COUNT + ONE_WORD;
     end else if (clear_start) begin
-      clear_left_reg <= WORD_COUNT;
+      clear_left_next = WORD_COUNT;
     end else if (clear_left_reg != {(WORD_BITS + 1) {1'b0}}) begin
-      clear_left_reg <= clear_left_reg - ONE_WORD;
+      clear_left_next = clear_left_reg - ONE_WORD;
+    end else begin
+      clear_left_next = clear_left_reg;
     end
+  end
+
+  always @(posedge clk) begin
+    clear_left_reg <= clear_left_next;
   end
 
   assign clearing   = (clear_left_reg != {(WORD_BITS + 1) {1'b0}});
   assign clear_done = (clear_left_reg == ONE_WORD);
 
-  // Write the hit's half word, or a whole cleared word
-  assign ram_wr_en   = w1_valid_reg || clearing;
-  assign clear_word  = clear_left_reg - ONE_WORD;
-  assign ram_wr_addr = clearing ? clear_word[WORD_BITS-1:0] :
-                                  w1_bin_reg[BIN_BITS-1:1];
-  assign ram_wr_data = clearing ? {WORD_WIDTH{1'b0}} : {w1_value_reg, w1_value_reg};
-  assign ram_wr_mask = clearing ? {WORD_WIDTH{1'b1}} :
-                       w1_bin_reg[0] ? {{VALUE_WIDTH{1'b1}}, {VALUE_WIDTH{1'b0}}} :
-                                       {{VALUE_WIDTH{1'b0}}, {VALUE_WIDTH{1'b1}}};
+  // Load the write of the next clock: the hit's half word, or a whole cleared
+  // word
+  assign clearing_next   = (clear_left_next != {(WORD_BITS + 1) {1'b0}});
+  assign clear_word_next = clear_left_next - ONE_WORD;
+
+  always @(posedge clk) begin
+    write_enable_reg    <= clearing_next || (rst_n && !flush && m_valid_reg);
+    write_address_reg   <= clearing_next ? clear_word_next[WORD_BITS-1:0] : m_bin_reg[BIN_BITS-1:1];
+    write_value_reg     <= clearing_next ? {VALUE_WIDTH{1'b0}} : m_next;
+    write_high_mask_reg <= clearing_next || m_bin_reg[0];
+    write_low_mask_reg  <= clearing_next || !m_bin_reg[0];
+  end
+
+  assign ram_wr_en   = write_enable_reg;
+  assign ram_wr_addr = write_address_reg;
+  assign ram_wr_data = {write_value_reg, write_value_reg};
+  assign ram_wr_mask = {{VALUE_WIDTH{write_high_mask_reg}}, {VALUE_WIDTH{write_low_mask_reg}}};
 
   hl_ram_1r1w #(
       .DEPTH(WORDS),
@@ -179,6 +202,6 @@ module hl_hst_rmw #(
   assign read_data = m_stored;
   assign busy = r_valid_reg || m_valid_reg || w1_valid_reg;
 
-  wire unused_clear_word = clear_word[WORD_BITS];
+  wire unused_clear_word = clear_word_next[WORD_BITS];
 
 endmodule

@@ -13,9 +13,11 @@ module hl_hst_step #(
     input  [                   CHANNELS-1:0]   event_falling,
     input  [    CHANNELS*`HL_TIME_WIDTH-1:0]   event_time,
     input  [             `HL_TIME_WIDTH-1:0]   horizon,
+    input  [         `HL_HST_NEAR_WIDTH-1:0]   window_limit,
     output [                   CHANNELS-1:0]   step_valid,
     output [                   CHANNELS-1:0]   step_falling,
     output [CHANNELS*`HL_HST_NEAR_WIDTH-1:0]   step_time,
+    output [CHANNELS*`HL_HST_NEAR_WIDTH-1:0]   step_floor,
     output [                            4:0]   lost_step,
     output                                     empty
 );
@@ -35,6 +37,7 @@ module hl_hst_step #(
   reg  [             CHANNELS-1:0] step_valid_reg;
   reg  [             CHANNELS-1:0] step_falling_reg;
   reg  [CHANNELS*NEAR_WIDTH-1:0]   step_time_reg;
+  reg  [CHANNELS*NEAR_WIDTH-1:0]   step_floor_reg;
   reg  [                      4:0] lost_count;
   integer                          lane;
 
@@ -90,6 +93,12 @@ module hl_hst_step #(
 
       assign from_horizon = head_time[channel*NEAR_WIDTH+:NEAR_WIDTH] - horizon[NEAR_WIDTH-1:0];
       assign chosen[channel] = head_valid[channel] && from_horizon[NEAR_WIDTH-1] && (&before_next);
+
+      // Take the window off the head time here, so the coincidence compare
+      // of the next clock is a two-operand compare
+      always @(posedge clk) begin
+        step_floor_reg[channel*NEAR_WIDTH+:NEAR_WIDTH] <= head_time[channel*NEAR_WIDTH+:NEAR_WIDTH] - window_limit;
+      end
     end
   endgenerate
 
@@ -116,6 +125,7 @@ module hl_hst_step #(
   assign step_valid   = step_valid_reg;
   assign step_falling = step_falling_reg;
   assign step_time    = step_time_reg;
+  assign step_floor   = step_floor_reg;
   assign lost_step    = lost_count;
   assign empty        = (&lane_empty) && !(|step_valid_reg);
 

@@ -1,19 +1,30 @@
 // Histogram and coincidence checker bindings
 
 bind hl_hst hl_hst_checker #(
-  .CHANNELS(CHANNELS),
-  .BINS    (BINS)
+  .CHANNELS (CHANNELS),
+  .HST_BANKS(HST_BANKS),
+  .BINS     (BINS)
 ) u_hl_hst_checker (
-  .clk         (clk),
-  .rst_n       (rst_n),
-  .unit_request(unit_request),
-  .unit_done   (unit_done),
-  .unit_error  (unit_error),
-  .soft_reset  (soft_reset),
-  .reset_busy  (reset_busy),
-  .bus_valid   (bus_valid),
-  .bus_time    (bus_time),
-  .bus_horizon (bus_horizon)
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .unit_request (unit_request),
+  .unit_done    (unit_done),
+  .unit_error   (unit_error),
+  .soft_reset   (soft_reset),
+  .reset_busy   (reset_busy),
+  .bus_valid    (bus_valid),
+  .bus_time     (bus_time),
+  .bus_horizon  (bus_horizon),
+  .bank_running (bank_running),
+  .bank_busy    (bank_busy),
+  .bank_clearing(bank_clearing),
+  .bank_clear   (bank_clear),
+  .bank_counters(bank_counters),
+  .coinc_running(coinc_running),
+  .coinc_busy   (coinc_busy),
+  .coinc_clear  (coinc_clear),
+  .coinc_counts (coinc_counts),
+  .coinc_lost   (coinc_lost)
 );
 
 bind hl_hst_fifo hl_hst_fifo_checker #(

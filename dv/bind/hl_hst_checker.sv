@@ -1,9 +1,11 @@
 // Histogram and coincidence unit checker
 
 `include "hl_defs.vh"
+`include "hl_hst_defs.vh"
 
 module hl_hst_checker #(
   parameter int CHANNELS = 16,
+  parameter int HST_BANKS = 4,
   parameter int BINS = 16384
 ) (
   input logic                                clk,
@@ -15,35 +17,38 @@ module hl_hst_checker #(
   input logic                                reset_busy,
   input logic [CHANNELS-1:0]                 bus_valid,
   input logic [CHANNELS*`HL_TIME_WIDTH-1:0]  bus_time,
-  input logic [`HL_TIME_WIDTH-1:0]           bus_horizon
+  input logic [`HL_TIME_WIDTH-1:0]           bus_horizon,
+  input logic [HST_BANKS-1:0]                bank_running,
+  input logic [HST_BANKS-1:0]                bank_busy,
+  input logic [HST_BANKS-1:0]                bank_clearing,
+  input logic [HST_BANKS-1:0]                bank_clear,
+  input logic [HST_BANKS*`HL_HB_COUNTERS*`HL_HST_COUNTER_WIDTH-1:0] bank_counters,
+  input logic                                coinc_running,
+  input logic                                coinc_busy,
+  input logic                                coinc_clear,
+  input logic [`HL_HST_COUNTERS*`HL_HST_COUNTER_WIDTH-1:0] coinc_counts,
+  input logic [`HL_HST_COUNTER_WIDTH-1:0]    coinc_lost
 );
 
-  localparam int LIMIT = `HL_UNIT_ANSWER_LIMIT;
   localparam int TIME_WIDTH = `HL_TIME_WIDTH;
   localparam int SETTLE = `HL_BUS_SETTLE;
 
-  logic outstanding_reg;
-  int   waited_reg;
-  int   reset_clocks_reg;
-
-  // Follow the one outstanding request
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      outstanding_reg <= 1'b0;
-      waited_reg <= 0;
-    end else begin
-      if (unit_request) begin
-        outstanding_reg <= 1'b1;
-        waited_reg <= 0;
-      end else if (unit_done) begin
-        outstanding_reg <= 1'b0;
-      end else if (outstanding_reg && !reset_busy) begin
-        waited_reg <= waited_reg + 1;
-      end
-    end
-  end
+  // Register port and soft reset
+  hl_unit_port_checker #(
+    .UNIT("hl_hst")
+  ) u_port (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .unit_request(unit_request),
+    .unit_done   (unit_done),
+    .unit_error  (unit_error),
+    .soft_reset  (soft_reset),
+    .reset_busy  (reset_busy)
+  );
 
   // Count the clocks of each soft reset
+  int reset_clocks_reg;
+
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
       reset_clocks_reg <= 0;
@@ -52,39 +57,10 @@ module hl_hst_checker #(
     end
   end
 
-  // Register port
-  a_request_alone: assert property (@(posedge clk) disable iff (!rst_n)
-    unit_request |-> !outstanding_reg || unit_done)
-  else $error("hl_hst: request while another is outstanding");
-
-  a_done_answers: assert property (@(posedge clk) disable iff (!rst_n)
-    unit_done |-> outstanding_reg)
-  else $error("hl_hst: done without a request");
-
-  a_done_pulse: assert property (@(posedge clk) disable iff (!rst_n)
-    unit_done |=> !unit_done)
-  else $error("hl_hst: done held for two clocks");
-
-  a_error_with_done: assert property (@(posedge clk) disable iff (!rst_n)
-    unit_error |-> unit_done)
-  else $error("hl_hst: error without done");
-
-  a_answer_limit: assert property (@(posedge clk) disable iff (!rst_n)
-    outstanding_reg |-> waited_reg < LIMIT)
-  else $error("hl_hst: request not answered within %0d clocks", LIMIT);
-
-  // Soft reset: raised at once, held for BINS / 2 clocks, and no answer meanwhile
-  a_reset_busy_rises: assert property (@(posedge clk) disable iff (!rst_n)
-    soft_reset |=> reset_busy)
-  else $error("hl_hst: reset_busy not raised after the soft reset");
-
+  // The soft reset takes BINS / 2 clocks
   a_reset_length: assert property (@(posedge clk) disable iff (!rst_n)
     $fell(reset_busy) |-> reset_clocks_reg == BINS / 2)
   else $error("hl_hst: reset_busy held %0d clocks, expected %0d", reset_clocks_reg, BINS / 2);
-
-  a_quiet_in_reset: assert property (@(posedge clk) disable iff (!rst_n)
-    reset_busy && $past(reset_busy) |-> !unit_done)
-  else $error("hl_hst: answer during the soft reset");
 
   // The bus properties the unit relies on: each lane in time order, every
   // event at or after the horizon of the clock before, and before the horizon
@@ -157,5 +133,20 @@ module hl_hst_checker #(
   a_settled_in_time: assert property (@(posedge clk) disable iff (!rst_n || soft_reset || jumped_reg)
     &lane_settled)
   else $error("hl_hst: an event not passed by the horizon %0d clocks later, lanes %b", SETTLE, ~lane_settled);
+
+  // An idle bank or coincidence set has nothing left to count, so its
+  // counters hold until the next clear
+  localparam int BANK_COUNTER_BITS = `HL_HB_COUNTERS * `HL_HST_COUNTER_WIDTH;
+
+  for (genvar bank = 0; bank < HST_BANKS; bank++) begin : g_bank
+    a_idle_bank_settled: assert property (@(posedge clk) disable iff (!rst_n)
+      !bank_running[bank] && !bank_busy[bank] && !bank_clearing[bank] && !bank_clear[bank] && !soft_reset |=>
+        $stable(bank_counters[bank*BANK_COUNTER_BITS+:BANK_COUNTER_BITS]))
+    else $error("hl_hst: bank %0d counted while idle", bank);
+  end
+
+  a_idle_coinc_settled: assert property (@(posedge clk) disable iff (!rst_n)
+    !coinc_running && !coinc_busy && !coinc_clear && !soft_reset |=> $stable(coinc_counts) && $stable(coinc_lost))
+  else $error("hl_hst: coincidence counters counted while idle");
 
 endmodule
