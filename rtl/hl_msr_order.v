@@ -159,6 +159,8 @@ module hl_msr_order (
     window_end_next = window_end_reg;
     far_start = 1'b0;
 
+    // Closing the window leaves window_near as it is. It is read only while the
+    // window is open, and every open loads it.
     if (opens) begin
       window_open_next = 1'b1;
       window_near_next = !window_far;
@@ -167,7 +169,6 @@ module hl_msr_order (
     end
     if (pick[`HL_MSR_SOURCE_WINDOW]) begin
       window_open_next = 1'b0;
-      window_near_next = 1'b0;
     end
     if (window_open_reg && !window_near_reg && far_distance_valid_reg && far_near) begin
       window_near_next = 1'b1;
@@ -175,7 +176,6 @@ module hl_msr_order (
     end
     if (pick[`HL_MSR_SOURCE_HOST]) begin
       window_open_next = 1'b0;
-      window_near_next = 1'b0;
       if (host_stop_reg) begin
         running_next = 1'b0;
         host_valid_next = 1'b0;
@@ -191,7 +191,6 @@ module hl_msr_order (
       host_valid_next = 1'b0;
       stop_after_start_next = 1'b0;
       window_open_next = 1'b0;
-      window_near_next = 1'b0;
     end
 
     // A stop before the run has begun ends it at its start time
