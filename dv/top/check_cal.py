@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Calibration, table and filter checks of the top-level runs."""
 
-import argparse
 import bisect
 import sys
 from collections import defaultdict
@@ -14,6 +13,7 @@ sys.path.insert(0, str(TOP.parent / "model"))
 sys.path.insert(0, str(TOP))
 
 import check_top as top  # noqa: E402
+import hl_check  # noqa: E402
 from hl_model import calibration, capture, channel, records, timing  # noqa: E402
 
 LINES = capture.LINES
@@ -789,17 +789,12 @@ def check(run, events, settings, expected, report, channels=16):
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Check a calibration or filter run against the reference model.")
-    parser.add_argument("run")
-    parser.add_argument("--channels", type=int, default=16)
-    parser.add_argument("--simulator", default="the simulator")
-    args = parser.parse_args(argv)
+    args = hl_check.arguments("Check a calibration or filter run against the reference model.", "run", top=True,
+                              argv=argv)
     run = Path(args.run)
     report = top.Report()
-    for name in ("line.txt", "events.txt", "ring.txt", "memory.txt"):
-        if not (run / name).exists():
-            print(f"FAIL check_cal: {run / name} is missing")
-            return 1
+    if hl_check.missing("check_cal", run, top.RUN_FILES):
+        return 1
     events = top.EventLog(run / "events.txt")
     if events.end is None:
         print("FAIL check_cal: the run did not finish")
@@ -812,19 +807,8 @@ def main(argv=None):
         return 1
     print(f"check: reading {run}, test {events.test}")
     check(run, events, None, None, report, args.channels)
-    try:
-        wall = float((run / "wall_end.txt").read_text()) - float((run / "wall_start.txt").read_text())
-        print(f"check: clock rate under {args.simulator}: {events.clocks / wall:.0f} clocks per second "
-              f"({events.clocks} clocks in {wall:.1f} s)")
-    except (OSError, ValueError, TypeError):
-        report.error("testbench", "no wall-clock stamps for the clock rate")
-    if events.end[1] != 0:
-        report.error("testbench", f"the testbench reported {events.end[1]} errors")
-    if report.errors:
-        print(f"FAIL check_cal {events.test}: {report.errors} errors")
-        return 1
-    print(f"PASS check_cal {events.test}")
-    return 0
+    hl_check.clock_rate(run, events.clocks, args.simulator, report)
+    return hl_check.finish(report, f"check_cal {events.test}", events.end[1])
 
 
 if __name__ == "__main__":

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Top-level checker: the reference model on the logged taps against the ring, counters and true edges."""
 
-import argparse
 import bisect
 import importlib.util
 import sys
@@ -12,7 +11,9 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from hl_model import capture, records, timing  # noqa: E402
+import hl_check  # noqa: E402
+from hl_check import Report  # noqa: E402
+from hl_model import capture, records, stream, timing  # noqa: E402
 
 LINES = capture.LINES
 TAPS = capture.TAPS
@@ -38,30 +39,14 @@ CTRL_RISING = 1 << 2
 CTRL_FALLING = 1 << 3
 CTRL_GATE_ENABLE = 1 << 4
 
+RUN_FILES = ("line.txt", "events.txt", "ring.txt", "memory.txt")
+
 # Samples a register change may take to reach every stage
 SETTLE = 64
 # Samples between traffic and a clear for counters to be comparable
 COUNTER_MARGIN = 32
 # Bubble window of the delay line and rounding of the average, in ps
 BUBBLE_PS = 2.0
-
-
-class Report:
-    def __init__(self, limit=12):
-        self.errors = 0
-        self.limit = limit
-        self.shown = defaultdict(int)
-
-    def error(self, kind, text):
-        self.errors += 1
-        self.shown[kind] += 1
-        if self.shown[kind] <= self.limit:
-            print(f"ERROR {kind}: {text}")
-        elif self.shown[kind] == self.limit + 1:
-            print(f"ERROR {kind}: further errors of this kind not shown")
-
-    def note(self, text):
-        print(f"check: {text}")
 
 
 # Input files
@@ -538,20 +523,31 @@ def compare_stream(events, settings, expected, alternatives, ring, memory, repor
             markers.append({"sample": sample, "unwrapped": boundary * PERIOD_LSB, "epoch": epoch, "segment": index,
                             "record": records.rollover(epoch)})
 
-    # Order each segment by key, channel order kept on equal keys
+    # Rank each segment in merge order, each source in its queue order
     per_segment = defaultdict(list)
     for entry in streamed:
         if entry.segment is not None:
-            per_segment[entry.segment].append((entry.unwrapped, entry.channel + 1, entry.sample, entry.held, entry))
+            per_segment[entry.segment].append((entry.unwrapped, stream.source_of(entry.channel), entry.sample,
+                                               entry.held, entry))
     for marker in markers:
-        per_segment[marker["segment"]].append((marker["unwrapped"], 0, marker["sample"], 0, marker))
+        per_segment[marker["segment"]].append((marker["unwrapped"], stream.ROLLOVER_SOURCE, marker["sample"], 0,
+                                               marker))
     for index in per_segment:
-        per_segment[index].sort(key=lambda item: item[:4])
+        items = per_segment[index]
+        reference = min(item[0] for item in items)
+        span = max(item[0] for item in items) - reference
+        if span >> (records.TIME_BITS - 1):
+            report.error("order", f"{segments[index]['name']}: predicted times span {span} LSB, beyond the "
+                         "range the time order covers")
+        sources = defaultdict(list)
+        for unwrapped, source, _, _, item in sorted(items, key=lambda item: item[2:4]):
+            sources[source].append((unwrapped & TIME_MASK, item))
+        per_segment[index] = stream.merge(sources, reference & TIME_MASK)
         for rank, item in enumerate(per_segment[index]):
-            if isinstance(item[4], dict):
-                item[4]["rank"] = rank
+            if isinstance(item, dict):
+                item["rank"] = rank
             else:
-                item[4].rank = rank
+                item.rank = rank
 
     # Match every ring record to a predicted one
     by_key = defaultdict(list)
@@ -602,21 +598,19 @@ def compare_stream(events, settings, expected, alternatives, ring, memory, repor
             continue
         for kind, item, epoch, number in items:
             positions[(epoch, number)] = (index, item)
+    written = [None] * len(ring)
+    for key, (index, item) in positions.items():
+        if not isinstance(item, dict):
+            written[ring_order[key]] = ("tag", item.channel)
+    for channel, count, epoch, number in observed["overflow"]:
+        written[ring_order[(epoch, number)]] = ("overflow", channel)
+    targets = stream.overflow_targets(written)
     overflow_by_segment = defaultdict(list)
     for channel, count, epoch, number in observed["overflow"]:
         position = ring_order[(epoch, number)]
-        target = None
-        for later in range(position + 1, len(ring)):
-            key = (ring[later][0], ring[later][1])
-            if key in positions and not isinstance(positions[key][1], dict) and positions[key][1].channel == channel:
-                target = positions[key][0]
-                break
-        if target is None:
-            for earlier in range(position - 1, -1, -1):
-                key = (ring[earlier][0], ring[earlier][1])
-                if key in positions and not isinstance(positions[key][1], dict) and positions[key][1].channel == channel:
-                    target = positions[key][0]
-                    break
+        target = targets[position]
+        if target is not None:
+            target = positions[(ring[target][0], ring[target][1])][0]
         if target is None:
             report.error("overflow", f"overflow record of channel {channel} ({count}) outside every segment")
             continue
@@ -632,72 +626,55 @@ def compare_stream(events, settings, expected, alternatives, ring, memory, repor
 def check_segment(index, segment, predicted, observed, overflows, ring_order, events, memory, report):
     name = segment["name"]
     mode = segment["mode"]
-    tags = [item for item in predicted if not isinstance(item[4], dict)]
+    tags = [item for item in predicted if not isinstance(item, dict)]
     marker_count = len(predicted) - len(tags)
 
     # Stream order
-    previous = -1
-    for kind, item, epoch, number in observed:
-        rank = item["rank"] if kind == "marker" else item.rank
-        if rank <= previous:
-            report.error("order", f"{name}: ring epoch {epoch} record {number} leaves out of key order "
-                         f"(rank {rank} after {previous})")
-        previous = rank
-    seen_ranks = {item["rank"] if kind == "marker" else item.rank for kind, item, _, _ in observed}
+    ranks = [item["rank"] if kind == "marker" else item.rank for kind, item, _, _ in observed]
+    for position, rank, previous in stream.order_faults(ranks):
+        _, _, epoch, number = observed[position]
+        report.error("order", f"{name}: ring epoch {epoch} record {number} leaves out of key order "
+                     f"(rank {rank} after {previous})")
+    seen_ranks = set(ranks)
     seen_markers = sum(1 for kind, _, _, _ in observed if kind == "marker")
     if seen_markers != marker_count and mode == "exact":
         report.error("rollover", f"{name}: {seen_markers} rollover markers in the ring, {marker_count} predicted")
 
     # Ranks that may go missing without a report
     free = set()
-    ranks_seen = sorted(seen_ranks)
+    tag_ranks = [item.rank for item in tags]
     if mode == "prefix":
-        last = ranks_seen[-1] if ranks_seen else -1
-        free = {item[4].rank for item in tags if item[4].rank > last}
+        free = stream.unwritten_after_stop(tag_ranks, seen_ranks)
     elif mode == "gap":
         epochs = segment["epochs"]
         before = [item.rank for kind, item, epoch, _ in observed if kind == "tag" and epoch == epochs[0]]
         after = [item.rank for kind, item, epoch, _ in observed if kind == "tag" and epoch == epochs[1]]
-        low = max(before) if before else -1
-        high = min(after) if after else len(predicted)
-        free = {item[4].rank for item in tags if low < item[4].rank < high}
+        free = stream.unwritten_across_reset(tag_ranks, before, after)
 
     # Loss accounting per channel
     lost_total = defaultdict(int)
     reported_total = defaultdict(int)
     dropped_samples = defaultdict(list)
-    channels = sorted({item[4].channel for item in tags})
+    channels = sorted({item.channel for item in tags})
     sequence = sorted([(ring_order[(epoch, number)], "tag", item) for kind, item, epoch, number in observed if kind == "tag"]
                       + [(position, "overflow", (channel, count)) for position, channel, count, _ in overflows],
                       key=lambda entry: entry[0])
     for channel in channels:
-        own = [item[4] for item in tags if item[4].channel == channel]
+        own = [item for item in tags if item.channel == channel]
         missing = [entry for entry in own if entry.rank not in seen_ranks and entry.rank not in free]
-        missing_ranks = sorted(entry.rank for entry in missing)
-        reported = 0
-        early = False
-        for _, kind, item in sequence:
-            if kind == "overflow":
-                if item[0] == channel:
-                    reported += item[1]
-                continue
-            if item.channel != channel:
-                continue
-            before = bisect.bisect_left(missing_ranks, item.rank)
-            if reported < before:
-                report.error("loss", f"{name}: channel {channel} lost {before} tags before rank {item.rank} "
-                             f"but reported {reported}")
-                reported = before
-            elif reported > before:
-                early = True
+        written = [("overflow", item[1]) if kind == "overflow" else ("tag", item.rank) for _, kind, item in sequence
+                   if (kind == "overflow" and item[0] == channel) or (kind == "tag" and item.channel == channel)]
+        account = stream.account_loss(written, [entry.rank for entry in missing], own[-1].rank)
+        for rank, before, reported in account.late:
+            report.error("loss", f"{name}: channel {channel} lost {before} tags before rank {rank} "
+                         f"but reported {reported}")
+        reported = account.reported
         reported_total[channel] = reported
         lost_total[channel] = len(missing)
 
         # Drops after the channel's last tag can only be reported by a tagless entry
-        if missing and own and missing[-1] is own[-1]:
-            last = [kind for _, kind, item in sequence
-                    if (kind == "overflow" and item[0] == channel) or (kind == "tag" and item.channel == channel)]
-            if not last or last[-1] != "overflow":
+        if account.tail_lost:
+            if not account.tail_reported:
                 report.error("loss", f"{name}: channel {channel} dropped its last tags and no overflow record follows "
                              "its last tag")
             else:
@@ -705,7 +682,7 @@ def check_segment(index, segment, predicted, observed, overflows, ring_order, ev
         dropped_samples[channel] = [entry.sample for entry in missing]
         if mode == "exact" and reported != len(missing):
             report.error("loss", f"{name}: channel {channel} lost {len(missing)} tags, overflow records report {reported}")
-        if early:
+        if account.early:
             report.note(f"{name}: channel {channel} loss reported ahead of its tags (count FIFO full)")
 
     observed_tags = sum(1 for kind, _, _, _ in observed if kind == "tag")
@@ -857,18 +834,12 @@ def unit_checkers():
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Check a top-level run against the reference model.")
-    parser.add_argument("run", help="output folder of the testbench run")
-    parser.add_argument("--channels", type=int, default=16)
-    parser.add_argument("--simulator", default="the simulator", help="name used in the clock rate line")
-    args = parser.parse_args(argv)
+    args = hl_check.arguments("Check a top-level run against the reference model.", "run",
+                              "output folder of the testbench run", top=True, argv=argv)
     run = Path(args.run)
     report = Report()
-
-    for name in ("line.txt", "events.txt", "ring.txt", "memory.txt"):
-        if not (run / name).exists():
-            print(f"FAIL check_top: {run / name} is missing")
-            return 1
+    if hl_check.missing("check_top", run, RUN_FILES):
+        return 1
 
     print(f"check: reading {run}")
     line_log = LineLog(run / "line.txt", args.channels)
@@ -886,17 +857,15 @@ def main(argv=None):
           f"tap samples, {len(events.segments)} segments")
 
     # Ring layout
-    ring_records = 0
     written = defaultdict(list)
     for index, record, burst, edge in memory:
         written[index].append(record)
     ring_sizes = {int(fields[0]): int(fields[2]) for _, kind, fields in events.notes if kind == "RING"}
     for epoch, number, record in ring:
         known = [size for start, size in ring_sizes.items() if start <= epoch]
-        size = 1 << ((known[-1] if known else 13) - 3)
-        if record not in written.get(number % size, []):
-            report.error("ring", f"ring epoch {epoch} record {number} not written at ring index {number % size}")
-        ring_records += 1
+        slot = stream.ring_slot(known[-1] if known else stream.RING_SIZE_RESET, number)
+        if record not in written.get(slot, []):
+            report.error("ring", f"ring epoch {epoch} record {number} not written at ring index {slot}")
 
     expected, alternatives, accepted, window_misses = predict(line_log, settings, args.channels, report)
     report.note(f"model: {len(expected)} accepted edges, {sum(1 for entry in expected if entry.streamed)} streamed, "
@@ -911,21 +880,8 @@ def main(argv=None):
         if module.handles(events.test):
             module.check(run, events, settings, expected, report)
 
-    # Clock rate of the run
-    try:
-        wall = float((run / "wall_end.txt").read_text()) - float((run / "wall_start.txt").read_text())
-        print(f"check: clock rate under {args.simulator}: {events.clocks / wall:.0f} clocks per second "
-              f"({events.clocks} clocks in {wall:.1f} s)")
-    except (OSError, ValueError, TypeError):
-        report.error("testbench", "no wall-clock stamps for the clock rate")
-
-    if events.end[1] != 0:
-        report.error("testbench", f"the testbench reported {events.end[1]} errors")
-    if report.errors:
-        print(f"FAIL check_top {events.test}: {report.errors} errors")
-        return 1
-    print(f"PASS check_top {events.test}")
-    return 0
+    hl_check.clock_rate(run, events.clocks, args.simulator, report)
+    return hl_check.finish(report, f"check_top {events.test}", events.end[1])
 
 
 if __name__ == "__main__":

@@ -1,6 +1,7 @@
-"""Merge order, stream records and the host ring."""
+"""Merge order, stream records, loss accounting and the host ring."""
 
-from dataclasses import dataclass
+from bisect import bisect_left
+from dataclasses import dataclass, field
 
 from . import records
 from .records import TIME_MASK
@@ -10,6 +11,8 @@ RECORD_BYTES = 8
 BLOCK_BYTES = 256
 BLOCK_RECORDS = BLOCK_BYTES // RECORD_BYTES
 ROLLOVER_SOURCE = 0
+ROLLOVER_TIME = 0
+RING_SIZE_RESET = 13
 
 
 def source_of(channel):
@@ -31,6 +34,17 @@ def merge(sources, reference=0):
     return [item for _, _, item in keyed]
 
 
+def order_faults(ranks):
+    """Records written out of merge order, as (index, rank, rank of the record before)."""
+    faults = []
+    previous = -1
+    for index, rank in enumerate(ranks):
+        if rank <= previous:
+            faults.append((index, rank, previous))
+        previous = rank
+    return faults
+
+
 def stream_records(entries):
     """Records the stream writer writes for merged queue entries, with overflow records ahead."""
     out = []
@@ -42,12 +56,98 @@ def stream_records(entries):
     return out
 
 
+# Loss accounting
+
+def overflow_targets(written):
+    """Index of the tag each overflow record reports for, or None when its channel has no tag.
+
+    written lists the stream in order as (kind, channel) with kind "tag" or "overflow", and None for
+    records that belong to no channel. An overflow record goes just ahead of its flagged tag, so it
+    belongs to the channel's next tag. A tagless entry has no tag after it, so its overflow record
+    falls back to the channel's tag before it.
+    """
+    following = {}
+    targets = {}
+    for index in range(len(written) - 1, -1, -1):
+        item = written[index]
+        if item is None:
+            continue
+        kind, channel = item
+        if kind == "tag":
+            following[channel] = index
+        elif kind == "overflow":
+            targets[index] = following.get(channel)
+    preceding = {}
+    for index, item in enumerate(written):
+        if item is None:
+            continue
+        kind, channel = item
+        if kind == "tag":
+            preceding[channel] = index
+        elif kind == "overflow" and targets[index] is None:
+            targets[index] = preceding.get(channel)
+    return targets
+
+
+@dataclass
+class LossAccount:
+    reported: int = 0
+    late: list = field(default_factory=list)
+    early: bool = False
+    tail_lost: bool = False
+    tail_reported: bool = False
+
+
+def account_loss(written, lost, last=None):
+    """Check one channel's overflow records against the queue positions of its lost tags.
+
+    written lists the channel's records in stream order as ("tag", position) and
+    ("overflow", count). Every tag must follow overflow records that add up to at least the tags
+    lost before it. A report that comes late is listed as (position, lost, reported) and the count
+    is taken as caught up from there. More than the loss so far is allowed, because a full count
+    FIFO adds a run to a report already queued. When the tag at position last was lost, only a
+    tagless entry can report it, so the channel's last record must be an overflow record.
+    """
+    account = LossAccount()
+    lost = sorted(lost)
+    for kind, value in written:
+        if kind == "overflow":
+            account.reported += value
+            continue
+        before = bisect_left(lost, value)
+        if account.reported < before:
+            account.late.append((value, before, account.reported))
+            account.reported = before
+        elif account.reported > before:
+            account.early = True
+    account.tail_lost = last is not None and bool(lost) and lost[-1] == last
+    account.tail_reported = bool(written) and written[-1][0] == "overflow"
+    return account
+
+
+def unwritten_after_stop(positions, written):
+    """Positions a stopped stream writer never writes: every one after the last written."""
+    last = max(written, default=-1)
+    return {position for position in positions if position > last}
+
+
+def unwritten_across_reset(positions, before, after):
+    """Positions a DMA reset discards: those between the last written before it and the first after."""
+    low = max(before, default=-1)
+    high = min(after, default=None)
+    return {position for position in positions if position > low and (high is None or position < high)}
+
+
 def ring_records(ring_size):
     return (1 << ring_size) // RECORD_BYTES
 
 
+def ring_slot(ring_size, index):
+    return index % ring_records(ring_size)
+
+
 def record_address(base, ring_size, index):
-    return base + RECORD_BYTES * (index % ring_records(ring_size))
+    return base + RECORD_BYTES * ring_slot(ring_size, index)
 
 
 @dataclass

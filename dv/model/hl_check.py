@@ -1,0 +1,71 @@
+"""Checker reporting and exit codes."""
+
+import argparse
+from collections import defaultdict
+from pathlib import Path
+
+
+class Report:
+    """Error count with a limit on the lines printed per kind of error."""
+
+    def __init__(self, prefix="check", limit=12):
+        self.prefix = prefix
+        self.errors = 0
+        self.limit = limit
+        self.shown = defaultdict(int)
+
+    def error(self, kind, text):
+        self.errors += 1
+        self.shown[kind] += 1
+        if self.shown[kind] <= self.limit:
+            print(f"ERROR {kind}: {text}")
+        elif self.shown[kind] == self.limit + 1:
+            print(f"ERROR {kind}: further errors of this kind not shown")
+
+    def note(self, text):
+        print(f"{self.prefix}: {text}")
+
+
+def arguments(description, target, target_help=None, top=False, more=(), argv=None):
+    """Parse the command line: the log or run folder, further (name, help) arguments, and for the top level the
+    channel count and the simulator's name."""
+    parser = argparse.ArgumentParser(description=description)
+    parser.add_argument(target, help=target_help)
+    for name, text in more:
+        parser.add_argument(name, help=text)
+    if top:
+        parser.add_argument("--channels", type=int, default=16)
+        parser.add_argument("--simulator", default="the simulator", help="name used in the clock rate line")
+    return parser.parse_args(argv)
+
+
+def missing(name, folder, files=()):
+    """Print the FAIL line for the first input that does not exist; folder alone when files is empty."""
+    paths = [Path(folder) / file for file in files] or [Path(folder)]
+    for path in paths:
+        if not path.exists():
+            print(f"FAIL {name}: {path} is missing")
+            return True
+    return False
+
+
+def clock_rate(run, clocks, simulator, report):
+    """Print the clock rate from the wall-clock stamps the testbench run leaves."""
+    run = Path(run)
+    try:
+        wall = float((run / "wall_end.txt").read_text()) - float((run / "wall_start.txt").read_text())
+        print(f"check: clock rate under {simulator}: {clocks / wall:.0f} clocks per second "
+              f"({clocks} clocks in {wall:.1f} s)")
+    except (OSError, ValueError, TypeError, ZeroDivisionError):
+        report.error("testbench", "no wall-clock stamps for the clock rate")
+
+
+def finish(report, label, testbench_errors=0):
+    """Count the testbench's own errors, print the PASS or FAIL line and give the exit code."""
+    if testbench_errors:
+        report.error("testbench", f"the testbench reported {testbench_errors} errors")
+    if report.errors:
+        print(f"FAIL {label}: {report.errors} errors")
+        return 1
+    print(f"PASS {label}")
+    return 0
