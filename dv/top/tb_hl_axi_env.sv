@@ -62,8 +62,54 @@ module tb_hl_axi_env;
 
   int errors = 0;
 
-  hl_axil_host u_host (.*);
-  hl_axi_memory u_memory (.*);
+  hl_axil_host u_host (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_awprot (s_axil_awprot),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_arprot (s_axil_arprot),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp)
+  );
+
+  hl_axi_mem u_memory (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axi_awvalid(m_axi_awvalid),
+    .s_axi_awready(m_axi_awready),
+    .s_axi_awid   (m_axi_awid),
+    .s_axi_awaddr (m_axi_awaddr),
+    .s_axi_awlen  (m_axi_awlen),
+    .s_axi_awsize (m_axi_awsize),
+    .s_axi_awburst(m_axi_awburst),
+    .s_axi_awlock (m_axi_awlock),
+    .s_axi_awcache(m_axi_awcache),
+    .s_axi_awprot (m_axi_awprot),
+    .s_axi_awqos  (m_axi_awqos),
+    .s_axi_wvalid (m_axi_wvalid),
+    .s_axi_wready (m_axi_wready),
+    .s_axi_wdata  (m_axi_wdata),
+    .s_axi_wstrb  (m_axi_wstrb),
+    .s_axi_wlast  (m_axi_wlast),
+    .s_axi_bvalid (m_axi_bvalid),
+    .s_axi_bready (m_axi_bready),
+    .s_axi_bid    (m_axi_bid),
+    .s_axi_bresp  (m_axi_bresp)
+  );
 
   // Register responder with random stalls
   logic [31:0] registers [REGISTERS];
@@ -200,7 +246,7 @@ module tb_hl_axi_env;
     foreach (model[index]) model[index] = 0;
     for (int step = 0; step < 300; step++) begin
       automatic int index = $urandom % REGISTERS;
-      logic [3:0] strobe = ($urandom % 4 == 0) ? 4'($urandom) : 4'hF;
+      automatic logic [3:0] strobe = ($urandom % 4 == 0) ? 4'($urandom) : 4'hF;
       value = $urandom;
       if ($urandom % 2) begin
         u_host.write(20'(4 * index), value, `HL_RESP_OKAY, strobe);
@@ -219,15 +265,15 @@ module tb_hl_axi_env;
     // Bursts into the memory model
     $display("axi env: %0d bursts with random ready and latency", BURSTS);
     u_memory.set_ring(RING_BASE, RING_LOG2);
-    u_memory.aw_ready_percent = 70;
-    u_memory.w_ready_percent = 80;
+    u_memory.awready_percent = 70;
+    u_memory.wready_percent = 80;
     u_memory.error_burst = 37;
     for (longint number = 0; number < BURSTS; number++) write_burst(number);
     while (response_count < BURSTS) @(negedge clk);
 
     // Check contents, latency and the injected error
     foreach (expected[key]) begin
-      automatic logic [63:0] observed = u_memory.peek(64'(key) << 3);
+      automatic logic [63:0] observed = u_memory.read64(64'(key) << 3);
       if (observed !== expected[key]) begin
         errors++;
         if (errors < 10) $error("record at 0x%h read 0x%h, expected 0x%h", key << 3, observed, expected[key]);

@@ -16,6 +16,7 @@ dv/bind/hl_reg_checker.sv
 dv/bind/hl_reg_bind.sv
 dv/bind/hl_cdt_checker.sv
 dv/bind/hl_cdt_bind.sv
+dv/bind/hl_unit_port_checker.sv
 dv/bind/hl_hst_checker.sv
 dv/bind/hl_hst_fifo_checker.sv
 dv/bind/hl_hst_bin_checker.sv
@@ -29,5 +30,5 @@ dv/bind/hl_wnd_checker.sv
 dv/bind/hl_wnd_bind.sv
 dv/top/hl_delay_line.sv
 dv/top/hl_axil_host.sv
-dv/top/hl_axi_memory.sv
+dv/axi/hl_axi_mem.sv
 dv/top/tb_hl_tdc.sv

@@ -7,9 +7,14 @@
 module tb_hl_tdc;
 
   parameter int CHANNELS = 16;
+  parameter int HAS_HST = 1;
+`ifdef HL_TB_NO_WND
+  parameter int HAS_WND = 0;
+`else
+  parameter int HAS_WND = 1;
+`endif
 
   localparam real    PERIOD = 1.0e6 / 480.0;
-  localparam int     TAP_BITS = CHANNELS * 4 * 192;
   localparam longint COARSE_TOP = 64'd1 << 46;
 
   // Clock and reset
@@ -18,100 +23,7 @@ module tb_hl_tdc;
 
   always #(PERIOD / 2.0) clk = !clk;
 
-  // Block ports
-  logic [TAP_BITS-1:0] tap_data;
-  logic [CHANNELS-1:0] cal_select;
-  logic                irq;
-
-  logic        s_axil_awvalid;
-  logic        s_axil_awready;
-  logic [19:0] s_axil_awaddr;
-  logic [2:0]  s_axil_awprot;
-  logic        s_axil_wvalid;
-  logic        s_axil_wready;
-  logic [31:0] s_axil_wdata;
-  logic [3:0]  s_axil_wstrb;
-  logic        s_axil_bvalid;
-  logic        s_axil_bready;
-  logic [1:0]  s_axil_bresp;
-  logic        s_axil_arvalid;
-  logic        s_axil_arready;
-  logic [19:0] s_axil_araddr;
-  logic [2:0]  s_axil_arprot;
-  logic        s_axil_rvalid;
-  logic        s_axil_rready;
-  logic [31:0] s_axil_rdata;
-  logic [1:0]  s_axil_rresp;
-
-  logic         m_axi_awvalid;
-  logic         m_axi_awready;
-  logic [3:0]   m_axi_awid;
-  logic [63:0]  m_axi_awaddr;
-  logic [7:0]   m_axi_awlen;
-  logic [2:0]   m_axi_awsize;
-  logic [1:0]   m_axi_awburst;
-  logic         m_axi_awlock;
-  logic [3:0]   m_axi_awcache;
-  logic [2:0]   m_axi_awprot;
-  logic [3:0]   m_axi_awqos;
-  logic         m_axi_wvalid;
-  logic         m_axi_wready;
-  logic [127:0] m_axi_wdata;
-  logic [15:0]  m_axi_wstrb;
-  logic         m_axi_wlast;
-  logic         m_axi_bvalid;
-  logic         m_axi_bready;
-  logic [3:0]   m_axi_bid;
-  logic [1:0]   m_axi_bresp;
-
-  hl_tdc #(
-    .CHANNELS(CHANNELS)
-  ) u_dut (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .tap_data      (tap_data),
-    .cal_select    (cal_select),
-    .irq           (irq),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_awprot (s_axil_awprot),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_wstrb  (s_axil_wstrb),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_arprot (s_axil_arprot),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .m_axi_awvalid (m_axi_awvalid),
-    .m_axi_awready (m_axi_awready),
-    .m_axi_awid    (m_axi_awid),
-    .m_axi_awaddr  (m_axi_awaddr),
-    .m_axi_awlen   (m_axi_awlen),
-    .m_axi_awsize  (m_axi_awsize),
-    .m_axi_awburst (m_axi_awburst),
-    .m_axi_awlock  (m_axi_awlock),
-    .m_axi_awcache (m_axi_awcache),
-    .m_axi_awprot  (m_axi_awprot),
-    .m_axi_awqos   (m_axi_awqos),
-    .m_axi_wvalid  (m_axi_wvalid),
-    .m_axi_wready  (m_axi_wready),
-    .m_axi_wdata   (m_axi_wdata),
-    .m_axi_wstrb   (m_axi_wstrb),
-    .m_axi_wlast   (m_axi_wlast),
-    .m_axi_bvalid  (m_axi_bvalid),
-    .m_axi_bready  (m_axi_bready),
-    .m_axi_bid     (m_axi_bid),
-    .m_axi_bresp   (m_axi_bresp)
-  );
+  `include "tb_hl_tdc_dut.svh"
 
   hl_delay_line #(
     .CHANNELS(CHANNELS)
@@ -143,31 +55,6 @@ module tb_hl_tdc;
     .s_axil_rready (s_axil_rready),
     .s_axil_rdata  (s_axil_rdata),
     .s_axil_rresp  (s_axil_rresp)
-  );
-
-  hl_axi_memory u_memory (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_awid   (m_axi_awid),
-    .m_axi_awaddr (m_axi_awaddr),
-    .m_axi_awlen  (m_axi_awlen),
-    .m_axi_awsize (m_axi_awsize),
-    .m_axi_awburst(m_axi_awburst),
-    .m_axi_awlock (m_axi_awlock),
-    .m_axi_awcache(m_axi_awcache),
-    .m_axi_awprot (m_axi_awprot),
-    .m_axi_awqos  (m_axi_awqos),
-    .m_axi_wvalid (m_axi_wvalid),
-    .m_axi_wready (m_axi_wready),
-    .m_axi_wdata  (m_axi_wdata),
-    .m_axi_wstrb  (m_axi_wstrb),
-    .m_axi_wlast  (m_axi_wlast),
-    .m_axi_bvalid (m_axi_bvalid),
-    .m_axi_bready (m_axi_bready),
-    .m_axi_bid    (m_axi_bid),
-    .m_axi_bresp  (m_axi_bresp)
   );
 
   // Run settings
@@ -354,7 +241,12 @@ module tb_hl_tdc;
     read_register(`HL_REG_RING_HEAD, head);
     last_head = head;
     while (32'(consumed) != head) begin
-      logic [63:0] record = u_memory.peek(ring_base + 64'(8 * (consumed % records)));
+      logic [63:0] address = ring_base + 64'(8 * (consumed % records));
+      logic [63:0] record = u_memory.read64(address);
+      if (!u_memory.written(address)) begin
+        fail($sformatf("record %0d below RING_HEAD 0x%08h never written", consumed, head));
+        record = 64'hDEAD_DEAD_DEAD_DEAD;
+      end
       $fdisplay(ring_file, "%0d %0d %016h", ring_epoch, consumed, record);
       if (record[63] && record[62:60] == `HL_KIND_OVERFLOW) overflow_records++;
       else if (record[63] && record[62:60] == `HL_KIND_ROLLOVER) rollover_records++;
@@ -535,8 +427,8 @@ module tb_hl_tdc;
     foreach (offsets[channel]) offsets[channel] = int'($urandom % 8001) - 4000;
     u_line.set_scale(scale);
     $display("main: PVT scale %.3f", scale);
-    u_memory.aw_ready_percent = 60;
-    u_memory.w_ready_percent = 70;
+    u_memory.awready_percent = 60;
+    u_memory.wready_percent = 70;
     bring_up(16, '1, offsets);
 
     // Bursts at four edges per clock, drained at one record per clock
@@ -776,7 +668,7 @@ module tb_hl_tdc;
     longint      soft_start;
     longint      soft_end;
     foreach (offsets[channel]) offsets[channel] = int'($urandom % 2001) - 1000;
-    u_memory.aw_ready_percent = 80;
+    u_memory.awready_percent = 80;
     bring_up(14, '1, offsets);
     interval_min = 1.0;
     interval_max = 10.0;
@@ -888,6 +780,58 @@ module tb_hl_tdc;
     segment("after_rst", first, edge_now(), "exact", ring_epoch, ring_epoch);
   endtask
 
+  // Build without the histogram unit
+  localparam int NO_HST_RANDOM_READS = 40;
+
+  task automatic test_no_hst();
+    int          offsets [CHANNELS];
+    longint      first;
+    logic [31:0] data;
+    logic [31:0] expected;
+    logic [19:0] addresses [8] = '{20'h02000, 20'h02010, 20'h02404, 20'h02800, 20'h02900, 20'h02FFC, 20'h40000,
+                                   20'h7FFFC};
+    if (HAS_HST != 0) fail("the no-hst test runs on the build with HAS_HST = 0");
+    foreach (offsets[channel]) offsets[channel] = int'($urandom % 2001) - 1000;
+    bring_up(13, '1, offsets);
+    first = edge_now();
+    traffic_all(TRAFFIC_RANDOM);
+
+    // Identify the build: no histogram unit, wander unit as built
+    expected = {8'h48, 8'h01, 5'(CHANNELS), 1'(HAS_HST), 1'(HAS_WND), 9'h0};
+    read_register(`HL_REG_BUILD_ID, data);
+    $display("no-hst: BUILD_ID 0x%08h", data);
+    if ((data & 32'hFFFF_FE00) !== expected)
+      fail($sformatf("BUILD_ID 0x%08h, expected 0x%08h in bits 31:9", data, expected));
+
+    // Check that every histogram address answers SLVERR and a write there changes nothing
+    foreach (addresses[index]) begin
+      read_register(addresses[index], data, `HL_RESP_SLVERR);
+      write_register(addresses[index], 32'hFFFF_FFFF, `HL_RESP_SLVERR);
+      read_register(addresses[index], data, `HL_RESP_SLVERR);
+    end
+    for (int step = 0; step < NO_HST_RANDOM_READS; step++) begin
+      logic [19:0] address;
+      address = ($urandom % 2) ? 20'h02000 + 20'($urandom % 'h1000) : 20'h40000 + 20'($urandom % 'h40000);
+      read_register({address[19:2], 2'b00}, data, `HL_RESP_SLVERR);
+    end
+    $display("no-hst: %0d histogram accesses answered SLVERR", 3 * $size(addresses) + NO_HST_RANDOM_READS);
+
+    // Check that the neighbouring units still answer
+    write_register(`HL_REG_MSR_BASE + 20'h04, 32'h3);
+    expect_register(`HL_REG_MSR_BASE + 20'h04, '1, 32'h3, "CTX_MODE of context 0 after a write of 3");
+    write_register(`HL_REG_MSR_BASE + 20'h04, 32'h0);
+    if (HAS_WND != 0) read_register(`HL_REG_WND_BASE + 20'h10, data);
+    write_register(`HL_REG_SCRATCH, 32'h1234_5678);
+    expect_register(`HL_REG_SCRATCH, '1, 32'h1234_5678, "SCRATCH");
+
+    // Let the stream run on, then compare it with the model
+    wait_clocks(1500);
+    traffic_stop();
+    drain();
+    log_counters("no_hst");
+    segment("no_hst", first, edge_now(), "exact", 0, 0);
+  endtask
+
   // Calibration, analysis and wander tests
   `include "tb_hl_tdc_cal.svh"
   `include "tb_hl_tdc_analysis.svh"
@@ -925,8 +869,10 @@ module tb_hl_tdc;
       "stream": test_stream();
       "corners": test_corners();
       "resets": test_resets();
+      "no-hst": test_no_hst();
       default: begin
-        bit found = 0;
+        bit found;
+        found = 0;
         run_cal_test(test_name, found);
         if (!found) run_analysis_test(test_name, found);
         if (!found) run_wander_test(test_name, found);

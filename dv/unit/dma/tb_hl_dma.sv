@@ -274,10 +274,10 @@ module tb_hl_dma;
 
   // Writes in record order, at their addresses, never past the tail
   always @(posedge clk) begin
-    while (u_memory.slot_log.size() > 0) begin
-      automatic logic [63:0] addr = u_memory.slot_log[0].addr;
-      automatic logic [63:0] data = u_memory.slot_log[0].data;
-      void'(u_memory.slot_log.pop_front());
+    while (u_memory.record_log.size() > 0) begin
+      automatic logic [63:0] addr = u_memory.record_log[0].addr;
+      automatic logic [63:0] data = u_memory.record_log[0].data;
+      void'(u_memory.record_log.pop_front());
       if (slot_index >= expected.size()) begin
         fail($sformatf("record %0d written before it was accepted", slot_index));
       end else begin
@@ -466,9 +466,7 @@ module tb_hl_dma;
   task automatic set_ring(logic [4:0] size, logic [63:0] base);
     ring_size = size;
     ring_base = base;
-    u_memory.ring_base = base;
-    u_memory.ring_bytes = 64'd1 << size;
-    u_memory.check_ring = 1'b1;
+    u_memory.set_ring(base, int'(size));
   endtask
 
   task automatic report_phase(string name);
@@ -493,9 +491,9 @@ module tb_hl_dma;
     flush_command();
     wait_idle("stream", 5000);
     $display("tb_hl_dma: stream stalled %0d clocks with ring space, %0d bursts outstanding at most", stall_cycles,
-             u_memory.max_outstanding_seen);
+             u_memory.peak_outstanding);
     if (stall_cycles != 0) fail($sformatf("input stalled %0d clocks while the ring had space", stall_cycles));
-    if (u_memory.max_outstanding_seen < 8) fail("stream never had eight bursts outstanding");
+    if (u_memory.peak_outstanding < 8) fail("stream never had eight bursts outstanding");
     report_phase("stream");
   endtask
 
@@ -685,8 +683,8 @@ module tb_hl_dma;
     host_percent = 100;
     error_events = 0;
     dma_soft_reset();
-    u_memory.error_burst = longint'(u_memory.bursts_accepted) + 20;
-    u_memory.error_burst_resp = `HL_RESP_SLVERR;
+    u_memory.error_burst = longint'(u_memory.bursts) + 20;
+    u_memory.error_response = `HL_RESP_SLVERR;
     queue_entries(4000, 0, 0);
     check_error(`HL_RESP_SLVERR, "SLVERR");
     u_memory.error_burst = -1;
@@ -695,7 +693,7 @@ module tb_hl_dma;
     u_memory.error_range_enable = 1'b1;
     u_memory.error_low = record_address(1000);
     u_memory.error_high = record_address(1000) + 64'hff;
-    u_memory.error_range_resp = `HL_RESP_DECERR;
+    u_memory.error_range_response = `HL_RESP_DECERR;
     queue_entries(4000, 10, 20);
     check_error(`HL_RESP_DECERR, "DECERR");
     u_memory.error_range_enable = 1'b0;
@@ -725,11 +723,11 @@ module tb_hl_dma;
     u_memory.latency_min = 100;
     u_memory.latency_max = 400;
     enable = 1'b0;
-    bursts_before = u_memory.bursts_accepted;
+    bursts_before = u_memory.bursts;
     queue_entries(600, 0, 0);
     clocks(1000);
     accepted = expected.size() - ring_head;
-    if (u_memory.bursts_accepted != bursts_before) fail("burst issued with enable low");
+    if (u_memory.bursts != bursts_before) fail("burst issued with enable low");
     if (in_ready) fail("input still ready with the buffers full");
     if (accepted < BUFFER_RECORDS - 2 || accepted > BUFFER_RECORDS) begin
       fail($sformatf("%0d records taken with enable low", accepted));
@@ -753,6 +751,7 @@ module tb_hl_dma;
     irq_threshold = 0;
     irq_timer = 0;
     flush_timeout = 0;
+    u_memory.log_enable = 1'b1;
     host_enable = 1'b1;
     host_percent = 100;
     host_chunk = 64;
@@ -780,7 +779,7 @@ module tb_hl_dma;
     if (errors == 0) begin
       $display("tb_hl_dma: PASS after %0d clocks", cycle);
     end else begin
-      $error("tb_hl_dma: FAIL with %0d errors", errors);
+      $fatal(1, "tb_hl_dma: FAIL with %0d errors", errors);
     end
     $finish;
   end
@@ -788,8 +787,7 @@ module tb_hl_dma;
   // Watchdog
   initial begin
     #4_000_000;
-    $error("tb_hl_dma: FAIL, watchdog expired");
-    $finish;
+    $fatal(1, "tb_hl_dma: FAIL, watchdog expired");
   end
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/top
 -f rtl/hl_tdc.f
 -f dv/sim_models.f
 dv/bind/hl_cap_checker.sv
@@ -10,4 +11,5 @@ dv/bind/hl_reg_checker.sv
 dv/bind/hl_reg_bind.sv
 dv/bind/hl_channel_checker.sv
 dv/bind/hl_channel_bind.sv
+dv/axi/hl_axi_mem.sv
 dv/unit/top/tb_hl_tdc_smoke.sv

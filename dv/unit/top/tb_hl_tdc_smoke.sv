@@ -5,12 +5,13 @@
 `include "hl_defs.vh"
 
 module tb_hl_tdc_smoke #(
-  parameter int CHANNELS = 16
+  parameter int CHANNELS = 16,
+  parameter int HAS_HST = 1,
+  parameter int HAS_WND = 1
 );
 
   localparam int LINES = `HL_LINES;
   localparam int TAPS = `HL_TAPS;
-  localparam int TAP_WIDTH = LINES * TAPS;
   localparam real PERIOD_PS = 1.0e6 / 480.0;
   localparam real TAP_PS = 16.0;
   localparam real TAP_PERIODS = TAP_PS / PERIOD_PS;
@@ -25,97 +26,7 @@ module tb_hl_tdc_smoke #(
   int errors = 0;
   int checks = 0;
 
-  logic [CHANNELS*TAP_WIDTH-1:0] tap_data;
-  logic [CHANNELS-1:0] cal_select;
-  logic irq;
-
-  logic        s_axil_awvalid = 0;
-  logic        s_axil_awready;
-  logic [19:0] s_axil_awaddr = '0;
-  logic        s_axil_wvalid = 0;
-  logic        s_axil_wready;
-  logic [31:0] s_axil_wdata = '0;
-  logic [ 3:0] s_axil_wstrb = '0;
-  logic        s_axil_bvalid;
-  logic        s_axil_bready = 0;
-  logic [ 1:0] s_axil_bresp;
-  logic        s_axil_arvalid = 0;
-  logic        s_axil_arready;
-  logic [19:0] s_axil_araddr = '0;
-  logic        s_axil_rvalid;
-  logic        s_axil_rready = 0;
-  logic [31:0] s_axil_rdata;
-  logic [ 1:0] s_axil_rresp;
-
-  logic         m_axi_awvalid;
-  logic         m_axi_awready = 0;
-  logic [  3:0] m_axi_awid;
-  logic [ 63:0] m_axi_awaddr;
-  logic [  7:0] m_axi_awlen;
-  logic [  2:0] m_axi_awsize;
-  logic [  1:0] m_axi_awburst;
-  logic         m_axi_awlock;
-  logic [  3:0] m_axi_awcache;
-  logic [  2:0] m_axi_awprot;
-  logic [  3:0] m_axi_awqos;
-  logic         m_axi_wvalid;
-  logic         m_axi_wready = 0;
-  logic [127:0] m_axi_wdata;
-  logic [ 15:0] m_axi_wstrb;
-  logic         m_axi_wlast;
-  logic         m_axi_bvalid = 0;
-  logic         m_axi_bready;
-  logic [  3:0] m_axi_bid = '0;
-  logic [  1:0] m_axi_bresp = '0;
-
-  hl_tdc #(
-    .CHANNELS(CHANNELS)
-  ) u_dut (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .tap_data      (tap_data),
-    .cal_select    (cal_select),
-    .irq           (irq),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_awprot (3'b000),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_wstrb  (s_axil_wstrb),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_arprot (3'b000),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .m_axi_awvalid (m_axi_awvalid),
-    .m_axi_awready (m_axi_awready),
-    .m_axi_awid    (m_axi_awid),
-    .m_axi_awaddr  (m_axi_awaddr),
-    .m_axi_awlen   (m_axi_awlen),
-    .m_axi_awsize  (m_axi_awsize),
-    .m_axi_awburst (m_axi_awburst),
-    .m_axi_awlock  (m_axi_awlock),
-    .m_axi_awcache (m_axi_awcache),
-    .m_axi_awprot  (m_axi_awprot),
-    .m_axi_awqos   (m_axi_awqos),
-    .m_axi_wvalid  (m_axi_wvalid),
-    .m_axi_wready  (m_axi_wready),
-    .m_axi_wdata   (m_axi_wdata),
-    .m_axi_wstrb   (m_axi_wstrb),
-    .m_axi_wlast   (m_axi_wlast),
-    .m_axi_bvalid  (m_axi_bvalid),
-    .m_axi_bready  (m_axi_bready),
-    .m_axi_bid     (m_axi_bid),
-    .m_axi_bresp   (m_axi_bresp)
-  );
+  `include "tb_hl_tdc_dut.svh"
 
   always #1.0416667 clk = ~clk;
 
@@ -176,59 +87,6 @@ module tb_hl_tdc_smoke #(
           end
         end
       end
-    end
-  end
-
-  // Host memory
-
-  logic [63:0] memory[longint];
-  typedef struct {
-    logic [63:0] address;
-    int          beats;
-  } burst_t;
-  burst_t bursts[$];
-  int responses_due = 0;
-  int bursts_seen = 0;
-  int beats_seen = 0;
-
-  always @(posedge clk) begin
-    m_axi_awready <= rst_n;
-    m_axi_wready <= rst_n;
-    if (rst_n && m_axi_awvalid && m_axi_awready) begin
-      check(m_axi_awsize == 3'b100 && m_axi_awburst == 2'b01 && m_axi_awid == 0, "burst attributes");
-      check(m_axi_awaddr[63:RING_LOG2] == RING_BASE[63:RING_LOG2], $sformatf("burst at 0x%016h outside the ring",
-                                                                             m_axi_awaddr));
-      bursts.push_back('{m_axi_awaddr, int'(m_axi_awlen) + 1});
-      bursts_seen++;
-    end
-    if (rst_n && m_axi_wvalid && m_axi_wready) begin
-      if (bursts.size() == 0) begin
-        check(0, "write data ahead of its address");
-      end else begin
-        automatic logic [63:0] address = bursts[0].address;
-        for (int half = 0; half < 2; half++) begin
-          if (&m_axi_wstrb[half*8+:8]) begin
-            memory[longint'(address + half * 8)] = m_axi_wdata[half*64+:64];
-          end else begin
-            check(m_axi_wstrb[half*8+:8] == 0, "partial record strobe");
-          end
-        end
-        bursts[0].address += 16;
-        bursts[0].beats--;
-        beats_seen++;
-        check(m_axi_wlast == (bursts[0].beats == 0), "wlast placement");
-        if (bursts[0].beats == 0) begin
-          void'(bursts.pop_front());
-          responses_due++;
-        end
-      end
-    end
-    if (m_axi_bvalid && m_axi_bready) begin
-      m_axi_bvalid <= 0;
-    end else if (!m_axi_bvalid && responses_due > 0) begin
-      m_axi_bvalid <= 1;
-      m_axi_bresp <= 2'b00;
-      responses_due--;
     end
   end
 
@@ -308,13 +166,29 @@ module tb_hl_tdc_smoke #(
 
     $display("tb_hl_tdc_smoke: CHANNELS=%0d", CHANNELS);
     foreach (active_channel[channel]) active_channel[channel] = 0;
+    s_axil_awvalid <= 0;
+    s_axil_awaddr <= '0;
+    s_axil_awprot <= '0;
+    s_axil_wvalid <= 0;
+    s_axil_wdata <= '0;
+    s_axil_wstrb <= '0;
+    s_axil_bready <= 0;
+    s_axil_arvalid <= 0;
+    s_axil_araddr <= '0;
+    s_axil_arprot <= '0;
+    s_axil_rready <= 0;
+
+    // Answer every burst within a few clocks
+    u_memory.latency_min = 1;
+    u_memory.latency_max = 8;
+    u_memory.set_ring(RING_BASE, RING_LOG2);
     rst_n <= 0;
     repeat (8) @(posedge clk);
     rst_n <= 1;
 
     // Identify the build
     read(`HL_REG_BUILD_ID, data);
-    check(data == {8'h48, 8'h01, 5'(CHANNELS), 1'b1, 1'b1, 3'd4, 6'd0}, $sformatf("BUILD_ID 0x%08h", data));
+    check(data == {8'h48, 8'h01, 5'(CHANNELS), 1'(HAS_HST), 1'(HAS_WND), 3'd4, 6'd0}, $sformatf("BUILD_ID 0x%08h", data));
     $display("smoke: BUILD_ID 0x%08h", data);
 
     // Wait for the table reset sequence
@@ -382,7 +256,7 @@ module tb_hl_tdc_smoke #(
     // Let the tags drain through the merge and a partial burst
     repeat (800) @(posedge clk);
     read(`HL_REG_RING_HEAD, head);
-    $display("smoke: RING_HEAD %0d after %0d bursts", head, bursts_seen);
+    $display("smoke: RING_HEAD %0d after %0d bursts", head, u_memory.bursts);
     check(head == expected.size(), $sformatf("RING_HEAD %0d, expected %0d records", head, expected.size()));
 
     // Tags in time order with the right channel and edge
@@ -391,11 +265,11 @@ module tb_hl_tdc_smoke #(
       logic [63:0] record;
       longint expected_time;
       longint time_lsb;
-      if (!memory.exists(longint'(RING_BASE + 8 * index))) begin
+      if (!u_memory.written(RING_BASE + 64'(8 * index))) begin
         check(0, $sformatf("record %0d missing from the ring", index));
         continue;
       end
-      record = memory[longint'(RING_BASE + 8 * index)];
+      record = u_memory.read64(RING_BASE + 64'(8 * index));
       expected_time = longint'(expected[index].time_periods * 4096.0) + count_shift * 4096;
       time_lsb = longint'(record[57:0]);
       $display("smoke: record %0d 0x%016h channel %0d %s time %0d, expected %0d", index, record, record[61:58],
@@ -433,8 +307,9 @@ module tb_hl_tdc_smoke #(
     check(cal_select == CHANNELS'(1) << (CHANNELS - 1), "cal_select does not follow CAL_SELECT");
 
     repeat (2) @(posedge clk);
-    errors += checker_failures();
-    $display("tb_hl_tdc_smoke: %0d checks, %0d errors, %0d assertion failures", checks, errors, checker_failures());
+    errors += checker_failures() + u_memory.errors;
+    $display("tb_hl_tdc_smoke: %0d checks, %0d errors, %0d assertion failures, %0d memory model errors", checks, errors,
+             checker_failures(), u_memory.errors);
     if (errors == 0) begin
       $display("PASS tb_hl_tdc_smoke");
     end else begin
