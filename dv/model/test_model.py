@@ -377,7 +377,7 @@ def test_gate():
     assert cycles == [16, 40] and counters.filtered == 3
 
 
-def test_dead_time():
+def test_filter_dead_time():
     settings = channel.Settings(enable=1, dead_time=5)
     cycles, _ = run_filters([tag(10), tag(15), tag(16), tag(21), tag(22)], settings)
     # 15 is 5 clocks after 10 (dropped); 16 is 6 after (passes); 21 dropped; 22 passes
@@ -487,6 +487,106 @@ def test_ring_layout_and_bursts():
     # The tail bounds what may be written
     assert stream.fits(0, 32, 0, size) and stream.fits(992, 32, 0, size)
     assert not stream.fits(1024, 1, 0, size) and stream.fits(1024, 32, 32, size)
+    assert stream.ring_slot(size, 1025) == 1 and stream.ring_slot(stream.RING_SIZE_RESET, 1023) == 1023
+
+
+def test_merge_across_wrap_and_order_faults():
+    # The marker has time 0, so it leaves after the last time before the wrap and ahead of channel 0
+    sources = {
+        stream.ROLLOVER_SOURCE: [(stream.ROLLOVER_TIME, "marker")],
+        stream.source_of(0): [(records.TIME_MASK - 5, "c0a"), (3, "c0b")],
+        stream.source_of(1): [(0, "c1")],
+    }
+    assert stream.merge(sources, records.TIME_MASK - 10) == ["c0a", "marker", "c1", "c0b"]
+    assert stream.order_faults([0, 1, 3, 2, 4, 4, 5]) == [(3, 2, 3), (5, 4, 4)]
+    assert stream.order_faults([]) == []
+
+
+def queue_stream(seed, depth=8, cycles=3000):
+    """Drive one queue at random rates and return its written stream, the lost positions and the last one.
+
+    A tag's position is its cycle, read back from the time of its record.
+    """
+    rng = np.random.default_rng(seed)
+    queue = channel.ChannelQueue(depth=depth)
+    entries = []
+    lost = []
+    last = None
+    in_rate = out_rate = 0.5
+    for cycle in range(cycles):
+        if cycle % 200 == 0:
+            in_rate, out_rate = rng.choice([(0.9, 0.3), (0.5, 0.5), (0.2, 0.8), (1.0, 0.05)])
+        if queue.entries and rng.random() < out_rate:
+            entries.append(queue.pop())
+        queue.settle()
+        if cycle < cycles - 400 and rng.random() < in_rate:
+            last = cycle
+            if not queue.push(tag(cycle, number=3)):
+                lost.append(cycle)
+    while queue.entries or queue.pending():
+        if queue.entries:
+            entries.append(queue.pop())
+        queue.settle()
+    merged = [{"record": records.tag(entry.tag.falling, entry.tag.channel, entry.tag.time), "channel": 3,
+               "loss": entry.loss, "count": entry.count, "tagless": entry.tagless} for entry in entries]
+    written = []
+    for record in stream.stream_records(merged):
+        fields = records.decode(record)
+        if fields["type"] == "overflow":
+            written.append(("overflow", fields["count"]))
+        else:
+            written.append(("tag", fields["time"] // 4096))
+    return written, lost, last
+
+
+def test_loss_accounting_of_the_queue():
+    early = 0
+    for seed in range(6):
+        written, lost, last = queue_stream(seed)
+        assert lost
+        account = stream.account_loss(written, lost, last)
+        assert account.late == [] and account.reported == len(lost)
+        assert account.tail_reported or not account.tail_lost
+        early += account.early
+
+        # A missing overflow record, one moved behind its tag and a short count are each found
+        first = next(index for index, item in enumerate(written) if item[0] == "overflow")
+        account = stream.account_loss(written[:first] + written[first + 1:], lost, last)
+        assert account.late or account.reported != len(lost)
+        if first + 1 < len(written) and written[first + 1][0] == "tag":
+            moved = written[:first] + [written[first + 1], written[first]] + written[first + 2:]
+            assert stream.account_loss(moved, lost, last).late
+        short = written[:first] + [("overflow", written[first][1] - 1)] + written[first + 1:]
+        account = stream.account_loss(short, lost, last)
+        assert account.late or account.reported != len(lost)
+    assert early, "no seed filled the count FIFO"
+
+
+def test_loss_accounting_of_a_tagless_tail():
+    # Drops at the end can only be reported by a tagless entry, whose record comes last
+    written = [("tag", 0), ("tag", 1), ("overflow", 2)]
+    account = stream.account_loss(written, [2, 3], 3)
+    assert account.late == [] and account.reported == 2 and account.tail_lost and account.tail_reported
+    account = stream.account_loss(written[:2], [2, 3], 3)
+    assert account.tail_lost and not account.tail_reported and account.reported == 0
+
+    # A late report is listed once and the count taken as caught up
+    account = stream.account_loss([("tag", 0), ("tag", 3), ("overflow", 2), ("tag", 5)], [1, 2], 5)
+    assert account.late == [(3, 2, 0)] and account.reported == 4 and account.early
+
+
+def test_overflow_targets():
+    written = [("tag", 1), ("overflow", 1), ("tag", 2), None, ("tag", 1), ("overflow", 2), ("overflow", 1),
+               ("overflow", 4)]
+    assert stream.overflow_targets(written) == {1: 4, 5: 2, 6: 4, 7: None}
+
+
+def test_unwritten_positions():
+    assert stream.unwritten_after_stop([0, 1, 2, 5, 7], {0, 1, 3}) == {5, 7}
+    assert stream.unwritten_after_stop([0, 1], set()) == {0, 1}
+    assert stream.unwritten_across_reset(range(10), [1, 2], [6, 8]) == {3, 4, 5}
+    assert stream.unwritten_across_reset(range(6), [], []) == set(range(6))
+    assert stream.unwritten_across_reset(range(6), [3], []) == {4, 5}
 
 
 # Wander statistics
@@ -876,6 +976,12 @@ def test_measure_armed_interval():
                  (120, 1, 0), (130, 0, 0), (140, 1, 0))
     run = measure.run_context(events, settings, 0, 1000)
     assert run.results == [15, 10, 10], run.results
+    assert run.cases == {"start while disarmed": 2, "stop while disarmed": 3, "stop while armed": 1,
+                           "ready while armed": 2, "ready at the time of a stop": 1,
+                           "start at the time of its ready": 1}, run.cases
+    # State held at a host stop is discarded, and named
+    run = measure.run_context(events[:16], settings, 0, 125)
+    assert run.cases["armed or started context at the host stop"] == 1 and run.results == [15, 10]
 
 
 def test_measure_pulse_period_frequency():

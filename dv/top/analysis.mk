@@ -1,8 +1,8 @@
 # Top-level analysis tests
 
 TOP_ANALYSIS_LONG_TAGS := 1048576
-TOP_NO_HST_TB := dv/unit/hst/tb_hl_tdc_no_hst.f
 TOP_NO_HST_BUILD := $(BUILD)/test/top-no-hst
+TOP_NO_HST_TB := $(TOP_NO_HST_BUILD)/tb_hl_tdc_no_hst.f
 
 .PHONY: test-top-analysis-all test-top-no-hst test-top-no-hst-sim test-top-no-hst-verilator \
 	test-top-stream-analysis-long test-top-stream-analysis-long-sim test-top-stream-analysis-long-verilator
@@ -27,28 +27,43 @@ $(foreach test,$(TOP_ANALYSIS_TESTS),test-top-$(test)-verilator): test-top-%-ver
 	@echo "test-top-$*: Verilator, seed $(SEED)"
 	$(call TOP_VERILATE,$*,$*,+TARGET=test-top-$*-verilator $(TOP_ANALYSIS_ARGS_$*))
 
-# The full stream target with the analysis load, kept out of the test list for its run time
+# The full stream target with the analysis load and every bin read back, kept out of the test list for its run time
 test-top-stream-analysis-long: test-top-stream-analysis-long-sim test-top-stream-analysis-long-verilator
 
 test-top-stream-analysis-long-sim:
 	@echo "test-top-stream-analysis-long: simulator, seed $(SEED), $(TOP_ANALYSIS_LONG_TAGS) tags"
 	$(call TOP_SIM,stream-analysis,stream-analysis-long,+TARGET=test-top-stream-analysis-long-sim \
-		+TAGS=$(TOP_ANALYSIS_LONG_TAGS) +TIMEOUT=6000000)
+		+TAGS=$(TOP_ANALYSIS_LONG_TAGS) +STREAM_BINS=16384 +TIMEOUT=8000000)
 
 test-top-stream-analysis-long-verilator:
 	@echo "test-top-stream-analysis-long: Verilator, seed $(SEED), $(TOP_ANALYSIS_LONG_TAGS) tags"
 	$(call TOP_VERILATE,stream-analysis,stream-analysis-long,+TARGET=test-top-stream-analysis-long-verilator \
-		+TAGS=$(TOP_ANALYSIS_LONG_TAGS) +TIMEOUT=6000000)
+		+TAGS=$(TOP_ANALYSIS_LONG_TAGS) +STREAM_BINS=16384 +TIMEOUT=8000000)
 
-# The build without the histogram unit: its ranges answer SLVERR and BUILD_ID bit 10 is clear
+# The build without the histogram unit: its ranges answer SLVERR, BUILD_ID bit 10 is clear and the stream runs on
+.PHONY: no-hst-files
+
 test-top-no-hst: test-top-no-hst-sim test-top-no-hst-verilator
 
-test-top-no-hst-sim:
-	@echo "test-top-no-hst: simulator, 16 channels, HAS_HST = 0, seed $(SEED)"
-	$(call SIM_RUN,$(TOP_NO_HST_TB),tb_hl_tdc_no_hst,$(SEED),$(call SIM_TWO_STATE,$(SEED),hl_tdc) +seed=$(SEED))
-
-test-top-no-hst-verilator:
-	@echo "test-top-no-hst: Verilator, 2 channels, HAS_HST = 0, seed $(SEED)"
+# The top-level file list on the build's RTL list, without the histogram checkers
+no-hst-files:
 	mkdir -p $(TOP_NO_HST_BUILD)
-	$(call VERILATOR_RUN,$(TOP_NO_HST_TB),tb_hl_tdc_no_hst,$(TOP_NO_HST_BUILD)/verilator,--assert -GCHANNELS=2) \
-		+seed=$(SEED)
+	sed -e 's#^rtl/hl_tdc.f$$#rtl/hl_tdc_no_hst.f#' -e '/^dv\/bind\/hl_hst_/d' $(TOP_TB) > $(TOP_NO_HST_TB)
+	grep -qx 'rtl/hl_tdc_no_hst.f' $(TOP_NO_HST_TB)
+	! grep -q 'hl_hst' $(TOP_NO_HST_TB)
+
+test-top-no-hst-sim: no-hst-files
+	@echo "test-top-no-hst: simulator, 16 channels, HAS_HST = 0, seed $(SEED)"
+	rm -rf $(TOP_NO_HST_BUILD)/sim-$(SEED) && mkdir -p $(TOP_NO_HST_BUILD)/sim-$(SEED)
+	$(call SIM_RUN,$(TOP_NO_HST_TB),tb_hl_tdc,$(SEED),-G HAS_HST=0 +TEST=no-hst +SEED=$(SEED) \
+		+OUT=$(TOP_NO_HST_BUILD)/sim-$(SEED) +TARGET=test-top-no-hst-sim $(call SIM_TWO_STATE,$(SEED),hl_tdc))
+	python3 dv/top/check_top.py --simulator simulator $(TOP_NO_HST_BUILD)/sim-$(SEED)
+
+test-top-no-hst-verilator: no-hst-files
+	@echo "test-top-no-hst: Verilator, 2 channels, HAS_HST = 0, seed $(SEED)"
+	rm -rf $(TOP_NO_HST_BUILD)/verilator-$(SEED) && mkdir -p $(TOP_NO_HST_BUILD)/verilator-$(SEED)
+	$(call VERILATOR_RUN,$(TOP_NO_HST_TB),tb_hl_tdc,$(TOP_NO_HST_BUILD)/verilator,--assert -GCHANNELS=2 -GHAS_HST=0 \
+		$(call VERILATOR_TOP_OPTIONS,tb_hl_tdc)) \
+		+TEST=no-hst +SEED=$(SEED) +verilator+error+limit+1000 +OUT=$(TOP_NO_HST_BUILD)/verilator-$(SEED) \
+		+TARGET=test-top-no-hst-verilator
+	python3 dv/top/check_top.py --channels 2 --simulator Verilator $(TOP_NO_HST_BUILD)/verilator-$(SEED)

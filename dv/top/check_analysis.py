@@ -1,5 +1,6 @@
 """Analysis-unit checks of the top-level tests: histograms, coincidences and measurement contexts."""
 
+import bisect
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -8,9 +9,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from hl_model import histogram, measure  # noqa: E402
 from hl_model.histogram import BankCounters, BankSettings, BusEvent, CounterSettings  # noqa: E402
-from hl_model.records import TIME_MASK  # noqa: E402
+from hl_model.records import TIME_MASK, time_before  # noqa: E402
 
 TESTS = ("analysis", "histogram", "stream-analysis")
+# Tests whose bank reads must cover every bin the model fills
+WHOLE_READ_TESTS = ("histogram", "stream-analysis")
 PERIOD = 4096
 HORIZON_LAG = 32
 # Clocks from the AXI4-Lite handshake of a write to the clock in which the unit acts on it
@@ -52,6 +55,7 @@ def read_log(run):
 class Checker:
     def __init__(self, events, settings, expected, report):
         self.report = report
+        self.test = events.test
         self.settings = settings
         self.compared = 0
         self.lags = defaultdict(list)
@@ -62,6 +66,8 @@ class Checker:
         self.bus = [BusEvent(time=entry.time, channel=entry.channel, falling=entry.falling, order=number)
                     for number, entry in enumerate(tags)]
         report.note(f"analysis: {len(self.bus)} tags on the analysis bus")
+        self.by_time = sorted(self.bus, key=lambda event: event.time)
+        self.times = [event.time for event in self.by_time]
 
         self.context_registers = [defaultdict(int) for _ in range(8)]
         self.context_run = [None] * 8
@@ -79,6 +85,29 @@ class Checker:
         self.stops_binned = 0
         self.intake = []
         self.results = []
+
+        # Coverage of the cases the tests are written for
+        self.lossy = set()
+        self.modes_run = set()
+        self.contexts_with_results = set()
+        self.banks_with_hits = set()
+        self.cases = defaultdict(int)
+        self.limit_one = 0
+        self.default_periods = 0
+        self.early_stops = 0
+        self.host_runs = 0
+        self.overrange = 0
+        self.full_coincidences = 0
+        self.lost_stops = 0
+        self.bank_results = defaultdict(int)
+        self.single_bin_stops = 0
+
+    def window(self, first, last):
+        """Bus events with first <= time <= last, a superset of what a rule on that span takes.
+        A span across the wrap gets the whole bus."""
+        if first > last:
+            return self.bus
+        return self.by_time[bisect.bisect_left(self.times, first):bisect.bisect_right(self.times, last)]
 
     def horizon(self, clock):
         count, _ = self.settings.count(clock - 1)
@@ -177,7 +206,7 @@ class Checker:
             self.co_run["close_edge"] = edge
 
     # Read-back blocks
-    def context_block(self, index, reads):
+    def context_block(self, index, reads, read_edge):
         values = {address & 0xFF: data for _, _, address, data, _ in reads}
         run = self.context_run[index]
         done = self.context_done[index]
@@ -191,7 +220,7 @@ class Checker:
             self.context_run[index] = None
             done = run
             self.sequence[index] += 1
-            self.finish_context(index, run, values)
+            self.finish_context(index, run, values, read_edge)
         result = done["result"]
         registers = result.registers(self.sequence[index])
         status = 0x2 | (result.limit << 2) | (result.host << 3) | (int(result.lost > 0) << 4) | \
@@ -203,7 +232,7 @@ class Checker:
                 self.compare(f"context {index} ({measure.MODE_NAMES[done['settings'].mode]}) register "
                              f"0x{offset:02x}", values[offset], expected[offset])
 
-    def finish_context(self, index, run, values):
+    def finish_context(self, index, run, values, read_edge):
         start = values.get(0x74, 0) | (values.get(0x78, 0) << 32)
         end = values.get(0x7C, 0) | (values.get(0x80, 0) << 32)
         settings = run["settings"]
@@ -213,11 +242,17 @@ class Checker:
         if host:
             if run["stop_edge"] is None:
                 self.report.error("analysis", f"context {index}: the run ended by the host without a STOP write")
+            elif end == start and not time_before(start, self.horizon(run["stop_edge"] + FORWARD_MAX)):
+                # A STOP before the start time has passed ends the run at its start time
+                self.early_stops += 1
             else:
-                self.in_range("context host stop", end, run["stop_edge"] - HORIZON_BACK, run["stop_edge"] + FORWARD_MAX, 0)
-            result = measure.run_context(self.bus, settings, start, end)
+                self.in_range("context host stop", end, run["stop_edge"] - HORIZON_BACK,
+                              run["stop_edge"] + FORWARD_MAX, 0)
+            result = measure.run_context(self.window(start, end), settings, start, end)
         else:
-            result = measure.run_context(self.bus, settings, start, None)
+            # The run ended before DONE was read, so no event past that clock's horizon counts
+            latest = (self.horizon(read_edge) + 64 * PERIOD) & TIME_MASK
+            result = measure.run_context(self.window(start, latest), settings, start, None)
             if result.limit and run["stop_edge"] is not None:
                 latest = self.horizon(run["stop_edge"] + FORWARD_MAX)
                 if (result.end - start) & TIME_MASK > (latest - start) & TIME_MASK:
@@ -227,6 +262,15 @@ class Checker:
             self.report.error("analysis", f"context {index}: the model's run never ends (start 0x{start:x})")
         run["result"] = result
         self.results.extend(result.results)
+        self.modes_run.add((index, settings.mode))
+        if result.count:
+            self.contexts_with_results.add(index)
+        for case, count in result.cases.items():
+            self.cases[case] += count
+        self.limit_one += int(result.limit and settings.count_limit == 1)
+        self.default_periods += int(settings.mode == measure.FREQUENCY and settings.periods == 0 and result.count > 0)
+        self.host_runs += result.host
+        self.overrange += result.overrange
         self.report.note(f"analysis: context {index} {measure.MODE_NAMES[settings.mode]} from edge "
                          f"{run['start_edge']}: {result.count} results, {result.overrange} out of range, "
                          f"ended by {'the limit' if result.limit else 'the host'}")
@@ -235,6 +279,9 @@ class Checker:
         values = {address: data for _, _, address, data, _ in reads}
         run = self.bank_run[bank]
         base = HST_BASE + 0x100 * bank
+        if run is not None and "close_edge" in run and bank in self.lossy:
+            self.lossy_block(bank, run, first, last, values)
+            return
         if run is not None and "close_edge" in run:
             opened = values.get(base + 0x18, 0) | (values.get(base + 0x1C, 0) << 32)
             closed = values.get(base + 0x20, 0) | (values.get(base + 0x24, 0) << 32)
@@ -243,8 +290,9 @@ class Checker:
             self.in_range("bank CLOSE", closed, run["close_edge"] + FORWARD_MIN, run["close_edge"] + FORWARD_MAX,
                           histogram.INTERVAL_LEAD)
             stops = [event for kind, event in histogram.bank_order(
-                histogram.interval_events(self.bus, opened, closed), run["settings"], opened) if kind == "stop"]
-            histogram.run_bank(self.bus, run["settings"], opened, closed, self.bank_bins[bank],
+                histogram.interval_events(self.window(opened, closed), opened, closed), run["settings"], opened)
+                if kind == "stop"]
+            histogram.run_bank(self.window(opened, closed), run["settings"], opened, closed, self.bank_bins[bank],
                                self.bank_counters[bank])
             run["opened"], run["closed"] = opened, closed
             self.bank_run[bank] = None
@@ -259,6 +307,12 @@ class Checker:
             counters = self.bank_counters[bank]
             self.report.note(f"analysis: bank {bank}: " + ", ".join(
                 f"{name} {getattr(counters, name)}" for name in COUNTER_NAMES))
+            for name in COUNTER_NAMES:
+                self.bank_results[name] += getattr(counters, name)
+            if counters.hits:
+                self.banks_with_hits.add(bank)
+            if counters.hits > 1000 and len(self.bank_bins[bank]) == 1:
+                self.single_bin_stops = max(self.single_bin_stops, counters.hits)
         done = self.bank_done[bank]
         counters = self.bank_counters[bank]
         expected = {base + 0x00: self.bank_registers[bank][0x00], base + 0x10: 0}
@@ -280,8 +334,53 @@ class Checker:
             if address in expected:
                 self.compare(f"bank {bank} address 0x{address:05x}", values[address], expected[address])
         outside = sum(count for index, count in self.bank_bins[bank].items() if not first <= index <= last)
-        if outside:
+        if outside and self.test in WHOLE_READ_TESTS:
+            self.report.error("analysis", f"bank {bank}: {outside} hits in bins not read back")
+        elif outside:
             self.report.note(f"analysis: bank {bank}: {outside} hits in bins not read back")
+
+    def lossy_block(self, bank, run, first, last, values):
+        """A run beyond the binning rate: OPEN and CLOSE exact, LOST above 0, and the counters add up
+        to the stops of the interval; the bins read must hold every hit."""
+        base = HST_BASE + 0x100 * bank
+        opened = values.get(base + 0x18, 0) | (values.get(base + 0x1C, 0) << 32)
+        closed = values.get(base + 0x20, 0) | (values.get(base + 0x24, 0) << 32)
+        self.in_range("bank OPEN", opened, run["open_edge"] + FORWARD_MIN, run["open_edge"] + FORWARD_MAX,
+                      histogram.INTERVAL_LEAD)
+        self.in_range("bank CLOSE", closed, run["close_edge"] + FORWARD_MIN, run["close_edge"] + FORWARD_MAX,
+                      histogram.INTERVAL_LEAD)
+        model = BankCounters()
+        histogram.run_bank(self.window(opened, closed), run["settings"], opened, closed, {}, model)
+        observed = {name: values.get(base + 0x28 + 8 * number, 0) | (values.get(base + 0x2C + 8 * number, 0) << 32)
+                    for number, name in enumerate(COUNTER_NAMES)}
+        bins = sum(data for address, data in values.items()
+                   if BIN_BASE + 0x10000 * bank <= address < BIN_BASE + 0x10000 * (bank + 1))
+        self.compared += 3
+        self.report.note(f"analysis: bank {bank} beyond the binning rate: {model.total()} stops in the interval, "
+                         "read " + ", ".join(f"{name} {value}" for name, value in observed.items()))
+        if sum(observed.values()) != model.total():
+            self.report.error("analysis", f"bank {bank}: the counters add up to {sum(observed.values())}, "
+                              f"the interval holds {model.total()} stops")
+        if observed["lost"] == 0:
+            self.report.error("analysis", f"bank {bank}: no stop lost beyond the binning rate")
+        if bins != observed["hits"]:
+            self.report.error("analysis", f"bank {bank}: bins {first} to {last} hold {bins} hits, HB_HITS reads "
+                              f"{observed['hits']}")
+        if observed["saturated"] != 0:
+            self.report.error("analysis", f"bank {bank}: {observed['saturated']} saturated stops")
+        for address, expected in ((base + 0x00, self.bank_registers[bank][0x00]), (base + 0x10, 0)):
+            if address in values:
+                self.compare(f"bank {bank} address 0x{address:05x}", values[address], expected)
+        self.lost_stops += observed["lost"]
+        self.bank_bins[bank] = {index: data for index, data in
+                                ((((address - BIN_BASE) & 0xFFFF) >> 2, data) for address, data in values.items()
+                                 if BIN_BASE + 0x10000 * bank <= address < BIN_BASE + 0x10000 * (bank + 1))
+                                if data}
+        self.bank_counters[bank] = BankCounters(**observed)
+        run["opened"], run["closed"] = opened, closed
+        self.bank_run[bank] = None
+        self.bank_done[bank] = run
+        self.lossy.discard(bank)
 
     def co_block(self, reads):
         values = {address: data for _, _, address, data, _ in reads}
@@ -293,9 +392,13 @@ class Checker:
                           histogram.INTERVAL_LEAD)
             self.in_range("coincidence CLOSE", closed, run["close_edge"] + FORWARD_MIN,
                           run["close_edge"] + FORWARD_MAX, histogram.INTERVAL_LEAD)
+            events = self.window(opened, closed)
             for counter in range(16):
-                found = histogram.count_coincidences(self.bus, run["masks"][counter], run["window"], opened, closed)
+                found = histogram.count_coincidences(events, run["masks"][counter], run["window"], opened, closed)
                 self.co_counts[counter] = (self.co_counts[counter] + found) & histogram.COUNTER_MASK
+                mask = run["masks"][counter]
+                if mask.mask == 0xFFFF and mask.rising != mask.falling:
+                    self.full_coincidences += found
             run["opened"], run["closed"] = opened, closed
             self.co_run = None
             self.co_done = run
@@ -326,6 +429,9 @@ def check(run, events, settings, expected, report):
         if item[0] == "W":
             checker.write(item[1], item[2], item[3])
             continue
+        if item[0] == "X" and item[2] == "HST_LOSSY":
+            checker.lossy.add(int(item[3][0]))
+            continue
         if item[0] != "X" or item[2] not in ("MSR_READ", "HST_READ", "CO_READ"):
             continue
 
@@ -347,7 +453,7 @@ def check(run, events, settings, expected, report):
                 report.error("analysis", f"read 0x{read[2]:05x} at edge {read[1]} answered {read[4]}")
         markers += 1
         if item[2] == "MSR_READ":
-            checker.context_block(int(item[3][0]), reads)
+            checker.context_block(int(item[3][0]), reads, item[1])
         elif item[2] == "HST_READ":
             checker.bank_block(int(item[3][0]), int(item[3][1]), int(item[3][2]), reads)
         else:
@@ -364,6 +470,62 @@ def check(run, events, settings, expected, report):
     if checker.results:
         report.note(f"analysis: {len(checker.results)} accepted results from {min(checker.results)} to "
                     f"{max(checker.results)} (the 48-bit limits are {-(1 << 47)} and {(1 << 47) - 1})")
+    coverage(checker, events.test, report)
     for kind, lags in sorted(checker.lags.items()):
         report.note(f"analysis: {kind} from the horizon {min(lags)} to {max(lags)} clocks after the write's handshake")
     report.note(f"analysis: {markers} result blocks, {checker.compared} values compared against the model")
+
+
+def coverage(checker, test, report):
+    """Fail a run that missed a case its test is written for."""
+    missing = []
+    if test == "analysis":
+        modes = {(index, mode) for index in range(8) for mode in range(8)}
+        if not modes <= checker.modes_run:
+            missing.append(f"context modes {sorted(modes - checker.modes_run)}")
+        for case in ("stop while disarmed", "stop while armed", "ready while armed", "start while disarmed",
+                     "ready at the time of a stop", "start at the time of its ready", "pending start at the host stop",
+                     "armed or started context at the host stop", "partial group at the host stop",
+                     "open gate at the host stop"):
+            if not checker.cases.get(case):
+                missing.append(f"context event: {case}")
+        if not checker.default_periods:
+            missing.append("FREQUENCY result with CTX_PERIODS = 0")
+        if not checker.early_stops:
+            missing.append("a STOP before the run's start time")
+        if not checker.limit_one:
+            missing.append("a run ended at N = 1")
+        if not checker.host_runs:
+            missing.append("a run ended by the host")
+        if measure.RESULT_MAX not in checker.results:
+            missing.append(f"the result {measure.RESULT_MAX}")
+        if measure.RESULT_MIN + 1 not in checker.results:
+            missing.append(f"the result {measure.RESULT_MIN + 1}, the lowest a raw result reaches")
+        if not checker.overrange:
+            missing.append("a result out of range")
+        if not checker.full_coincidences:
+            missing.append("a coincidence of all sixteen channels on one polarity")
+        report.note(f"analysis: context cases {dict(sorted(checker.cases.items()))}, "
+                    f"{checker.limit_one} runs ended at N = 1, {checker.host_runs} by the host, "
+                    f"{checker.early_stops} before their start time, "
+                    f"{checker.overrange} results out of range, {checker.full_coincidences} sixteen-channel "
+                    "coincidences")
+    if test == "histogram":
+        for name in ("underflow", "overflow"):
+            if not checker.bank_results[name]:
+                missing.append(f"a stop counted in {name}")
+        if not checker.single_bin_stops:
+            missing.append("a bank with every hit in one bin")
+        if not checker.lost_stops:
+            missing.append("a lost stop")
+        report.note(f"analysis: {checker.single_bin_stops} hits on a single bin, {checker.lost_stops} stops lost "
+                    "beyond the binning rate")
+    if test == "stream-analysis":
+        for index in sorted(set(range(8)) - checker.contexts_with_results):
+            missing.append(f"result on context {index}")
+        for bank in sorted(set(range(4)) - checker.banks_with_hits):
+            missing.append(f"hit in bank {bank}")
+        if not all(checker.co_counts):
+            missing.append("count on every coincidence counter")
+    for case in missing:
+        report.error("coverage", f"{test}: the run has no {case}")

@@ -50,15 +50,20 @@
   endfunction
 
   // Histogram banks
-  task automatic bank_clear(int bank);
+  task automatic bank_clear(logic [3:0] banks);
     logic [31:0] status;
-    int          polls = 0;
-    write_register(hst_register(bank, 8'h0C), 32'h1);
-    do begin
-      read_register(hst_register(bank, 8'h10), status);
-      polls++;
-    end while (status[2:0] != 0 && polls < 20000);
-    if (status[2:0] != 0) fail($sformatf("bank %0d still clearing after %0d reads", bank, polls));
+    int          polls;
+    for (int bank = 0; bank < 4; bank++)
+      if (banks[bank]) write_register(hst_register(bank, 8'h0C), 32'h1);
+    for (int bank = 0; bank < 4; bank++) begin
+      if (!banks[bank]) continue;
+      polls = 0;
+      do begin
+        read_register(hst_register(bank, 8'h10), status);
+        polls++;
+      end while (status[2:0] != 0 && polls < 20000);
+      if (status[2:0] != 0) fail($sformatf("bank %0d still clearing after %0d reads", bank, polls));
+    end
   endtask
 
   task automatic bank_open(int bank, int start_channel, bit start_falling, logic [15:0] stops, bit stop_rising,
@@ -164,7 +169,11 @@
         if (last_edge_ps(channel) + offsets[channel] * LSB_PS + 4.5 * PERIOD > base)
           base = last_edge_ps(channel) + offsets[channel] * LSB_PS + 4.5 * PERIOD;
       if (instants && step % 10 == 9) begin
-        // Every channel at one corrected instant
+        // Every channel at one corrected instant, all rising or all falling. A channel at the
+        // other level is first turned 1.5 clocks ahead, which keeps it clear of the dead time.
+        bit level = (step % 20 == 9);
+        for (int channel = 0; channel < CHANNELS; channel++)
+          if (u_line.current_level(channel) == level) toggle_at(channel, base - 1.5 * PERIOD, offsets);
         for (int channel = 0; channel < CHANNELS; channel++) toggle_at(channel, base, offsets);
       end else begin
         for (int bank = 0; bank < 4; bank++) begin
@@ -189,8 +198,9 @@
   // Histograms and coincidences on reordered pairs, then sixteen channels at one instant
   task automatic analysis_pairs(int offsets [CHANNELS]);
     logic [31:0] masks [16];
+    logic [31:0] data;
     $display("analysis: histograms and coincidences on reordered pairs");
-    for (int bank = 0; bank < 4; bank++) bank_clear(bank);
+    bank_clear(4'hF);
     foreach (masks[counter]) masks[counter] = 32'h0;
     masks[0] = 32'h0001_FFFF;
     masks[1] = 32'h0003_0003;
@@ -202,9 +212,21 @@
     for (int counter = 7; counter < 15; counter++) masks[counter] = {14'h0, 2'(1 + $urandom % 3), 16'($urandom)};
     for (int bank = 0; bank < 4; bank++)
       bank_open(bank, 4 * bank, bank % 2, 16'hE << (4 * bank), 1, 1, 6 + bank, 32'(bank * 700));
+    masks[7] = 32'h0002_FFFF;
     coincidence_open(masks, 16'd900);
     wait_clocks(20);
-    pair_traffic(300, offsets, 1);
+    pair_traffic(150, offsets, 1);
+
+    // Read a running bank: bins answer SLVERR with data 0, and a clear or a new stop mask is ignored
+    read_register(hst_register(1, 8'h10), data);
+    if (data[2:0] != 3'b001) fail($sformatf("HB_STATUS 0x%08h of a running bank", data));
+    read_register(bin_register(1, 3), data, `HL_RESP_SLVERR);
+    if (data != 0) fail($sformatf("bin read of a running bank returned 0x%08h", data));
+    write_register(hst_register(1, 8'h0C), 32'h1);
+    write_register(hst_register(1, 8'h04), 32'h0);
+    read_register(hst_register(1, 8'h10), data);
+    if (data[2]) fail("a clear of a running bank started the clear engine");
+    pair_traffic(150, offsets, 1);
     wait_clocks(60);
     for (int bank = 0; bank < 4; bank++) bank_close(bank);
     for (int bank = 0; bank < 4; bank++) bank_wait_idle(bank);
@@ -222,19 +244,20 @@
         int     stop = (2 * index + 1 + round) % CHANNELS;
         int     ready = (2 * index + 2 + round) % CHANNELS;
         int     limits [5] = '{1, 3, 25, 0, 200};
-        int     limit = limits[$urandom % 5];
+        int     limit = limits[(index + 2 * round) % 5];
         longint offset = 0;
         longint window = 4096 * (4 + $urandom % 40) + $urandom % 4096;
         if ((index + round) % 5 == 2) offset = -RESULT_TOP + 40000 + $urandom % 20000;
         if ((index + round) % 5 == 4) offset = RESULT_TOP - $urandom % 2;
         if (mode >= 5 && (index + round) % 5 == 2) offset = 2 - RESULT_TOP;
-        // Short windows count 0 or 1, so a count of 1 gives the largest result exactly
-        if (mode == 6 && round % 2 == 0) begin
+        // Short windows count 0 or 1, so a count of 1 gives the largest result and a count of 0
+        // against the largest offset the smallest one that a raw result can reach (-2^47 + 1)
+        if (mode == 6) begin
           window = 3000;
-          offset = 1 - RESULT_TOP;
+          offset = (round % 2 == 0) ? 1 - RESULT_TOP : RESULT_TOP;
         end
         context_setup(index, mode, start | (($urandom % 2) << 8), stop | (($urandom % 2) << 8),
-                      ready | (($urandom % 2) << 8), limit, 1 + $urandom % 4, window, offset);
+                      ready | (($urandom % 2) << 8), limit, (index + 3 * round) % 5, window, offset);
       end
       for (int index = 0; index < 8; index++) write_register(msr_register(index, CTX_CONTROL), 32'h1);
       // Same-polarity edges stay outside the dead time, which the accuracy check needs
@@ -250,16 +273,91 @@
     end
   endtask
 
+  // Rising edges of some channels at one corrected instant, clear of the dead time
+  task automatic rise_together(logic [15:0] channels, int offsets [CHANNELS]);
+    real base = u_line.edge_time(edge_now() + 16);
+    for (int channel = 0; channel < CHANNELS; channel++)
+      if (channels[channel] && last_edge_ps(channel) + offsets[channel] * LSB_PS + 4.5 * PERIOD > base)
+        base = last_edge_ps(channel) + offsets[channel] * LSB_PS + 4.5 * PERIOD;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      if (!channels[channel]) continue;
+      if (u_line.current_level(channel)) toggle_at(channel, base - 1.5 * PERIOD, offsets);
+      toggle_at(channel, base, offsets);
+    end
+    wait_clocks(6);
+  endtask
+
+  // Placed start (channel 0), stop (1) and ready (2) events, with state left for the host stop
+  task automatic analysis_directed(int offsets [CHANNELS]);
+    $display("analysis: placed start, stop and ready events");
+    context_setup(0, 1, 0, 1, 2, 0, 1, 0, 0);
+    context_setup(1, 0, 0, 1, 2, 0, 1, 0, 0);
+    context_setup(2, 6, 0, 1, 2, 0, 1, 4096 * 200, 0);
+    context_setup(3, 5, 0, 1, 2, 0, 1, 0, 0);
+    context_setup(4, 4, 0, 1, 2, 0, 0, 0, 0);
+    context_setup(5, 4, 0, 1, 2, 0, 5, 0, 0);
+    context_setup(6, 2, 2, 1, 0, 0, 1, 0, 0);
+    // Every role on one edge: a stop, then a ready and then a start at one time
+    context_setup(7, 1, 1, 1, 1, 0, 1, 0, 0);
+    for (int index = 0; index < 8; index++) write_register(msr_register(index, CTX_CONTROL), 32'h1);
+    wait_clocks(40);
+    for (int step = 0; step < 6; step++) begin
+      rise_together(16'h0002, offsets);
+      rise_together(16'h0004, offsets);
+      rise_together(16'h0004, offsets);
+      rise_together(16'h0002, offsets);
+      rise_together(16'h0001, offsets);
+      rise_together(16'h0004, offsets);
+      rise_together(16'h0002, offsets);
+      rise_together(16'h0007, offsets);
+      rise_together(16'h0002, offsets);
+    end
+
+    // Arm and start, then stop from the host while the start is pending
+    rise_together(16'h0004, offsets);
+    rise_together(16'h0001, offsets);
+    wait_clocks(60);
+    for (int index = 0; index < 8; index++) write_register(msr_register(index, CTX_CONTROL), 32'h2);
+    for (int index = 0; index < 8; index++) context_wait_done(index);
+    for (int index = 0; index < 8; index++) context_read(index);
+  endtask
+
+  // A context on every channel pair at the capture limit, while channels 0 and 8 stream
+  task automatic analysis_full_rate();
+    int modes [8] = '{0, 1, 2, 3, 4, 5, 6, 0};
+    $display("analysis: a context on every channel pair at the capture limit");
+    for (int index = 0; index < 8; index++) begin
+      context_setup(index, modes[index], 2 * index | ((index / 7) << 8), (2 * index + 1) | ((index % 2) << 8),
+                    (2 * index + 1) | (((index + 1) % 2) << 8), 0, 3, 4096 * 5 + 77, 0);
+      write_register(msr_register(index, CTX_CONTROL), 32'h1);
+    end
+
+    // Each polarity about every 3.05 clocks, just outside the dead time
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      interval_period[channel] = PERIOD * (1.52 + 0.002 * channel);
+      next_edge[channel] = u_line.edge_time(edge_now() + 4) + random_real(0.0, PERIOD);
+    end
+    traffic_all(TRAFFIC_PERIODIC);
+    wait_clocks(1200);
+    traffic_stop();
+    wait_clocks(64);
+    for (int index = 0; index < 8; index++) write_register(msr_register(index, CTX_CONTROL), 32'h2);
+    for (int index = 0; index < 8; index++) context_wait_done(index);
+    for (int index = 0; index < 8; index++) context_read(index);
+  endtask
+
   // Analysis soft reset in mid-traffic, an access in the first clock after it, then a clean run
   task automatic analysis_soft_reset();
     logic [31:0] data;
+    longint      reset_start;
+    longint      reset_clocks;
     logic [31:0] masks [16];
     $display("analysis: soft reset of the analysis units in mid-traffic");
     for (int index = 0; index < 8; index++) begin
       context_setup(index, 3, index, 0, 0, 0, 1, 0, 0);
       write_register(msr_register(index, CTX_CONTROL), 32'h1);
     end
-    bank_clear(0);
+    bank_clear(4'h1);
     bank_open(0, 0, 0, 16'h0006, 1, 1, 8, 0);
     foreach (masks[counter]) masks[counter] = 32'h0003_0000 | (32'h1 << counter);
     coincidence_open(masks, 16'd0);
@@ -269,11 +367,19 @@
     wait_clocks(800);
     u_host.random_delays = 0;
     note("ANALYSIS_RESET");
+    reset_start = edge_now();
     write_register(`HL_REG_SOFT_RESET, 32'h1 << `HL_RESET_ANALYSIS);
-    read_register(msr_register(0, CTX_STATUS), data);
-    $display("analysis: first access after the soft reset accepted after %0d clocks, CTX_STATUS 0x%08h",
-             u_host.last_accept_clocks, data);
-    if (data != 0) fail($sformatf("CTX_STATUS 0x%08h in the first clock after the analysis soft reset", data));
+    reset_clocks = edge_now() - reset_start;
+    write_register(msr_register(0, CTX_CONTROL), 32'h1);
+    $display("analysis: soft reset answered after %0d clocks, START accepted %0d clocks after it", reset_clocks,
+             u_host.last_accept_clocks);
+
+    // A STOP before the run's start time ends it at that time with no result
+    write_register(msr_register(0, CTX_CONTROL), 32'h2);
+    context_wait_done(0);
+
+    // The banks clear their bins during the reset, so the response cannot come sooner
+    if (reset_clocks < FULL_BINS / 2) fail($sformatf("analysis soft reset answered after %0d clocks", reset_clocks));
     u_host.random_delays = 1;
     read_register(hst_register(0, 8'h00), data);
     if (data[0]) fail("HB_CTRL.RUN still set after the analysis soft reset");
@@ -319,10 +425,8 @@
       context_setup(index, 3, 1 + index, 0, 0, 0, 1, 0, 0);
       write_register(msr_register(index, CTX_CONTROL), 32'h1);
     end
-    for (int bank = 0; bank < 4; bank++) begin
-      bank_clear(bank);
-      bank_open(bank, 4 * bank + 1, 0, 16'h000C << (4 * bank), 1, 1, 10, 0);
-    end
+    bank_clear(4'hF);
+    for (int bank = 0; bank < 4; bank++) bank_open(bank, 4 * bank + 1, 0, 16'h000C << (4 * bank), 1, 1, 10, 0);
     for (int channel = 1; channel < CHANNELS; channel++) begin
       interval_period[channel] = PERIOD * (4.0 + 0.01 * channel);
       next_edge[channel] = u_line.edge_time(edge_now() + 4) + random_real(0.0, PERIOD);
@@ -366,6 +470,8 @@
     first = edge_now();
     analysis_pairs(offsets);
     analysis_modes(8);
+    analysis_directed(offsets);
+    analysis_full_rate();
     analysis_soft_reset();
     analysis_lane_offset(offsets);
     traffic_stop();
@@ -380,6 +486,7 @@
     longint first;
     longint clocks_run = 20000;
     longint traffic_start;
+    logic [31:0] data;
     void'($value$plusargs("HISTOGRAM_CLOCKS=%d", clocks_run));
     foreach (offsets[channel]) offsets[channel] = 0;
     poll_min = 16;
@@ -387,7 +494,14 @@
     bring_up(15, '0, offsets);
     analysis_channels('1, 16'h0001);
     first = edge_now();
-    for (int bank = 0; bank < 4; bank++) bank_clear(bank);
+
+    // A clearing bank answers bin reads with SLVERR and data 0
+    write_register(hst_register(0, 8'h0C), 32'h1);
+    read_register(hst_register(0, 8'h10), data);
+    if (!data[2]) fail($sformatf("HB_STATUS 0x%08h after a clear", data));
+    read_register(bin_register(0, 100), data, `HL_RESP_SLVERR);
+    if (data != 0) fail($sformatf("bin read of a clearing bank returned 0x%08h", data));
+    bank_clear(4'hF);
     bank_open(0, 0, 0, 16'h000F, 1, 1, 16, 0);
     bank_open(1, 4, 0, 16'h00F0, 1, 1, 6, 0);
     bank_open(2, 8, 1, 16'h0F00, 1, 1, 9, 3000);
@@ -417,10 +531,78 @@
       bank_read(bank, 0, FULL_BINS - 1);
     end
     u_host.random_delays = 1;
+
+    // Fifteen stop channels at the capture limit into one bank, far beyond one stop per clock:
+    // stops are lost, and the counters still add up to the stops of the interval
+    $display("histogram: fifteen stop channels at the capture limit into bank 1");
+    bank_clear(4'h2);
+    bank_open(1, 0, 0, 16'hFFFE, 1, 1, 10, 0);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      interval_period[channel] = PERIOD * (1.52 + 0.002 * channel);
+      next_edge[channel] = u_line.edge_time(edge_now() + 4) + random_real(0.0, PERIOD);
+    end
+    traffic_all(TRAFFIC_PERIODIC);
+    wait_clocks(600);
+    traffic_stop();
+    wait_clocks(64);
+    bank_close(1);
+    bank_wait_idle(1);
+    note("HST_LOSSY 1");
+    bank_read(1, 0, 63);
     drain();
     log_counters("histogram");
     segment("histogram", first, edge_now(), "exact", 0, 0);
   endtask
+
+  // Write response latency seen at the stream writer, from a burst's completion to its response
+  longint latency_clock = 0;
+  longint latency_low = -1;
+  longint latency_high = -1;
+  longint latency_sum = 0;
+  longint latency_bursts = 0;
+  longint burst_addresses [$];
+  longint burst_lasts [$];
+  longint burst_completions [$];
+
+  always @(posedge clk) begin
+    latency_clock++;
+    if (!rst_n) begin
+      burst_addresses.delete();
+      burst_lasts.delete();
+      burst_completions.delete();
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) burst_addresses.push_back(latency_clock);
+      if (m_axi_wvalid && m_axi_wready && m_axi_wlast) burst_lasts.push_back(latency_clock);
+      while (burst_addresses.size() > 0 && burst_lasts.size() > 0) begin
+        automatic longint address_clock = burst_addresses.pop_front();
+        automatic longint last_clock = burst_lasts.pop_front();
+        burst_completions.push_back(address_clock > last_clock ? address_clock : last_clock);
+      end
+      if (m_axi_bvalid && m_axi_bready && burst_completions.size() > 0) begin
+        automatic longint latency = latency_clock - burst_completions.pop_front();
+        if (latency_low < 0 || latency < latency_low) latency_low = latency;
+        if (latency > latency_high) latency_high = latency;
+        latency_sum += latency;
+        latency_bursts++;
+      end
+    end
+  end
+
+  // The memory answers a burst 100 to 400 clocks after it completes, seen one clock later here.
+  // Responses leave in order, so a short draw behind a long one is pushed out and the low end is
+  // seen rarely: it is only required within 100 clocks of the shortest draw.
+  function automatic void check_write_latency(string name);
+    longint drawn_min = longint'(u_memory.latency_min);
+    longint drawn_max = longint'(u_memory.latency_max);
+    $display("%s: %0d write responses %0d to %0d clocks after the burst, mean %.1f (memory draws %0d to %0d)",
+             name, latency_bursts, latency_low, latency_high,
+             real'(latency_sum) / real'(latency_bursts > 0 ? latency_bursts : 1), drawn_min, drawn_max);
+    if (latency_bursts < 1000) fail($sformatf("only %0d write responses seen", latency_bursts));
+    if (latency_low < drawn_min + 1) fail($sformatf("write response after %0d clocks", latency_low));
+    if (latency_low > drawn_min + 100 || latency_high < drawn_max - 50)
+      fail($sformatf("write latency %0d to %0d does not span the drawn range", latency_low, latency_high));
+    $fdisplay(log_file, "G %0d WRITE_LATENCY %0d %0d %0d", edge_now(), latency_low, latency_high, latency_bursts);
+  endfunction
 
   // Stream target with every analysis unit loaded
   task automatic test_stream_analysis();
@@ -431,12 +613,14 @@
     longint      writes;
     real         rate;
     logic [31:0] masks [16];
+    int          bins_read = 1024;
+    void'($value$plusargs("STREAM_BINS=%d", bins_read));
     foreach (offsets[channel]) offsets[channel] = (channel % 2) ? 32767 : -32768;
     poll_min = 16;
     poll_max = 32;
     bring_up(20, '0, offsets);
     analysis_channels('1, 16'h1111);
-    for (int bank = 0; bank < 4; bank++) bank_clear(bank);
+    bank_clear(4'hF);
     for (int bank = 0; bank < 4; bank++)
       bank_open(bank, 4 * bank, 0, 16'hF << (4 * bank), 1, 1, bank == 0 ? 16 : 8 + bank, 0);
     foreach (masks[counter]) masks[counter] = 32'h0003_0000 | (32'h3 << (counter % 15));
@@ -470,7 +654,10 @@
     for (int bank = 0; bank < 4; bank++) bank_close(bank);
     for (int bank = 0; bank < 4; bank++) bank_wait_idle(bank);
     u_host.random_delays = 0;
-    for (int bank = 0; bank < 4; bank++) bank_read(bank, 0, 1023);
+    for (int bank = 0; bank < 4; bank++) begin
+      $display("stream-analysis: reading bins 0 to %0d of bank %0d", bins_read - 1, bank);
+      bank_read(bank, 0, bins_read - 1);
+    end
     u_host.random_delays = 1;
     coincidence_close_read();
     drain();
@@ -483,6 +670,7 @@
     rate = real'(writes) / real'(last_write - first_write + 1);
     $display("stream-analysis: %0d records written in %0d clocks, %.4f tags per clock (make %s)",
              writes, last_write - first_write + 1, rate, make_target);
+    check_write_latency("stream-analysis");
     if (overflow_records != 0) fail($sformatf("%0d overflow records", overflow_records));
     if (tag_records < stream_tags) fail($sformatf("%0d tags in the ring, %0d streamed", tag_records, stream_tags));
     $fdisplay(log_file, "G %0d RATE %.6f", edge_now(), rate);

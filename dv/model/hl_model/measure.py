@@ -101,6 +101,11 @@ class RunResult:
     host: int = 0
     results: list = field(default_factory=list)
     raw: list = field(default_factory=list)
+    # How often each rule case occurred, for coverage
+    cases: dict = field(default_factory=dict)
+
+    def count_case(self, case):
+        self.cases[case] = self.cases.get(case, 0) + 1
 
     def accept(self, value):
         self.count += 1
@@ -201,13 +206,24 @@ def run_context(events, settings, start_time, end_time=None):
         run.overrange += 1
         return False
 
+    last = None
     while queue:
         position, kind, _, time, detail = heapq.heappop(queue)
         ended = False
         if kind == CONTROL:
+            held = {"pending start": pending is not None and mode != ARMED_INTERVAL,
+                    "armed or started context": mode == ARMED_INTERVAL and armed != "disarmed",
+                    "partial group": group_count > 0, "open gate": gate_open, "open window": window_open}
+            for name, present in held.items():
+                if present:
+                    run.count_case(f"{name} at the host stop")
             run.end = end_time
             run.host = 1
             return run
+        if mode == ARMED_INTERVAL and last is not None and last[1] == time and (last[0], kind) in ((STOP, READY),
+                                                                                                   (READY, START)):
+            run.count_case("ready at the time of a stop" if kind == READY else "start at the time of its ready")
+        last = (kind, time)
         if kind == WINDOW_END:
             window_open = False
             ended = finish(count)
@@ -229,6 +245,12 @@ def run_context(events, settings, start_time, end_time=None):
                 pending = None
                 armed = "disarmed"
                 ended = finish(value)
+            elif kind == READY:
+                run.count_case("ready while armed")
+            elif kind == START:
+                run.count_case("start while disarmed")
+            elif kind == STOP:
+                run.count_case("stop while " + armed)
         elif mode == PERIOD:
             if previous is not None:
                 ended = finish((time - previous) & TIME_MASK)
