@@ -36,15 +36,17 @@ check:
 
 # Each group starts its own makes without the job server of this one, so the
 # Verilator builds inside the tests keep their own parallel jobs. The test
-# groups run two tests at a time.
+# groups run two tests at a time, and the Verilator group, which runs longest,
+# three.
 CHECK_TEST_JOBS ?= 2
+CHECK_VERILATOR_JOBS ?= 3
 
 check-top:
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt top
 
 check-top-verilator:
 	MAKEFLAGS= $(MAKE) --no-print-directory build-top-verilator
-	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator
+	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator
 
 check-unit:
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt unit

@@ -45,12 +45,15 @@ test-top-stream-analysis-long-verilator:
 
 test-top-no-hst: test-top-no-hst-sim test-top-no-hst-verilator
 
-# The top-level file list on the build's RTL list, without the histogram checkers
+# The top-level file list on the build's RTL list, without the histogram checkers.
+# It is written whole and then moved, because both halves of the test make it.
 no-hst-files:
 	mkdir -p $(TOP_NO_HST_BUILD)
-	sed -e 's#^rtl/hl_tdc.f$$#rtl/hl_tdc_no_hst.f#' -e '/^dv\/bind\/hl_hst_/d' $(TOP_TB) > $(TOP_NO_HST_TB)
-	grep -qx 'rtl/hl_tdc_no_hst.f' $(TOP_NO_HST_TB)
-	! grep -q 'hl_hst' $(TOP_NO_HST_TB)
+	list=$(TOP_NO_HST_TB).$$$$; \
+	sed -e 's#^rtl/hl_tdc.f$$#rtl/hl_tdc_no_hst.f#' -e '/^dv\/bind\/hl_hst_/d' $(TOP_TB) > $$list && \
+	grep -qx 'rtl/hl_tdc_no_hst.f' $$list && \
+	! grep -q 'hl_hst' $$list && \
+	mv -f $$list $(TOP_NO_HST_TB)
 
 test-top-no-hst-sim: no-hst-files
 	@echo "test-top-no-hst: simulator, 16 channels, HAS_HST = 0, seed $(SEED)"
