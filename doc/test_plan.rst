@@ -52,6 +52,10 @@ msr-bus    Every mode on every context, results near the 48-bit limit,     Pytho
 msr        Every mode at the normal rate and the capture limit, soft       Model in the
            reset in mid-run                                                testbench
 msr-acc    Accumulators over 2^24 results of -2^47 and 2^47 - 1            Exact integer sums
+msr-cases  Armed intervals with stops before arming and several readies,   Values in the
+           N = 1, host stops with a pending start, an open window or a     testbench and the
+           stop before the start time, results at +2^47 - 1, +2^47 and     Python model
+           -2^47 + 1, long windows, soft reset with accesses around it
 wnd        MTIE, TDEV sums, TIE sums over 4,300 samples with the ring      NumPy model
            wrapping and every deque growing, emptying and wrapping, at
            the minimum tau0, missing samples, snapshots, soft reset
@@ -96,20 +100,23 @@ top-accuracy-  Calibration, offset calibration and intervals on the
 short          two-channel build, tables and tags bit for bit
 =============  ============================================================
 
-The tests above from top-filters on run under the simulator in the list, and
-under Verilator in ``make test-top-verilator-extra``, because the sixteen-channel
-Verilator build with every analysis unit takes about half an hour.
+Every test above runs under both simulators in the list. The sixteen-channel
+Verilator build is made once and shared by the Verilator halves. The list also
+runs ``top-stream-analysis`` (the stream with every analysis unit loaded, at
+2^16 tags), ``top-no-hst`` and ``top-wander-absent`` (the builds without hl_hst
+and without hl_wnd), and ``top-check-faults``, which plants faults in a copy of
+the top-corners log (two records swapped, a record moved in the ring, a tag
+dropped, an overflow count raised by one) and requires the top-level checker to
+fail on each.
 
 Longer top-level runs have their own make targets and are not in the list:
 ``test-top-cal-reset-075`` and ``test-top-cal-reset-150`` (calibration from
 reset), ``test-top-cal-drift`` (a scale change between background runs),
 ``test-top-cal-source`` (the calibration source path and offset run),
 ``test-top-cal-swap`` (a swap during a full-rate burst on all sixteen
-channels), ``test-top-histogram`` (the histogram target),
-``test-top-stream-analysis`` (the stream with every analysis unit loaded),
-``test-top-no-hst`` and ``test-top-wander-absent`` (the builds without hl_hst
-and without hl_wnd), and the targets ``test-top-accuracy`` and
-``test-top-stream-analysis-long``.
+channels), ``test-top-histogram`` (the histogram target), and the targets
+``test-top-accuracy`` and ``test-top-stream-long`` (the stream target with every
+analysis unit loaded, 2^20 tags).
 
 Proofs
 ------
@@ -137,7 +144,10 @@ Thirty one-line faults are drawn with ``shuf`` across the units of the
 time-tag path, half in control logic, each with an operator from a fixed list
 (``dv/mutants/draw.py``). Ten more were drawn the same way, as added rows,
 across the calibration and analysis units (``hl_lane``, ``hl_cdt``,
-``hl_hst``, ``hl_msr`` and ``hl_wnd``).
+``hl_hst``, ``hl_msr`` and ``hl_wnd``). The hl_msr row M36 left the table when
+its line, a clear of a flag that nothing reads while the window is closed, was
+removed (``make formal-msr-near`` proves the module unchanged by it), and one
+hl_msr row, M41, was drawn in its place.
 The table ``dv/mutants/mutants.tsv`` keeps the old text, the new text and the
 test that must catch each fault. ``make mutants`` applies each fault to a copy
 of the tree and runs its test. A unit's rows run once its own tests pass
