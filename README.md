@@ -73,49 +73,48 @@ The test command is
 make check
 ```
 
-It runs three groups side by side: the top-level tests, the unit tests, and
-`make lint elab` followed by the proofs (`make formal`) and the mutants
-(`make mutants`). `lint` runs Verilator `-Wall` and slang on each shipped build,
-with the waivers and their reasons in `rtl/lint_waivers.vlt`. The tests are
-listed in `dv/testlist.txt`. Every unit test runs under the simulator and under
-Verilator, and so do the top-level tests main, stream, corners and resets. The
-newer top-level tests (wander, filters, cal-live, cal-idle, analysis and
-accuracy-short) run under the simulator in `make check`. Their Verilator halves
-are in `make test-top-verilator-extra`, outside `make check`, because the
-sixteen-channel Verilator build with every analysis unit takes about half an
-hour. `elab` reads each shipped build in synthesis and refuses
-latches, combinational loops and undriven or multiply driven nets. `make synth`
-synthesizes the sixteen-channel build for the ASAP7 slow corner at 480 MHz (see
-`syn/README.rst`). The tools, their versions and the step each one runs are
-listed in `tools/README.rst`.
+It runs four groups side by side: the top-level tests under the simulator, the
+top-level tests under Verilator, the unit tests, and `make lint elab` followed
+by the proofs (`make formal`) and the mutants (`make mutants`). The simulator
+and unit groups run two tests at a time and the Verilator group three. `lint`
+runs Verilator `-Wall` and slang on each shipped build, with the waivers and
+their reasons in `rtl/lint_waivers.vlt`. The tests are listed in
+`dv/testlist.txt`, and every unit and top-level test runs under the simulator
+and under Verilator. The sixteen-channel Verilator build
+(`make build-top-verilator`) is made once and shared by the top-level tests. It
+builds the capture line as a block of its own and keeps the modules apart,
+which brings its build to about four minutes here. `elab` reads each shipped
+build in synthesis and refuses latches, combinational loops and undriven or
+multiply driven nets.
+`make synth` synthesizes the sixteen-channel build for the ASAP7 slow corner at
+480 MHz (see `syn/README.rst`). The tools, their versions and the step each one
+runs are listed in `tools/README.rst`.
 
 Some runs are kept out of `make check` for their run time. Each has its own
 make target:
 
 | Target | What it runs |
 |---|---|
-| `make test-top-stream-long` | The stream target, 2^20 tags |
+| `make test-top-stream-long` | The stream target, 2^20 tags, with every analysis unit loaded |
 | `make test-top-accuracy` | The interval accuracy target on the two-channel build, simulator only |
 | `make test-top-histogram` | The histogram intake target |
-| `make test-top-stream-analysis-long` | The stream target with every analysis unit loaded, 2^20 tags |
 | `make test-top-cal-reset-075`, `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap` | Further top-level calibration tests |
-| `make test-top-stream-analysis`, `test-top-no-hst`, `test-top-wander-absent` | Stream with analysis load at 2^16 tags, and the builds without hl_hst and without hl_wnd |
 | `make test-cdt-long` | The K = 24 calibration unit run under the simulator |
-| `make test-top-verilator-extra` | The Verilator halves of the newer top-level tests in the test list |
+| `make formal-msr-near` | The proof that removing the window-near clears left hl_msr_order unchanged (reads the earlier file from the git history) |
 
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Stream rate, 2^20 tags, write latency 100 to 400 clocks, no analysis load | 1.0000 tags per clock, no loss, no overflow record | 1 tag per clock | `make test-top-stream-long` (before the analysis units were added) |
-| Stream rate, 2^16 tags, all sixteen channels at one edge every four clocks into the histograms, coincidence counters and eight contexts | 0.9998 tags per clock, no loss, no overflow record | 1 tag per clock over 2^20 tags | `make test-top-stream-analysis-sim` |
+| Stream rate, 2^20 tags, write latency 100 to 400 clocks, all sixteen channels at one edge every four clocks into the histograms, coincidence counters and eight contexts | 1.0000 tags per clock (1,048,584 records in 1,048,599 clocks), no loss, no overflow record, every bin, counter and context result equal to the model | 1 tag per clock | `make test-top-stream-long-sim`, run on the RTL before the last timing changes to hl_hst and hl_msr (the 2^16-tag run in `make check` covers the final RTL) |
 | Interval accuracy, 2^18-hit calibration, offset calibration, 20,000 intervals of 10 ns to 1 us, PVT scale 0.75 | sigma 3.155 ps, mean +0.019 ps | sigma at most 6 ps, mean at most 1 ps | `make test-top-accuracy` |
 | The same at PVT scale 1.0 | sigma 4.034 ps, mean -0.281 ps | as above | `make test-top-accuracy` |
 | The same at PVT scale 1.5 | sigma 5.448 ps, mean +0.201 ps | as above | `make test-top-accuracy` |
+| The same at a PVT scale drawn in 0.75 to 1.5 with seed 1 (1.0241) | sigma 3.962 ps, mean +0.391 ps | as above | `make test-top-accuracy` |
 | Histogram intake, four banks, one bank in a single bin | 4.000 hits per clock (20,480 stops per bank in 20,482 clocks), every bin equal to the model | 4 hits per clock | `make test-top-histogram-sim` |
 | Ring held full for 10,000 clocks at one tag per clock | every loss reported with its exact count, order kept | | `make test-top-corners` |
-| Sixteen-channel build, slow corner | 293,400 um2, 1,070,700 cells, 522 macros, worst slack -129 ps in the coincidence window compare of hl_hst (see the known issues), measured before the register stage of the histogram lost counters was added | 480 MHz | `make synth` |
-| Mutants | 39 of 40 killed or waived: 37 killed, 2 waived as equivalent, and one hl_msr mutant survives (see the known issues) | | `make mutants` |
+| Sixteen-channel build, slow corner | 293,630 um2, 1,064,120 cells, 522 macros; 134 ps to spare by the layout estimate, worst ideal slack -180 ps in the histogram start buffers (see the known issues) | 480 MHz | `make synth` |
+| Mutants | 40 of 40 killed or waived: 38 killed, 2 waived as equivalent | | `make mutants` |
 
 The proofs in `make formal` pass: capture output order (unbounded), coarse
 assignment (unbounded), merge order and exactly-once delivery (unbounded, see
@@ -126,33 +125,25 @@ with forwarding (unbounded, eight bins of two bits).
 
 ## Known issues
 
-- The full build misses 480 MHz in synthesis by 129 ps (`make synth`, with
-  synthesis aimed at 95% of the period), in the coincidence window compare of
-  hl_hst (`u_coinc.check_last_reg`, a three-operand subtract against a window
-  register with a wide fan-out) and in the lost counter of each histogram bank.
-  hl_hst met the clock when synthesized alone. The multiplier stage of hl_msr
-  failed by 136 ps in the first full-build run and was split into two stages;
-  the lost counter was given a register stage. The coincidence compare has not
-  been changed yet. No layout has been run.
-- The stream target with analysis load is measured at 2^16 tags only
-  (`make test-top-stream-analysis-sim`, 0.9998 tags per clock). The 2^20-tag
-  run (`make test-top-stream-analysis-long`) was started and stopped at about
-  98,000 of 2.2 million clocks, so the target is not shown yet.
-- The interval accuracy target was run at PVT scales 0.75, 1.0 and 1.5 only.
-  The run at a scale drawn at random in that range was not made.
-- The Verilator halves of the newer top-level tests (`make
-  test-top-verilator-extra`) are not in `make check`, for the Verilator build
-  time. They have not been run yet.
+- The full build misses 480 MHz in synthesis by 180 ps in the ideal figure
+  (`make synth`, slacks by ideal clocks and wires by fan-out), and meets it
+  with 134 ps to spare by the layout estimate. The ideal miss is in the start
+  buffers of the histogram banks, where the pop that follows the horizon
+  compare and the bank's arbitration loads every entry of a shifting buffer.
+  Two rounds of changes were made for the clock: the coincidence window
+  compare and the lost counters of hl_hst were split, its RAM write port was
+  registered, the far-window distance of hl_msr was split in two halves, and
+  the registers that drive a bank's 64 macros and the measurement horizon are
+  copied by synthesis. The start buffer was not changed. No layout has been
+  run.
+- The stream target with analysis load (`make test-top-stream-long-sim`)
+  takes about 15 minutes of simulation and about 50 minutes and 12 GB in the
+  checker. Its Verilator half has not been run. CI runs it at 2^16 tags under
+  both simulators.
 - The longer top-level tests outside `make check` (`test-top-cal-reset-075`,
   `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`,
-  `test-top-cal-swap`, `test-top-histogram`, `test-top-stream-analysis` and
-  `test-top-no-hst`) have passed under the simulator only. Their Verilator
-  halves have not been run. `test-top-wander-absent` has passed under both.
-- The hl_msr mutant M36 survives. It clears the window's near flag when the
-  window closes, and every read of that flag is gated by the window being open,
-  so the mutant is equivalent by this argument, but it was not proved, and two
-  waivers (M22 and M33) are already used. The hl_msr mutants therefore do not
-  run in `make mutants` yet.
+  `test-top-cal-swap` and `test-top-histogram`) have passed under the simulator
+  only. Their Verilator halves have not been run.
 - A table soft reset with edges still in a channel pipeline can give those
   edges entries of either table. The specification tells you to set the channel
   bit in the same write. The swap proof assumes no table soft reset.
@@ -169,6 +160,15 @@ with forwarding (unbounded, eight bins of two bits).
   only, and bins are exact only while the bank's LOST counter is 0. Saturated
   bins are covered by the bin proof only, since 2^32 hits are out of reach in
   simulation.
+- No test closes a histogram interval while a lost count is still on its way
+  to the counter, so the rule that an idle bank has no count pending is held
+  by a bound assertion but no test fails without it. Histogram saturation is
+  reached only in the bin proof, and a register access during the analysis
+  soft reset only in the unit tests, because the top-level host makes one
+  access at a time.
+- `make formal-msr-near`, the proof that removing the window-near clears
+  left hl_msr_order unchanged, reads the earlier file from the git history, so
+  it needs a full clone. It is not in `make formal`.
 - A measurement run starts about 21 clocks after its START write, at a time the
   host reads back in the snapshot, and a host stop ends at the horizon the
   context has reached, a few clocks behind the bus.
@@ -186,12 +186,11 @@ with forwarding (unbounded, eight bins of two bits).
   first wrapped ring write, and its tail proof runs at a reduced ring size.
 - The key-order property of the two edges of one sample is checked in
   simulation only. Its proof did not finish.
-- The top-level checker works out merge order, loss accounting and ring layout
-  itself instead of calling the reference model's stream module, so those rules
-  exist twice in the testbench code. There are also two AXI4 write memory
-  models, one for the stream writer's unit test and one for the top level. The
-  calibration tests use their own checker, because the top-level checker
+- The calibration tests use their own checker, because the top-level checker
   predicts tags from the linear table only.
+- The top-level checker imports every plugin checker, so a fault in one of
+  them fails every top-level test, and the model's loss accounting does not
+  model counts saturating at 2^48 - 1, which no test reaches.
 - Uncalibrated tags read about one tap delay plus the line skew late (12 to
   47 ps at PVT scale 1.0), and on the reset table an edge first seen in a
   sample that could not accept it is accepted from a later sample. Both are
@@ -199,8 +198,7 @@ with forwarding (unbounded, eight bins of two bits).
 - Tags still in the channel pipelines at a channel soft reset, and records
   waiting for a burst at a DMA soft reset, are discarded without an overflow
   record.
-- `make check` is at or over the 45-minute CI limit. A run of it here on eight
-  cores had not finished after 39 minutes, with the proofs and the
-  sixteen-channel Verilator build (about half an hour on its own, most of it
-  one large compile) the longest steps. It is far over the ten-minute aim for
-  lint, test and elab.
+- `.ci/run`, which runs `make check`, took 31 minutes on eight cores here on a
+  clean clone, with the Verilator group (its build and thirteen top-level
+  tests) the last to end. That is within the 45-minute limit but over the
+  ten-minute aim for lint, test and elab.
