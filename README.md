@@ -198,7 +198,6 @@ with forwarding (unbounded, eight bins of two bits).
 - Tags still in the channel pipelines at a channel soft reset, and records
   waiting for a burst at a DMA soft reset, are discarded without an overflow
   record.
-- `.ci/run`, which runs `make check`, took 31 minutes on eight cores here on a
-  clean clone, with the Verilator group (its build and thirteen top-level
-  tests) the last to end. That is within the 45-minute limit but over the
-  ten-minute aim for lint, test and elab.
+- `.ci/run`, which runs `make check`, took 28 minutes on eight cores here on a
+  clean clone, with the proofs and mutants the last to end. That is within the
+  45-minute limit but over the ten-minute aim for lint, test and elab.
