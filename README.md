@@ -106,7 +106,7 @@ make target:
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Stream rate, 2^20 tags, write latency 100 to 400 clocks, all sixteen channels at one edge every four clocks into the histograms, coincidence counters and eight contexts | 1.0000 tags per clock (1,048,584 records in 1,048,599 clocks), no loss, no overflow record, every bin, counter and context result equal to the model | 1 tag per clock | `make test-top-stream-long-sim`, run on the RTL before the last timing changes to hl_hst and hl_msr (the 2^16-tag run in `make check` covers the final RTL) |
+| Stream rate, 2^20 tags, write latency 100 to 400 clocks, all sixteen channels at one edge every four clocks into the histograms, coincidence counters and eight contexts | 1.0000 tags per clock (1,048,584 records in 1,048,599 clocks), no loss, no overflow record, every bin, counter and context result equal to the model | 1 tag per clock | `make test-top-stream-long-sim` |
 | Interval accuracy, 2^18-hit calibration, offset calibration, 20,000 intervals of 10 ns to 1 us, PVT scale 0.75 | sigma 3.155 ps, mean +0.019 ps | sigma at most 6 ps, mean at most 1 ps | `make test-top-accuracy` |
 | The same at PVT scale 1.0 | sigma 4.034 ps, mean -0.281 ps | as above | `make test-top-accuracy` |
 | The same at PVT scale 1.5 | sigma 5.448 ps, mean +0.201 ps | as above | `make test-top-accuracy` |
@@ -137,8 +137,8 @@ with forwarding (unbounded, eight bins of two bits).
   copied by synthesis. The start buffer was not changed. No layout has been
   run.
 - The stream target with analysis load (`make test-top-stream-long-sim`)
-  takes about 15 minutes of simulation and about 50 minutes and 12 GB in the
-  checker. Its Verilator half has not been run. CI runs it at 2^16 tags under
+  took 57 minutes here, most of it in the checker, which needs up to about
+  12 GB. Its Verilator half has not been run. CI runs it at 2^16 tags under
   both simulators.
 - The longer top-level tests outside `make check` (`test-top-cal-reset-075`,
   `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`,
