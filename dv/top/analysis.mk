@@ -5,7 +5,7 @@ TOP_NO_HST_BUILD := $(BUILD)/test/top-no-hst
 TOP_NO_HST_TB := $(TOP_NO_HST_BUILD)/tb_hl_tdc_no_hst.f
 
 .PHONY: test-top-analysis-all test-top-no-hst test-top-no-hst-sim test-top-no-hst-verilator \
-	test-top-stream-analysis-long test-top-stream-analysis-long-sim test-top-stream-analysis-long-verilator
+	test-top-stream-long test-top-stream-long-sim test-top-stream-long-verilator
 
 test-top-analysis-all: test-top-analysis test-top-histogram test-top-stream-analysis test-top-no-hst
 
@@ -27,17 +27,18 @@ $(foreach test,$(TOP_ANALYSIS_TESTS),test-top-$(test)-verilator): test-top-%-ver
 	@echo "test-top-$*: Verilator, seed $(SEED)"
 	$(call TOP_VERILATE,$*,$*,+TARGET=test-top-$*-verilator $(TOP_ANALYSIS_ARGS_$*))
 
-# The full stream target with the analysis load and every bin read back, kept out of the test list for its run time
-test-top-stream-analysis-long: test-top-stream-analysis-long-sim test-top-stream-analysis-long-verilator
+# The full stream target of the requirements, with the analysis load and every bin read back, kept out of the
+# test list for its run time
+test-top-stream-long: test-top-stream-long-sim test-top-stream-long-verilator
 
-test-top-stream-analysis-long-sim:
-	@echo "test-top-stream-analysis-long: simulator, seed $(SEED), $(TOP_ANALYSIS_LONG_TAGS) tags"
-	$(call TOP_SIM,stream-analysis,stream-analysis-long,+TARGET=test-top-stream-analysis-long-sim \
+test-top-stream-long-sim:
+	@echo "test-top-stream-long: simulator, seed $(SEED), $(TOP_ANALYSIS_LONG_TAGS) tags"
+	$(call TOP_SIM,stream-analysis,stream-analysis-long,+TARGET=test-top-stream-long-sim \
 		+TAGS=$(TOP_ANALYSIS_LONG_TAGS) +STREAM_BINS=16384 +TIMEOUT=8000000)
 
-test-top-stream-analysis-long-verilator:
-	@echo "test-top-stream-analysis-long: Verilator, seed $(SEED), $(TOP_ANALYSIS_LONG_TAGS) tags"
-	$(call TOP_VERILATE,stream-analysis,stream-analysis-long,+TARGET=test-top-stream-analysis-long-verilator \
+test-top-stream-long-verilator:
+	@echo "test-top-stream-long: Verilator, seed $(SEED), $(TOP_ANALYSIS_LONG_TAGS) tags"
+	$(call TOP_VERILATE,stream-analysis,stream-analysis-long,+TARGET=test-top-stream-long-verilator \
 		+TAGS=$(TOP_ANALYSIS_LONG_TAGS) +STREAM_BINS=16384 +TIMEOUT=8000000)
 
 # The build without the histogram unit: its ranges answer SLVERR, BUILD_ID bit 10 is clear and the stream runs on
@@ -45,15 +46,9 @@ test-top-stream-analysis-long-verilator:
 
 test-top-no-hst: test-top-no-hst-sim test-top-no-hst-verilator
 
-# The top-level file list on the build's RTL list, without the histogram checkers.
-# It is written whole and then moved, because both halves of the test make it.
+# The top-level file list without the histogram checkers
 no-hst-files:
-	mkdir -p $(TOP_NO_HST_BUILD)
-	list=$(TOP_NO_HST_TB).$$$$; \
-	sed -e 's#^rtl/hl_tdc.f$$#rtl/hl_tdc_no_hst.f#' -e '/^dv\/bind\/hl_hst_/d' $(TOP_TB) > $$list && \
-	grep -qx 'rtl/hl_tdc_no_hst.f' $$list && \
-	! grep -q 'hl_hst' $$list && \
-	mv -f $$list $(TOP_NO_HST_TB)
+	$(call TOP_UNIT_LIST,$(TOP_NO_HST_TB),rtl/hl_tdc_no_hst.f,hl_hst_,hl_hst)
 
 test-top-no-hst-sim: no-hst-files
 	@echo "test-top-no-hst: simulator, 16 channels, HAS_HST = 0, seed $(SEED)"

@@ -6,8 +6,7 @@ TOP_LEVEL_VERILATOR := $(TOP_LEVEL_BUILD)/verilator
 TOP_TESTS := main stream corners resets
 
 .PHONY: test-top test-top-env test-top-delay-line test-top-axi \
-	$(foreach test,$(TOP_TESTS),test-top-$(test) test-top-$(test)-sim test-top-$(test)-verilator) \
-	test-top-stream-long test-top-stream-long-sim test-top-stream-long-verilator
+	$(foreach test,$(TOP_TESTS),test-top-$(test) test-top-$(test)-sim test-top-$(test)-verilator)
 
 test-top: test-top-env $(foreach test,$(TOP_TESTS),test-top-$(test))
 
@@ -51,6 +50,17 @@ $(TOP_VERILATOR_BIN): $(TOP_VERILATOR_SOURCES)
 	mkdir -p $(TOP_LEVEL_BUILD)
 	$(call VERILATOR_BUILD,$(TOP_TB),tb_hl_tdc,$(TOP_LEVEL_VERILATOR),$(call VERILATOR_TOP_OPTIONS,tb_hl_tdc))
 
+# The top-level file list of a build without one unit: the build's RTL list in
+# place of the full one, and none of the unit's checkers. It is written whole
+# and then moved, because both halves of a test make it.
+# $(call TOP_UNIT_LIST,output,RTL list,checker prefix,pattern that must be gone[,first line])
+TOP_UNIT_LIST = mkdir -p $(dir $(1)) && \
+	list=$(1).$$$$; \
+	{ $(5) sed -e 's\#^rtl/hl_tdc.f$$\#$(2)\#' -e '/^dv\/bind\/$(3)/d' $(TOP_TB); } > $$list && \
+	grep -qx '$(2)' $$list && \
+	! grep -q '$(4)' $$list && \
+	mv -f $$list $(1)
+
 TOP_VERILATE = mkdir -p $(TOP_LEVEL_BUILD)/$(2)-verilator-$(SEED) && \
 	$(call VERILATOR_EXEC,$(TOP_LEVEL_VERILATOR),tb_hl_tdc) +TEST=$(1) +SEED=$(SEED) \
 		+verilator+error+limit+1000 +OUT=$(TOP_LEVEL_BUILD)/$(2)-verilator-$(SEED) $(3) && \
@@ -75,13 +85,5 @@ $(eval $(call TOP_TEST_RULES,resets,))
 
 # The analysis and calibration tests, whose files are read before this one,
 # run the same build
-$(foreach test,$(TOP_ANALYSIS_TESTS),test-top-$(test)-verilator) test-top-stream-analysis-long-verilator \
+$(foreach test,$(TOP_ANALYSIS_TESTS),test-top-$(test)-verilator) test-top-stream-long-verilator \
 	$(foreach test,$(CAL_TOP_TESTS),test-top-$(test)-verilator): $(TOP_VERILATOR_BIN)
-
-# The full stream target of the requirements, with all sixteen channels into
-# the analysis units, kept out of the test list for its run time
-test-top-stream-long: test-top-stream-long-sim test-top-stream-long-verilator
-
-test-top-stream-long-sim: test-top-stream-analysis-long-sim
-
-test-top-stream-long-verilator: test-top-stream-analysis-long-verilator

@@ -12,17 +12,9 @@ $(eval $(call TOP_TEST_RULES,wander,+TIMEOUT=1500000))
 # The build without the wander unit, at two channels to keep the Verilator build short
 test-top-wander-absent: test-top-wander-absent-sim test-top-wander-absent-verilator
 
-# The top-level file list with the build's RTL list in place of the full one,
-# without the wander checkers, whose module is not built. It is written whole
-# and then moved, because both halves of the test make it.
+# The top-level file list without the wander checkers
 wander-absent-files:
-	mkdir -p $(WANDER_ABSENT_BUILD)
-	list=$(WANDER_ABSENT_TB).$$$$; \
-	{ echo "+define+HL_TB_NO_WND"; sed -e 's#^rtl/hl_tdc.f$$#rtl/hl_tdc_no_wnd.f#' -e '/^dv\/bind\/hl_wnd_/d' $(TOP_TB); } \
-		> $$list && \
-	grep -qx 'rtl/hl_tdc_no_wnd.f' $$list && \
-	! grep -q 'dv/bind/hl_wnd_' $$list && \
-	mv -f $$list $(WANDER_ABSENT_TB)
+	$(call TOP_UNIT_LIST,$(WANDER_ABSENT_TB),rtl/hl_tdc_no_wnd.f,hl_wnd_,dv/bind/hl_wnd_,echo "+define+HL_TB_NO_WND";)
 
 test-top-wander-absent-sim: wander-absent-files
 	@echo "test-top-wander-absent: simulator, $(WANDER_ABSENT_CHANNELS) channels, seed $(SEED)"
