@@ -84,8 +84,9 @@ test:
 
 # Verilator build of a testbench, for the second simulator and for coverage
 # $(call VERILATOR_BUILD,file list,top,build folder[,more options])
+VERILATOR_JOBS ?= $(shell nproc)
 VERILATOR_BUILD = verilator --binary --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
-	-Wno-fatal -j $(shell nproc) --top-module $(2) -f $(1) -Mdir $(3) -o $(2) $(4) > $(3).build.log 2>&1 \
+	-Wno-fatal -j $(VERILATOR_JOBS) --top-module $(2) -f $(1) -Mdir $(3) -o $(2) $(4) > $(3).build.log 2>&1 \
 	|| { tail -n 40 $(3).build.log; exit 1; }
 
 # Run a Verilator build with its seed and a random start state
