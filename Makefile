@@ -16,9 +16,10 @@ MACRO_MODELS := $(foreach cell,$(MACRO_CELLS),dv/models/$(cell).v)
 SYNTH_CELL_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz,$(PLATFORM)/lib/NLDM/asap7sc7p5t_$(group))
 SYNTH_MACRO_LIBS := $(foreach cell,$(MACRO_CELLS),$(PLATFORM)/lib/NLDM/$(cell).lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-# Registers that drive the write pins of a whole bank of RAM macros, and the
-# measurement horizon that every context reads, get copies
-SYNTH_COPIES := *u_rmw.write_* *u_msr.horizon_4_reg*
+# Registers that drive the write pins of a whole bank of RAM macros, the
+# measurement horizon that every context reads, and the pending pops that pick
+# the outputs of the histogram event buffers get copies
+SYNTH_COPIES := *u_rmw.write_* *u_msr.horizon_4_reg* *fifo.pending_reg*
 
 REQUIRED_TOOLS := verilator slang sby yosys-abc python3 gcc shuf
 

@@ -479,6 +479,31 @@ clock. Synthesized alone at the slow corner (``make synth SYNTH_TOP=hl_msr
 SYNTH_FILES=rtl/hl_msr.f``), the unit has 187,100 cells (42,900 registers),
 27,100 um2, and meets 480 MHz with 39 ps of slack before layout.
 
+hl_hst
+~~~~~~
+
+Each histogram bank pairs the stops of its stop channels with the latest
+start before them, one pair per clock. The events of the start channel wait in
+a start buffer of 16 entries and the stops of every other channel in a stop
+buffer of 8 entries. A start retires once the horizon has passed it and no
+waiting stop lies before it, and a round robin takes one stop a clock from
+those that lie before the first waiting start. A clock that retires a start
+also takes a stop that lies before the second start, so a start costs no clock
+of its own. Times in the buffers are compared on their low 24 bits.
+
+The buffers (``hl_hst_fifo``, also used for the step buffers of the
+coincidence unit) are built for a pop that is decided late in its clock by
+these compares and the round robin. The first three entries are registers, and
+the others wait in slots addressed by a read and a write pointer. A pop only
+updates the count and sets a pending flag, and the entries move in the next
+clock, by the pending flag. Until then the head and next outputs are taken one
+entry further on, through a multiplexer selected by the pending flag. The
+registers and slots hold one entry more than the buffer's depth, for the
+popped head that has not moved out yet, so every push is written at the write
+pointer before the pop of its clock is known. The slot there is free, or it is
+the one that moves into the registers in the same clock. A push into a full
+buffer is refused, and counted as lost, unless the same clock pops.
+
 hl_cdt
 ~~~~~~
 

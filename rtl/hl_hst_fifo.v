@@ -1,4 +1,4 @@
-// Shift buffer with the first two entries in view
+// Event buffer with registered first entries and a late pop
 
 module hl_hst_fifo #(
     parameter integer DEPTH = 8,
@@ -19,70 +19,120 @@ module hl_hst_fifo #(
     output             empty
 );
 
-  reg  [DEPTH-1:0] valid_reg;
-  reg  [WIDTH-1:0] entry_reg [0:DEPTH-1];
-  wire             take;
-  wire             shift;
-  integer          index;
+  // A pop is decided late in its clock by the reader's compares, so it only
+  // sets pending_reg, and the entries move in the clock after. Until then the
+  // outputs skip the popped entry. The first three entries are registers and
+  // the rest wait in slots between two pointers. Registers and slots hold
+  // DEPTH + 1 entries, those the outputs show and a popped head that has not
+  // moved out yet. Every push is written at the write pointer whether it is
+  // taken or not, because that slot is free or moves out in the same clock.
+  localparam integer SLOTS = DEPTH - 2;
+  localparam integer POINTER_WIDTH = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam integer LAST_INDEX = SLOTS - 1;
+  localparam [POINTER_WIDTH-1:0] LAST_SLOT = LAST_INDEX[POINTER_WIDTH-1:0];
+  localparam [POINTER_WIDTH-1:0] FIRST_SLOT = {POINTER_WIDTH{1'b0}};
 
-  // Pop shifts every entry down by one, and a push fills the first free place
-  // after the shift. A push into a full buffer is refused unless the same
-  // clock pops.
+  reg  [        DEPTH-1:0] valid_reg;
+  reg                      pending_reg;
+  reg  [        WIDTH-1:0] first_reg;
+  reg  [        WIDTH-1:0] second_reg;
+  reg  [        WIDTH-1:0] third_reg;
+  reg  [        WIDTH-1:0] slot_reg          [0:SLOTS-1];
+  reg  [POINTER_WIDTH-1:0] read_pointer_reg;
+  reg  [POINTER_WIDTH-1:0] write_pointer_reg;
+  wire [POINTER_WIDTH-1:0] write_pointer_step;
+  wire [POINTER_WIDTH-1:0] write_pointer_held;
+  wire [POINTER_WIDTH-1:0] write_pointer_popped;
+  reg  [        DEPTH-1:0] valid_held;
+  reg  [        DEPTH-1:0] valid_popped;
+  wire [        WIDTH-1:0] fourth_data;
+  wire                     shift;
+  integer                  index;
+
+  // Pop takes the head off, and a push fills the first free place after the
+  // pop. A push into a full buffer is refused unless the same clock pops.
+  // valid_reg counts the entries that the outputs show. The next count is
+  // formed both with and without the pop, which then only picks one.
   assign shift = pop && valid_reg[0];
-  assign take  = push && (!valid_reg[DEPTH-1] || shift);
-  assign drop  = push && !take;
+  assign drop  = push && valid_reg[DEPTH-1] && !shift;
 
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      valid_reg <= {DEPTH{1'b0}};
-    end else begin
-      for (index = 0; index < DEPTH; index = index + 1) begin
-        if (shift) begin
-          if (index == DEPTH - 1) begin
-            valid_reg[index] <= take && valid_reg[index];
-          end else begin
-            valid_reg[index] <= valid_reg[index+1] || (take && valid_reg[index]);
-          end
-        end else begin
-          if (index == 0) begin
-            valid_reg[index] <= valid_reg[index] || take;
-          end else begin
-            valid_reg[index] <= valid_reg[index] || (take && valid_reg[index-1]);
-          end
-        end
+  always @(*) begin
+    for (index = 0; index < DEPTH; index = index + 1) begin
+      if (index == 0) begin
+        valid_held[index] = valid_reg[index] || (push && !valid_reg[DEPTH-1]);
+      end else begin
+        valid_held[index] = valid_reg[index] || (push && !valid_reg[DEPTH-1] && valid_reg[index-1]);
+      end
+      if (index == DEPTH - 1) begin
+        valid_popped[index] = push && valid_reg[index];
+      end else begin
+        valid_popped[index] = valid_reg[index+1] || (push && valid_reg[index]);
       end
     end
   end
 
-  // Move the data without reset
   always @(posedge clk) begin
-    for (index = 0; index < DEPTH; index = index + 1) begin
-      if (shift) begin
-        if (index == DEPTH - 1) begin
-          if (take && valid_reg[index]) begin
-            entry_reg[index] <= push_data;
-          end
-        end else if (take && valid_reg[index] && !valid_reg[index+1]) begin
-          entry_reg[index] <= push_data;
-        end else if (valid_reg[index+1]) begin
-          entry_reg[index] <= entry_reg[index+1];
-        end
-      end else begin
-        if (index == 0) begin
-          if (take && !valid_reg[index]) begin
-            entry_reg[index] <= push_data;
-          end
-        end else if (take && valid_reg[index-1] && !valid_reg[index]) begin
-          entry_reg[index] <= push_data;
-        end
+    if (!rst_n || flush) begin
+      valid_reg   <= {DEPTH{1'b0}};
+      pending_reg <= 1'b0;
+    end else begin
+      valid_reg   <= shift ? valid_popped : valid_held;
+      pending_reg <= shift;
+    end
+  end
+
+  // Step the pointers. A push lands in the slots behind three entries.
+  assign write_pointer_step = (write_pointer_reg == LAST_SLOT) ? FIRST_SLOT : write_pointer_reg + 1'b1;
+  assign write_pointer_held = (push && valid_reg[2] && !valid_reg[DEPTH-1]) ? write_pointer_step :
+                                                                              write_pointer_reg;
+  assign write_pointer_popped = (push && valid_reg[2]) ? write_pointer_step : write_pointer_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      read_pointer_reg  <= FIRST_SLOT;
+      write_pointer_reg <= FIRST_SLOT;
+    end else begin
+      if (pending_reg && valid_reg[2]) begin
+        read_pointer_reg <= (read_pointer_reg == LAST_SLOT) ? FIRST_SLOT : read_pointer_reg + 1'b1;
       end
+      write_pointer_reg <= shift ? write_pointer_popped : write_pointer_held;
+    end
+  end
+
+  // Write every push at the write pointer
+  always @(posedge clk) begin
+    if (push) begin
+      slot_reg[write_pointer_reg] <= push_data;
+    end
+  end
+
+  assign fourth_data = slot_reg[read_pointer_reg];
+
+  // Move the first entries by the pending pop, and place a push behind them
+  always @(posedge clk) begin
+    if (!valid_reg[0]) begin
+      first_reg <= push_data;
+    end else if (pending_reg) begin
+      first_reg <= second_reg;
+    end
+
+    if (!valid_reg[1]) begin
+      second_reg <= push_data;
+    end else if (pending_reg) begin
+      second_reg <= third_reg;
+    end
+
+    if (!valid_reg[2]) begin
+      third_reg <= push_data;
+    end else if (pending_reg) begin
+      third_reg <= fourth_data;
     end
   end
 
   assign head_valid = valid_reg[0];
-  assign head_data  = entry_reg[0];
+  assign head_data  = pending_reg ? second_reg : first_reg;
   assign next_valid = valid_reg[1];
-  assign next_data  = entry_reg[1];
+  assign next_data  = pending_reg ? third_reg : second_reg;
   assign full       = valid_reg[DEPTH-1];
   assign empty      = !valid_reg[0];
 

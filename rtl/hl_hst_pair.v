@@ -36,6 +36,28 @@ module hl_hst_pair #(
   localparam integer ENTRY_DROPPED = TIME_WIDTH + 2;
   localparam integer ENTRY_START = TIME_WIDTH + 1;
   localparam integer ENTRY_STOP = TIME_WIDTH;
+  localparam integer PART_WIDTH = 8;
+  localparam integer MIDDLE_LSB = PART_WIDTH;
+  localparam integer HIGH_LSB = 2 * PART_WIDTH;
+  localparam integer TOP_BIT = NEAR_WIDTH - 1;
+  localparam [CHANNELS-1:0] LANE_ONE = 1;
+
+  // Sign of a - b over the compare width: the top bits of a and b and the
+  // borrow out of the bits below. The borrow is chained from compares of
+  // three parts, because synthesis builds a plain compare as one ripple chain.
+  function negative;
+    input [NEAR_WIDTH-1:0] a;
+    input [NEAR_WIDTH-1:0] b;
+    reg                    less;
+    begin
+      less = a[MIDDLE_LSB-1:0] < b[MIDDLE_LSB-1:0];
+      less = (a[HIGH_LSB-1:MIDDLE_LSB] < b[HIGH_LSB-1:MIDDLE_LSB]) ||
+             ((a[HIGH_LSB-1:MIDDLE_LSB] == b[HIGH_LSB-1:MIDDLE_LSB]) && less);
+      less = (a[TOP_BIT-1:HIGH_LSB] < b[TOP_BIT-1:HIGH_LSB]) ||
+             ((a[TOP_BIT-1:HIGH_LSB] == b[TOP_BIT-1:HIGH_LSB]) && less);
+      negative = a[TOP_BIT] ^ b[TOP_BIT] ^ less;
+    end
+  endfunction
 
   // Start channel buffer
   wire                         start_lane_start;
@@ -68,7 +90,6 @@ module hl_hst_pair #(
   wire [       NEAR_WIDTH-1:0] later_limit_near;
   wire [         CHANNELS-1:0] later_request;
   wire                         pair_tainted_next;
-  wire [       NEAR_WIDTH-1:0] head_from_horizon;
   wire                         head_settled;
   wire                         retire;
 
@@ -81,10 +102,15 @@ module hl_hst_pair #(
   wire [         CHANNELS-1:0] stop_empty;
   reg  [         CHANNELS-1:0] above_reg;
   wire [         CHANNELS-1:0] masked_request;
-  wire [         CHANNELS-1:0] pick_from;
+  wire [         CHANNELS-1:0] first_masked;
+  wire [         CHANNELS-1:0] first_request;
   wire [         CHANNELS-1:0] grant;
+  wire [         CHANNELS-1:0] above_next;
   wire                         any_grant;
   wire                         other_request;
+  wire [         CHANNELS-1:0] below_start;
+  wire                         start_wins;
+  wire                         start_granted;
   reg  [       TIME_WIDTH-1:0] grant_time;
   wire [         CHANNELS-1:0] start_lane;
   integer                      lane;
@@ -155,8 +181,8 @@ module hl_hst_pair #(
       wire                  unused_next_valid;
       wire [TIME_WIDTH-1:0] unused_next_data;
       wire                  unused_full;
-      wire [NEAR_WIDTH-1:0] from_limit;
-      wire [NEAR_WIDTH-1:0] from_later_limit;
+      wire                  before_limit;
+      wire                  before_later_limit;
 
       assign push = take[channel] && stop_mask[channel] && !start_lane[channel] &&
                     (event_falling[channel] ? stop_falling : stop_rising);
@@ -182,14 +208,16 @@ module hl_hst_pair #(
 
       // A stop before the first unretired start, or before the horizon when
       // no start waits, has every start it needs already retired
-      assign from_limit = head_data[NEAR_WIDTH-1:0] - limit_near;
+      assign before_limit = negative(head_data[NEAR_WIDTH-1:0], limit_near);
+      assign before_later_limit = negative(head_data[NEAR_WIDTH-1:0], later_limit_near);
       assign stop_head_valid[channel] = head_valid;
       assign stop_head_time[channel*TIME_WIDTH+:TIME_WIDTH] = head_data;
-      assign from_later_limit = head_data[NEAR_WIDTH-1:0] - later_limit_near;
-      assign stop_request[channel] = head_valid && from_limit[NEAR_WIDTH-1] && !start_lane[channel];
-      assign later_request[channel] = head_valid && from_later_limit[NEAR_WIDTH-1] && !start_lane[channel];
-      assign request[channel] = retire ? later_request[channel] :
-                                start_lane[channel] ? (start_head_valid && head_stop) : stop_request[channel];
+      assign stop_request[channel] = head_valid && before_limit && !start_lane[channel];
+      assign later_request[channel] = head_valid && before_later_limit && !start_lane[channel];
+
+      // A clock that retires has no stop request, so the two terms never meet
+      assign request[channel] = start_lane[channel] ? (start_head_valid && head_stop) :
+                                (stop_request[channel] || (retire && later_request[channel]));
     end
   endgenerate
 
@@ -199,17 +227,28 @@ module hl_hst_pair #(
   assign later_limit_near = start_next_valid ? start_next[NEAR_WIDTH-1:0] : horizon[NEAR_WIDTH-1:0];
   assign other_request = |stop_request;
 
-  // Round robin over the requests, starting above the last grant
+  // Round robin over the requests, starting above the last grant. The first
+  // request of each set is found with OR trees rather than a carry chain.
   assign masked_request = request & above_reg;
-  assign pick_from = (|masked_request) ? masked_request : request;
-  assign grant = pick_from & (~pick_from + {{(CHANNELS - 1) {1'b0}}, 1'b1});
+
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_first
+      localparam [CHANNELS-1:0] BELOW = (LANE_ONE << channel) - LANE_ONE;
+
+      assign first_masked[channel] = masked_request[channel] && !(|(masked_request & BELOW));
+      assign first_request[channel] = request[channel] && !(|(request & BELOW));
+      assign above_next[channel] = |(grant & BELOW);
+    end
+  endgenerate
+
+  assign grant = (|masked_request) ? first_masked : first_request;
   assign any_grant = |request;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       above_reg <= {CHANNELS{1'b1}};
     end else if (any_grant) begin
-      above_reg <= ~((grant << 1) - {{(CHANNELS - 1) {1'b0}}, 1'b1});
+      above_reg <= above_next;
     end
   end
 
@@ -223,10 +262,17 @@ module hl_hst_pair #(
   end
 
   // Retire the first start once settled and no waiting stop comes before it
-  assign head_from_horizon = head_time[NEAR_WIDTH-1:0] - horizon[NEAR_WIDTH-1:0];
-  assign head_settled = head_from_horizon[NEAR_WIDTH-1];
+  assign head_settled = negative(head_time[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0]);
   assign retire = start_head_valid && head_start && !head_stop && head_settled && !other_request;
-  assign start_pop = retire || (start_head_valid && head_stop && !head_start && (|(grant & start_lane)));
+
+  // Find the grant of a start channel stop from the stop requests alone. A
+  // clock with such a request never retires, and the pop then does not wait
+  // for the full arbitration.
+  assign below_start = start_lane - LANE_ONE;
+  assign start_wins = (|(above_reg & start_lane)) ? !(|(stop_request & above_reg & below_start)) :
+                      !(|(stop_request & above_reg)) && !(|(stop_request & below_start));
+  assign start_granted = start_head_valid && head_stop && start_wins;
+  assign start_pop = retire || (start_granted && !head_start);
 
   // A stop binned against the start before a dropped start may belong to the
   // dropped one, so it is marked for LOST
@@ -243,7 +289,7 @@ module hl_hst_pair #(
     end else begin
       if (start_pop) begin
         head_stop_done_reg <= 1'b0;
-      end else if (|(grant & start_lane)) begin
+      end else if (start_granted) begin
         head_stop_done_reg <= 1'b1;
       end
 

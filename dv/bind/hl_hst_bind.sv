@@ -28,20 +28,26 @@ bind hl_hst hl_hst_checker #(
 );
 
 bind hl_hst_fifo hl_hst_fifo_checker #(
-  .DEPTH(DEPTH),
-  .WIDTH(WIDTH)
+  .DEPTH        (DEPTH),
+  .WIDTH        (WIDTH),
+  .POINTER_WIDTH(POINTER_WIDTH)
 ) u_hl_hst_fifo_checker (
-  .clk       (clk),
-  .rst_n     (rst_n),
-  .flush     (flush),
-  .push      (push),
-  .push_data (push_data),
-  .pop       (pop),
-  .valid     (valid_reg),
-  .head_valid(head_valid),
-  .head_data (head_data),
-  .full      (full),
-  .drop      (drop)
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .flush        (flush),
+  .push         (push),
+  .push_data    (push_data),
+  .pop          (pop),
+  .valid        (valid_reg),
+  .pending      (pending_reg),
+  .read_pointer (read_pointer_reg),
+  .write_pointer(write_pointer_reg),
+  .head_valid   (head_valid),
+  .head_data    (head_data),
+  .next_valid   (next_valid),
+  .next_data    (next_data),
+  .full         (full),
+  .drop         (drop)
 );
 
 bind hl_hst_rmw hl_hst_bin_checker #(
