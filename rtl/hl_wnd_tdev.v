@@ -22,8 +22,9 @@ module hl_wnd_tdev (
   localparam integer SQUARES_DIGITS = `HL_WND_TIE_SQUARES_WIDTH / DIGIT;
   localparam integer N_COUNT = `HL_WND_N_COUNT;
   localparam integer COLUMN_WIDTH = 40;
-  localparam integer TDEV_SLOTS = 128;
+  localparam integer TDEV_SLOTS = N_COUNT * TDEV_DIGITS;
   localparam [3:0] SQUARES_TARGET = 4'd10;
+  localparam [6:0] TDEV_END = TDEV_SLOTS[6:0];
   localparam [3:0] LAST_STEP = 4'd15;
 
   localparam [2:0] STATE_IDLE = 3'd0;
@@ -205,11 +206,15 @@ module hl_wnd_tdev (
   assign read_index = {3'd0, target_reg} * 7'd10 + {3'd0, digit_reg};
   assign write_index = {3'd0, target_reg} * 7'd10 + {3'd0, read_digit_reg};
 
+  // The read one digit past the last is never added, so it returns zero
+  // rather than reach past the array
   always @(*) begin
     if (target_reg == SQUARES_TARGET) begin
       selected_acc = squares_digit_reg[digit_reg[2:0]];
-    end else begin
+    end else if (read_index < TDEV_END) begin
       selected_acc = tdev_digit_reg[read_index];
+    end else begin
+      selected_acc = {DIGIT{1'b0}};
     end
   end
 
