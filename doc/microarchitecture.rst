@@ -347,6 +347,15 @@ fixed when the event is written, so an offset change never moves an event that
 is already waiting. The path through ``hl_lane`` takes ``4 + d`` clocks, where
 ``d`` is the lane's delay.
 
+The lane buffers are the largest flip-flop arrays of the block (16 x 59 bits in
+each of 16 lanes), and the 16-way read select of every bit accounts for most of
+their gates. Every slot and bit is needed. A lane takes one event a clock and
+holds it for up to 16 clocks at the largest delay, and each event keeps its
+full time, because the horizon jumps at a counter load and the high bits of a
+waiting time cannot be rebuilt from it. Two 32 x 46 register-file macros would
+hold a lane in about 200 um2, against about 270 um2 for its flip-flops alone,
+but they would add 32 macros to the floorplan, so the lanes stay in flip-flops.
+
 The horizon and ``HL_BUS_SETTLE = 4`` follow from the timing of one event. An
 edge of sample ``k`` is on ``lane_valid`` in cycle ``k + 19``
 (``HL_CAP_LATENCY + HL_FIN_LATENCY`` and four ``hl_chq`` stages), or ``k + 20``
