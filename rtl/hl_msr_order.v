@@ -40,8 +40,11 @@ module hl_msr_order (
   localparam integer FAR_LOG2 = `HL_MSR_FAR_LOG2;
   localparam integer WINDOW = `HL_MSR_WINDOW_WIDTH;
   localparam [TIME_WIDTH-1:0] START_LEAD = `HL_MSR_START_LEAD * `HL_PERIOD_LSB;
-  localparam integer LOW_HALF = TIME_WIDTH / 2;
-  localparam integer HIGH_HALF = TIME_WIDTH - LOW_HALF;
+  localparam integer LOW_PART = 20;
+  localparam integer MIDDLE_PART = 19;
+  localparam integer HIGH_PART = TIME_WIDTH - LOW_PART - MIDDLE_PART;
+  localparam integer MIDDLE_LSB = LOW_PART;
+  localparam integer HIGH_LSB = LOW_PART + MIDDLE_PART;
 
   // Host markers
   reg                   running_reg;
@@ -96,9 +99,12 @@ module hl_msr_order (
   wire [TIME_WIDTH-1:0] open_time;
   wire [TIME_WIDTH-1:0] far_end_next;
   wire [TIME_WIDTH-1:0] far_distance_next;
-  wire [  LOW_HALF:0]   far_low_difference;
-  wire [ HIGH_HALF-1:0] far_high_difference;
-  wire [ HIGH_HALF-1:0] far_high_borrowed;
+  wire [    LOW_PART:0] far_low_difference;
+  wire [ MIDDLE_PART:0] far_middle_difference;
+  wire [ MIDDLE_PART:0] far_middle_borrowed;
+  wire [ MIDDLE_PART:0] far_middle;
+  wire [HIGH_PART-1:0]  far_high_difference;
+  wire [HIGH_PART-1:0]  far_high_borrowed;
   wire                  far_near;
 
   // Gather the five sources in the order taken at equal times
@@ -243,13 +249,19 @@ module hl_msr_order (
   assign open_time = far_horizon_reg + {{(TIME_WIDTH - NEAR) {far_diff_reg[NEAR-1]}}, far_diff_reg};
   assign far_end_next = far_open_reg + {{(TIME_WIDTH - WINDOW) {1'b0}}, window_length};
 
-  // Subtract the horizon in two halves side by side, the high half both with
-  // and without the low half's borrow, so no carry runs the full width
-  assign far_low_difference = {1'b0, far_end_reg[LOW_HALF-1:0]} - {1'b0, horizon[LOW_HALF-1:0]};
-  assign far_high_difference = far_end_reg[TIME_WIDTH-1:LOW_HALF] - horizon[TIME_WIDTH-1:LOW_HALF];
-  assign far_high_borrowed = far_end_reg[TIME_WIDTH-1:LOW_HALF] + ~horizon[TIME_WIDTH-1:LOW_HALF];
-  assign far_distance_next = {far_low_difference[LOW_HALF] ? far_high_borrowed : far_high_difference,
-                              far_low_difference[LOW_HALF-1:0]};
+  // Subtract the horizon in three parts side by side, each upper part both
+  // with and without the borrow of the part below, so no carry runs further
+  // than 20 bits. Bit MIDDLE_PART of a middle difference is its borrow out.
+  assign far_low_difference = {1'b0, far_end_reg[LOW_PART-1:0]} - {1'b0, horizon[LOW_PART-1:0]};
+  assign far_middle_difference = {1'b0, far_end_reg[HIGH_LSB-1:MIDDLE_LSB]} -
+                                 {1'b0, horizon[HIGH_LSB-1:MIDDLE_LSB]};
+  assign far_middle_borrowed = {1'b0, far_end_reg[HIGH_LSB-1:MIDDLE_LSB]} +
+                               {1'b1, ~horizon[HIGH_LSB-1:MIDDLE_LSB]};
+  assign far_high_difference = far_end_reg[TIME_WIDTH-1:HIGH_LSB] - horizon[TIME_WIDTH-1:HIGH_LSB];
+  assign far_high_borrowed = far_end_reg[TIME_WIDTH-1:HIGH_LSB] + ~horizon[TIME_WIDTH-1:HIGH_LSB];
+  assign far_middle = far_low_difference[LOW_PART] ? far_middle_borrowed : far_middle_difference;
+  assign far_distance_next = {far_middle[MIDDLE_PART] ? far_high_borrowed : far_high_difference,
+                              far_middle[MIDDLE_PART-1:0], far_low_difference[LOW_PART-1:0]};
   assign far_near = far_distance_reg[TIME_WIDTH-1] ||
                     (far_distance_reg[TIME_WIDTH-2:FAR_LOG2] == {(TIME_WIDTH - 1 - FAR_LOG2) {1'b0}});
 
