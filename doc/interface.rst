@@ -297,6 +297,20 @@ latched it has left the time computation. A table or window write to that channe
 waits, with its write response held, until then. The reset tables and any table a
 host writes must be non-decreasing in ``c`` for per-channel order to hold.
 
+The table soft reset (``SOFT_RESET`` bit 2) is safe on running channels. If its
+write is accepted at edge ``n``, every channel accepts edges up to sample ``n + 1``
+as usual, and samples from ``n + 2`` on accept no edge until the reset has ended.
+An edge accepted up to sample ``n + 1`` is computed entirely with the tables,
+windows and version in force before the reset, including the window and version
+of sample ``n + 2`` when the edge takes a line from that sample. Once every such
+edge has left the time computation (about 16 clocks), the channel's version is
+set to 0, both windows to ``W = 192``, ``G = 8``, and the reset sequence rewrites
+both versions with the linear table. ``CH_STATUS.READY`` is low from the clock
+after the reset until the sequence has finished, and the channel accepts edges
+again from the first sample with ``READY`` set. No tag mixes entries of the
+reset table with entries of an earlier one. After the reset every channel's
+version is 0, whatever swaps came before it.
+
 Channel filters and queue
 -------------------------
 
@@ -559,6 +573,10 @@ Bit  Cause           Set when
 8    RESET_DONE      A soft reset finished
 9    CAL_DONE        A calibration run finished
 10   CAL_TIMEOUT     A calibration run timed out
+11   MEASURE         See `Measurement`_
+12   HISTOGRAM       See `Histograms and coincidences`_
+13   WANDER          See `Wander`_
+14   CAL_ERROR       An offset run failed a channel, see `Close tags`_
 ===  ==============  ================================================
 
 Status bits are sticky and cleared by writing 1. ``irq`` is the OR of the status
@@ -607,10 +625,9 @@ DMA            Stops taking records, lets the bursts already issued finish and
                and ``RING_TAIL`` is cleared to 0 with the head.
 TABLES         Rewrites both versions of every table with the linear table,
                sets the version of every channel to 0 and the windows to
-               ``W = 192``, ``G = 8``. Channels accept no edge until it ends.
-               An edge accepted before the reset and still in the channel
-               pipeline can read entries of either table. Set the channel bit
-               in the same write to discard such edges.
+               ``W = 192``, ``G = 8``, once the edges already accepted have
+               left the time computation (see `Tables`_). Channels accept no
+               edge until it ends. It includes the calibration soft reset.
 CALIBRATION    Stops calibration and clears its histograms, see `Ending a run`_.
 ANALYSIS       Clears measurement, histogram and wander state (not built yet).
 =============  ==============================================================
@@ -647,6 +664,18 @@ Host write and calibration writes      The host write waits until the calibratio
 Host swap and calibration writes       On the channel being written, the host swap
                                        follows the calibration swap, so the old table
                                        is active again.
+Table soft reset and edges in flight   Edges accepted up to sample ``n + 1`` keep the
+                                       old tables, later samples wait for ``READY``,
+                                       see `Tables`_.
+Table soft reset and calibration       The calibration unit is reset in the same clock
+                                       as by ``SOFT_RESET`` bit 3, so a write phase
+                                       ends without its swap or ``CAL_DONE``, and
+                                       ``CAL_STATUS.STOPPED`` tells whether a run was
+                                       cut short. The tables are then rewritten. The
+                                       write response and ``RESET_DONE`` follow once
+                                       both resets have ended.
+Offset run and a fast source           Pairs with a close tag are left out and counted,
+                                       see `Close tags`_.
 Calibration register access and a run  Answered at once. Settings act from the next
                                        start.
 Start command and a run in progress    The command is ignored.
@@ -740,7 +769,7 @@ Offset      Name                  Access  Reset         Fields
 0x0080C     CAL_TIME_LIMIT        RW      0             31:0 time limit in clocks, 0 off
 0x00810     CAL_OFFSET_CONFIG     RW      0x00000A00    3:0 REFERENCE, 12:8 ``M``, 16 AUTO_LOAD
 0x00814     CAL_STATUS            RO      0             0 BUSY, 1 WRITING, 2 OFFSET, 3 TIMEOUT, 4 CLEARING,
-                                                        11:8 LINES_DONE, 19:16 CHANNEL
+                                                        5 CLOSE, 6 STOPPED, 11:8 LINES_DONE, 19:16 CHANNEL
 0x00818     CAL_LINE_COUNT0       RO      0             24:0 hits counted on line 0
 0x0081C     CAL_LINE_COUNT1       RO      0             24:0 hits counted on line 1
 0x00820     CAL_LINE_COUNT2       RO      0             24:0 hits counted on line 2
@@ -749,6 +778,8 @@ Offset      Name                  Access  Reset         Fields
 0x0082C     CAL_DONE_MASK         W1C     0             Bits CHANNELS-1:0: a run of the channel finished
 0x00830     CAL_TIMEOUT_MASK      W1C     0             Bits CHANNELS-1:0: a run of the channel timed out
 0x00834     CAL_OFFSET_MASK       RO      0             Bits CHANNELS-1:0: the channel has a proposed offset
+0x00838     CAL_CLOSE_COUNT       RO      0             31:0 pairs left out for a close tag, saturating
+0x0083C     CAL_CLOSE_MASK        RO      0             Bits CHANNELS-1:0: the channel failed on close tags
 0x00840     CAL_PROPOSED          RO      0             15:0 proposed offset of channel ``c`` at
                                                         0x00840 + 4 * ``c``, signed
 ==========  ====================  ======  ============  ==============================================
@@ -780,6 +811,10 @@ WRITING       Tables of ``CHANNEL`` are being written
 OFFSET        An offset run is in progress
 TIMEOUT       The last run timed out, cleared when a run starts
 CLEARING      The histograms are being cleared
+CLOSE         The last offset run failed a channel on close tags, cleared
+              when a run starts
+STOPPED       The last calibration soft reset, or table soft reset, came
+              while ``BUSY`` was set, cleared when a run starts
 LINES_DONE    Lines of the current or last run that have counted ``N`` hits
 CHANNEL       Channel of the current or last code-density run
 ============  =============================================================
@@ -872,10 +907,17 @@ The calibration soft reset (``SOFT_RESET`` bit 3) stops the unit at once,
 without another table write or swap and without an interrupt, drops its source
 selection and clears the histograms, ``CAL_STATUS`` and ``CAL_LINE_COUNT``. A
 write phase cut short leaves the inactive version partly written, and the active
-version is unchanged. The settings, ``CAL_RUN_COUNT``, the masks and the
-proposed offsets are kept. The reset ends once the histograms are clear. A table
-soft reset rewrites the tables under a calibration write phase, so stop
-calibration first.
+version is unchanged. The settings, ``CAL_RUN_COUNT``, the masks, the proposed
+offsets and ``CAL_CLOSE_COUNT`` are kept. ``CAL_STATUS.STOPPED`` is set when
+``BUSY`` was set in the clock of the reset, and cleared otherwise. The reset ends
+once the histograms are clear.
+
+A table soft reset includes the calibration soft reset, in the same clock, so it
+never leaves a mixed table. A write phase that it cuts short has written only the
+inactive version, and the table reset then rewrites both versions with the
+linear table and sets version 0. A host swap that was waiting behind the
+calibration swap is dropped. In background mode the unit stays stopped until you
+start it again.
 
 Calibration source
 ^^^^^^^^^^^^^^^^^^
@@ -924,14 +966,40 @@ found on raw times, so the offsets in force do not matter, but the delays of the
 channels must agree with the reference to within half a period. During an offset
 run the calibration source must give edges of the calibrated polarity at least
 four periods apart. Closer edges meet the dead time of capture, which can drop an
-edge on one channel that another channel keeps or takes a sample later, and the
-pairs then carry a bias. A code-density run has no such limit, because
-calibration hits do not pass the dead time.
+edge on one channel that another channel keeps or takes a sample later, and such
+pairs carry a bias. The unit therefore leaves them out, see `Close tags`_. A
+code-density run has no such limit, because calibration hits do not pass the
+dead time.
 
 A run that has not ended with the tags of capture cycle ``b + LIMIT - 1`` times
 out as a code-density run does. The channels that completed keep their
-proposals and mask bits, and the others are marked in ``CAL_TIMEOUT_MASK``. A
-time-out never loads the proposals.
+proposals and mask bits, and the others that have not failed are marked in
+``CAL_TIMEOUT_MASK``. A time-out never loads the proposals.
+
+Close tags
+^^^^^^^^^^
+
+The unit checks the source rule on every channel of an offset run, the
+reference included. Consider the tags of the calibrated polarity that a channel
+gives from capture cycle ``b`` on, inside the settle and limit window or not. A
+channel's tags come in time order. Such a tag is close when the previous or the
+next of them on the same channel has a time less than 16,384 LSB (four periods)
+away. Pairs are found as described above, close tags included. A pair is left out
+when its channel tag or its reference tag is close: it is not summed and does not
+count toward ``2^M``.
+
+``CAL_CLOSE_COUNT`` counts the pairs left out, over every participating channel,
+while their channel has neither completed nor failed. It is cleared at
+OFFSET_START and saturates at 2^32 - 1. A channel fails when ``2^M`` of its
+pairs have been left out before it completes. It then takes no more pairs and gets
+no proposal, its bit in ``CAL_CLOSE_MASK`` is set, ``CAL_STATUS.CLOSE`` is set and
+the ``CAL_ERROR`` interrupt is raised. The mask is cleared at OFFSET_START.
+
+The run ends when every participating channel has completed or failed, and it
+raises ``CAL_DONE`` then, after any ``CAL_ERROR``. ``AUTO_LOAD`` loads the
+proposals only when no channel failed. LOAD_OFFSETS still loads those of the
+channels that completed. The offsets in force are unchanged by a run with a
+failed channel unless you load them.
 
 The loaded values sit in the shadow registers until you write ``APPLY``, and
 then follow the `Offset rule`_, so disable each channel you want to change.

@@ -138,7 +138,8 @@
 #define HL_TDC_IRQ_CAUSE_MEASURE           (1u << 11)
 #define HL_TDC_IRQ_CAUSE_HISTOGRAM         (1u << 12)
 #define HL_TDC_IRQ_CAUSE_WANDER            (1u << 13)
-#define HL_TDC_IRQ_CAUSE_ALL               0x00003FFFu
+#define HL_TDC_IRQ_CAUSE_CAL_ERROR         (1u << 14)
+#define HL_TDC_IRQ_CAUSE_ALL               0x00007FFFu
 
 /* ERROR */
 #define HL_TDC_ERROR_OFFSET                (1u << 0)
@@ -234,6 +235,8 @@
 #define HL_TDC_CAL_DONE_MASK               0x0082Cu
 #define HL_TDC_CAL_TIMEOUT_MASK            0x00830u
 #define HL_TDC_CAL_OFFSET_MASK             0x00834u
+#define HL_TDC_CAL_CLOSE_COUNT             0x00838u
+#define HL_TDC_CAL_CLOSE_MASK              0x0083Cu
 #define HL_TDC_CAL_PROPOSED(channel)       (0x00840u + 4u * (uint32_t)(channel))
 
 #define HL_TDC_CAL_CTRL_START              (1u << 0)
@@ -260,12 +263,15 @@
 #define HL_TDC_CAL_STATUS_OFFSET           (1u << 2)
 #define HL_TDC_CAL_STATUS_TIMEOUT          (1u << 3)
 #define HL_TDC_CAL_STATUS_CLEARING         (1u << 4)
+#define HL_TDC_CAL_STATUS_CLOSE            (1u << 5)
+#define HL_TDC_CAL_STATUS_STOPPED          (1u << 6)
 #define HL_TDC_CAL_STATUS_LINES_SHIFT      8
 #define HL_TDC_CAL_STATUS_LINES_MASK       (0xFu << 8)
 #define HL_TDC_CAL_STATUS_CHANNEL_SHIFT    16
 #define HL_TDC_CAL_STATUS_CHANNEL_MASK     (0xFu << 16)
 #define HL_TDC_CAL_LINE_COUNT_MASK         0x01FFFFFFu
 #define HL_TDC_CAL_PROPOSED_MASK           0x0000FFFFu
+#define HL_TDC_CAL_CLOSE_DISTANCE          16384u
 
 /* Measurement registers */
 #define HL_TDC_MSR_CONTEXTS                8u
