@@ -72,6 +72,9 @@ module hl_fin (
 
   reg                          active_version_reg;
   reg  [      DRAIN_WIDTH-1:0] drain_count_reg;
+  reg                          reset_wait_reg;
+  wire                         reset_start;
+  wire                         reset_busy;
   wire [                  1:0] version_busy;
   wire                         freed_busy;
   wire                         write_ready;
@@ -112,11 +115,27 @@ module hl_fin (
     end
   end
 
+  // Hold a table reset until every edge that latched the old tables has left
+  // the time computation, so no tag mixes old and reset entries. Capture
+  // stops accepting edges from the clock after the request.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_wait_reg <= 1'b0;
+    end else if (table_reset) begin
+      reset_wait_reg <= 1'b1;
+    end else if (reset_start) begin
+      reset_wait_reg <= 1'b0;
+    end
+  end
+
+  assign reset_start = reset_wait_reg && (drain_count_reg == {DRAIN_WIDTH{1'b0}}) && !(|version_busy);
+  assign reset_busy = reset_wait_reg || sequence_active;
+
   // Write the linear table into both versions
   hl_fin_linear u_linear (
       .clk          (clk),
       .rst_n        (rst_n),
-      .start        (table_reset),
+      .start        (reset_start),
       .active       (sequence_active),
       .write_version(sequence_version),
       .write_word   (sequence_word),
@@ -125,10 +144,12 @@ module hl_fin (
 
   // Flip the version between two samples and hold writes to the freed one
   always @(posedge clk) begin
-    if (!rst_n || table_reset) begin
+    if (!rst_n || reset_start) begin
       active_version_reg <= 1'b0;
       drain_count_reg <= {DRAIN_WIDTH{1'b0}};
-    end else if (table_swap && !sequence_active) begin
+    end else if (table_reset) begin
+      drain_count_reg <= CAP_DRAIN;
+    end else if (table_swap && !reset_busy) begin
       active_version_reg <= !active_version_reg;
       drain_count_reg <= CAP_DRAIN;
     end else if (drain_count_reg != {DRAIN_WIDTH{1'b0}}) begin
@@ -137,7 +158,7 @@ module hl_fin (
   end
 
   assign freed_busy = (drain_count_reg != {DRAIN_WIDTH{1'b0}}) || version_busy[!active_version_reg];
-  assign write_ready = !sequence_active && !freed_busy;
+  assign write_ready = !reset_busy && !freed_busy;
   assign table_write = table_write_valid && write_ready;
   assign window_write = window_write_valid && write_ready;
 
@@ -153,7 +174,7 @@ module hl_fin (
       assign line_window_write = window_write && (table_write_line == line);
 
       always @(posedge clk) begin
-        if (!rst_n || table_reset) begin
+        if (!rst_n || reset_start) begin
           window0_reg[line*CODE_WIDTH+:CODE_WIDTH]  <= `HL_WINDOW_RESET;
           window1_reg[line*CODE_WIDTH+:CODE_WIDTH]  <= `HL_WINDOW_RESET;
           guard0_reg[line*GUARD_WIDTH+:GUARD_WIDTH] <= `HL_GUARD_DEFAULT;
@@ -249,7 +270,7 @@ module hl_fin (
   assign active_version = active_version_reg;
   assign active_window = active_version_reg ? window1_reg : window0_reg;
   assign active_guard = active_version_reg ? guard1_reg : guard0_reg;
-  assign table_ready = !sequence_active;
-  assign table_busy = sequence_active || freed_busy;
+  assign table_ready = !reset_busy;
+  assign table_busy = reset_busy || freed_busy;
 
 endmodule

@@ -7,6 +7,7 @@ module hl_fin_checker (
   input logic                                        rst_n,
   input logic                                        flush,
   input logic                                        table_reset,
+  input logic                                        reset_start,
   input logic                                        edge_valid,
   input logic                                        edge_held,
   input logic                                        edge_version,
@@ -46,6 +47,7 @@ module hl_fin_checker (
   logic [LATENCY-1:0]          live;
   logic [LATENCY-1:0]          live_version;
   logic [LATENCY:0]            warm;
+  logic                        rewriting;
 
   // Time equation of the interface specification, with the count of the
   // edge's own sample taken from the choice copy of its held bit
@@ -82,7 +84,9 @@ module hl_fin_checker (
       live <= '0;
       live_version <= '0;
       warm <= '0;
+      rewriting <= 1'b1;
     end else begin
+      rewriting <= (rewriting || reset_start) && !table_ready;
       if (token_in && offset_allowed) begin
         model_offset <= pending_offset;
       end
@@ -134,8 +138,22 @@ module hl_fin_checker (
   a_swap: assert property (table_swap && table_ready && !table_reset |=> active_version != $past(active_version))
     else $error("hl_fin_checker: swap did not flip the version");
 
-  a_version: assert property (!table_swap && !table_reset |=> $stable(active_version))
-    else $error("hl_fin_checker: version changed without a swap");
+  a_version: assert property (!table_swap && !reset_start |=> $stable(active_version))
+    else $error("hl_fin_checker: version changed without a swap or table reset");
+
+  // A table reset stops new edges at once and rewrites the tables only once
+  // the edges already accepted have left, so no tag mixes old and new entries
+  a_reset_hold: assert property (table_reset |=> !table_ready [*(`HL_CAP_LATENCY + 1)])
+    else $error("hl_fin_checker: table ready during the drain of a table reset");
+
+  a_reset_drained: assert property (reset_start |-> !(|live) && !edge_valid)
+    else $error("hl_fin_checker: table reset sequence started with an edge inside");
+
+  a_reset_quiet: assert property (rewriting |-> !edge_valid)
+    else $error("hl_fin_checker: edge during the table reset sequence");
+
+  a_reset_version: assert property (reset_start |=> active_version == 1'b0)
+    else $error("hl_fin_checker: table reset left a version other than 0");
 
   a_busy: assert property (edge_valid && !flush |=> busy)
     else $error("hl_fin_checker: busy low with an edge inside");
@@ -147,6 +165,7 @@ bind hl_fin hl_fin_checker u_hl_fin_checker (
   .rst_n             (rst_n),
   .flush             (flush),
   .table_reset       (table_reset),
+  .reset_start       (reset_start),
   .edge_valid        (edge_valid),
   .edge_held         (edge_held),
   .edge_version      (edge_version),

@@ -9,7 +9,6 @@ module hl_swap_checker (
   input logic                  edge_held,
   input logic                  edge_version,
   input logic [`HL_LINES-1:0]  read_version,
-  input logic                  sequence_active,
   input logic [`HL_LINES-1:0]  write_landing,
   input logic                  write_landing_version,
   input logic [1:0]            version_busy
@@ -19,24 +18,15 @@ module hl_swap_checker (
   // one more for a held edge
   localparam int LATCH = `HL_CAP_LATENCY;
 
-  logic             sequence_write;
-  logic [1:0]       host_landing;
+  logic [1:0]       landing;
   logic [LATCH:1]   landed0_history;
   logic [LATCH:1]   landed1_history;
   logic [LATCH:1]   recent_landings;
 
-  // Writes of the reset sequence land a clock after it ran. The sequence
-  // rewrites both versions whatever is in flight, so only host writes count.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sequence_write <= 1'b0;
-    end else begin
-      sequence_write <= sequence_active;
-    end
-  end
-
-  assign host_landing[0] = |write_landing && !sequence_write && !write_landing_version;
-  assign host_landing[1] = |write_landing && !sequence_write && write_landing_version;
+  // Every write counts, those of the table reset sequence included, since the
+  // sequence starts only once the edges that latched the old tables have left
+  assign landing[0] = |write_landing && !write_landing_version;
+  assign landing[1] = |write_landing && write_landing_version;
 
   // Keep the landings of the last clocks per version, bit i for the clock i back
   always_ff @(posedge clk) begin
@@ -44,8 +34,8 @@ module hl_swap_checker (
       landed0_history <= '0;
       landed1_history <= '0;
     end else begin
-      landed0_history <= {landed0_history[LATCH-1:1], host_landing[0]};
-      landed1_history <= {landed1_history[LATCH-1:1], host_landing[1]};
+      landed0_history <= {landed0_history[LATCH-1:1], landing[0]};
+      landed1_history <= {landed1_history[LATCH-1:1], landing[1]};
     end
   end
 
@@ -59,7 +49,7 @@ module hl_swap_checker (
     else $error("hl_swap_checker: lookup of version %b for an edge of version %b",
                 $sampled(read_version), $sampled(edge_version));
 
-  // No host write lands in the edge's version after its latch and before its
+  // No write lands in the edge's version after its latch and before its
   // lookup. A landing in the latch clock is in place when the version is taken.
   a_latch_to_lookup: assert property (edge_valid && !edge_held |-> recent_landings[LATCH-1:1] == '0)
     else $error("hl_swap_checker: write landed in version %b before the lookup of an edge that latched it",
@@ -69,9 +59,9 @@ module hl_swap_checker (
     else $error("hl_swap_checker: write landed in version %b before the lookup of a held edge that latched it",
                 $sampled(edge_version));
 
-  // No host write lands in a version that an edge inside hl_fin latched
+  // No write lands in a version that an edge inside hl_fin latched
   a_inside: assert property (
-    |host_landing |-> !(edge_valid && host_landing[edge_version]) && (version_busy & host_landing) == 2'b00)
+    |landing |-> !(edge_valid && landing[edge_version]) && (version_busy & landing) == 2'b00)
     else $error("hl_swap_checker: write landed in version %b under an edge inside hl_fin",
                 $sampled(write_landing_version));
 
@@ -87,7 +77,6 @@ bind hl_fin hl_swap_checker u_hl_swap_checker (
                           g_line[2].u_table.read_address[`HL_TABLE_ADDR_WIDTH-1],
                           g_line[1].u_table.read_address[`HL_TABLE_ADDR_WIDTH-1],
                           g_line[0].u_table.read_address[`HL_TABLE_ADDR_WIDTH-1]}),
-  .sequence_active      (sequence_active),
   .write_landing        (write_enable_reg),
   .write_landing_version(write_version_reg),
   .version_busy         (version_busy)

@@ -107,6 +107,10 @@ module tb_hl_fin;
   int          write_wait;
   int          table_ready_cycle;
   int          table_reset_cycle;
+  bit          reset_pending;
+  int          reset_request_cycle;
+  int          table_resets_seen;
+  int          drained_edges;
   bit          tables_started;
   bit          wrap_model[int];
 
@@ -497,12 +501,34 @@ module tb_hl_fin;
       end
     end
 
-    // Version and table reset
+    // A table reset waits until the edges of earlier samples have left hl_fin,
+    // which keep the old tables, version and windows until then
+    if (reset_pending && cycle >= reset_request_cycle + CAP_LATENCY + 2) begin
+      bit in_flight = 1'b0;
+      for (int ahead = 0; ahead < LATENCY; ahead++) begin
+        if (expected_tags.exists(cycle + ahead)) begin
+          in_flight = 1'b1;
+        end
+      end
+      if (!in_flight) begin
+        version_model = 1'b0;
+        reset_table_model();
+        reset_pending = 1'b0;
+        table_reset_cycle = cycle + 1;
+        table_resets_seen++;
+        if (cycle - reset_request_cycle > CAP_LATENCY + 2 + LATENCY) begin
+          fail("table reset waited too long for the pipeline");
+        end
+      end
+    end
     if (table_reset) begin
-      version_model = 1'b0;
-      reset_table_model();
+      reset_pending = 1'b1;
+      reset_request_cycle = cycle;
       tables_started = 1'b0;
       table_reset_cycle = cycle + 1;
+      foreach (schedule[index]) begin
+        drained_edges++;
+      end
     end else if (table_swap && table_ready) begin
       version_model = !version_model;
       swaps_seen++;
@@ -743,6 +769,10 @@ module tb_hl_fin;
     write_wait = 0;
     tables_started = 1'b0;
     table_reset_cycle = 0;
+    reset_pending = 1'b0;
+    reset_request_cycle = 0;
+    table_resets_seen = 0;
+    drained_edges = 0;
     sample_count[0] = 0;
     reset_table_model();
 
@@ -918,6 +948,30 @@ module tb_hl_fin;
       wait_quiet();
     end
 
+    $display("tb_hl_fin: table reset during full-rate traffic, with held edges in flight");
+    edge_percent = 100;
+    held_percent = 40;
+    repeat (4) begin
+      random_edges = 1'b1;
+      wait_cycles($urandom_range(40, 20));
+      table_reset_request = 1'b1;
+      @(posedge clk);
+      wait_cycles($urandom_range(3, 0));
+      if ($urandom_range(1)) begin
+        send_swap();
+      end
+      wait_tables();
+      wait_cycles($urandom_range(30, 5));
+      random_edges = 1'b0;
+      wait_quiet();
+      sweep_tables(23);
+    end
+    edge_percent = 60;
+    held_percent = 25;
+    if (drained_edges == 0) begin
+      fail("no edge was in flight at a table reset");
+    end
+
     $display("tb_hl_fin: table reset during operation");
     random_traffic(300, 50, 2, 0);
     table_reset_request = 1'b1;
@@ -935,8 +989,9 @@ module tb_hl_fin;
              tags_checked, held_tags, directed_tags, periods_seen[0], periods_seen[1], periods_seen[2]);
     $display("tb_hl_fin: %0d writes, %0d swaps, %0d offset errors, %0d flushes, %0d wraps, %0d markers popped",
              writes_seen, swaps_seen, offset_errors_seen, flushes_seen, wraps_seen, markers_seen);
+    $display("tb_hl_fin: %0d table resets, %0d edges in flight at them", table_resets_seen, drained_edges);
     if (periods_seen[0] == 0 || periods_seen[1] == 0 || periods_seen[2] == 0 || wraps_seen < 4 ||
-        markers_seen == 0 || swaps_seen < 10 || writes_seen < 100) begin
+        markers_seen == 0 || swaps_seen < 10 || writes_seen < 100 || table_resets_seen < 5) begin
       fail("test did not reach every case");
     end
     if (errors == 0) begin
