@@ -1,14 +1,15 @@
 # Table swap: no tag mixes old and new tables. Every lookup reads the version
 # latched with its edge, and no table write lands in a version between the
 # latch of an edge and its lookup, or while an edge of that version is inside
-# hl_fin. The host write port, swaps, flushes and edges are free, with edges
-# latched as capture latches them. The table RAMs return free data, so no
+# hl_fin. The host write port, swaps, flushes, table soft resets and edges are
+# free, with edges latched as capture latches them. The table RAMs return free data, so no
 # table content is held and the unit runs at its full size.
 #
 # The proof task is unbounded, by PDR. The cover task reaches a held edge of the
-# freed version and a write landing while the freed version drains, within 120
-# steps of reset (the reset sequence takes the first 96), to show that the
-# assumptions leave those cases open.
+# freed version, a write landing while the freed version drains, a held edge
+# arriving while a table soft reset waits, and a reset sequence starting in the
+# clock after the last edge left, within 120 steps of reset (the first sequence
+# takes the first 96), to show that the assumptions leave those cases open.
 
 [tasks]
 prove

@@ -116,11 +116,10 @@ module swap_harness (
   // Deliver edges as capture does. An edge of sample n latches the version
   // active in clock n, which capture takes only while the tables are ready,
   // and reaches hl_fin in clock n + 7, or n + 8 when held. The table soft
-  // reset is left out: it rewrites both versions under any edge in flight.
+  // reset is free, so its sequence writes count as landings as well.
   logic [HISTORY:1] recent_landings;
 
   always_comb begin
-    assume (!table_reset);
     if (edge_valid) begin
       assume (rst_n);
       if (edge_held) begin
@@ -173,6 +172,8 @@ module swap_harness (
     if (rst_n) begin
       cover (edge_valid && edge_held && edge_version != active_version);
       cover (edge_valid && edge_held && landing[!edge_version] && u_fin.drain_count_reg != 0);
+      cover (edge_valid && edge_held && u_fin.reset_wait_reg);
+      cover (u_fin.reset_start && $past(|stage_valid));
     end
   end
 `endif
