@@ -50,7 +50,7 @@ module hl_fin (
   localparam integer LANES = `HL_TABLE_ENTRIES_PER_WORD;
   localparam integer WORD_WIDTH = `HL_TABLE_ADDR_WIDTH - 1;
   localparam integer OFFSET_WIDTH = `HL_OFFSET_WIDTH;
-  localparam integer DRAIN_WIDTH = 4;
+  localparam integer DRAIN_WIDTH = 5;
   localparam [CODE_WIDTH-1:0] WINDOW_MAX = `HL_CODES;
   localparam [CODE_WIDTH-1:0] WINDOW_ZERO = {CODE_WIDTH{1'b0}};
 
@@ -58,6 +58,10 @@ module hl_fin (
   // clocks after the swap (a held edge of the swap cycle's sample). Past that,
   // the flags in hl_fin_time track it.
   localparam [DRAIN_WIDTH-1:0] CAP_DRAIN = `HL_CAP_LATENCY + 1;
+
+  // A table reset waits for the same edges to leave the time computation as
+  // well, a fixed time so that the channel is ready again at a known clock
+  localparam [DRAIN_WIDTH-1:0] RESET_DRAIN = `HL_CAP_LATENCY + `HL_FIN_LATENCY + 1;
   localparam [DRAIN_WIDTH-1:0] DRAIN_ONE = {{(DRAIN_WIDTH - 1) {1'b0}}, 1'b1};
 
   reg  [     OFFSET_WIDTH-1:0] active_offset_reg;
@@ -117,7 +121,8 @@ module hl_fin (
 
   // Hold a table reset until every edge that latched the old tables has left
   // the time computation, so no tag mixes old and reset entries. Capture
-  // stops accepting edges from the clock after the request.
+  // stops accepting edges from the clock after the request, and the last
+  // edge it took then has left after RESET_DRAIN clocks.
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_wait_reg <= 1'b0;
@@ -128,7 +133,7 @@ module hl_fin (
     end
   end
 
-  assign reset_start = reset_wait_reg && (drain_count_reg == {DRAIN_WIDTH{1'b0}}) && !(|version_busy);
+  assign reset_start = reset_wait_reg && (drain_count_reg == {DRAIN_WIDTH{1'b0}});
   assign reset_busy = reset_wait_reg || sequence_active;
 
   // Write the linear table into both versions
@@ -148,7 +153,7 @@ module hl_fin (
       active_version_reg <= 1'b0;
       drain_count_reg <= {DRAIN_WIDTH{1'b0}};
     end else if (table_reset) begin
-      drain_count_reg <= CAP_DRAIN;
+      drain_count_reg <= RESET_DRAIN;
     end else if (table_swap && !reset_busy) begin
       active_version_reg <= !active_version_reg;
       drain_count_reg <= CAP_DRAIN;

@@ -503,23 +503,17 @@ module tb_hl_fin;
 
     // A table reset waits until the edges of earlier samples have left hl_fin,
     // which keep the old tables, version and windows until then
-    if (reset_pending && cycle >= reset_request_cycle + CAP_LATENCY + 2) begin
-      bit in_flight = 1'b0;
+    if (reset_pending && cycle == reset_request_cycle + CAP_LATENCY + LATENCY + 2) begin
       for (int ahead = 0; ahead < LATENCY; ahead++) begin
         if (expected_tags.exists(cycle + ahead)) begin
-          in_flight = 1'b1;
+          fail("table reset sequence starts with an edge inside hl_fin");
         end
       end
-      if (!in_flight) begin
-        version_model = 1'b0;
-        reset_table_model();
-        reset_pending = 1'b0;
-        table_reset_cycle = cycle + 1;
-        table_resets_seen++;
-        if (cycle - reset_request_cycle > CAP_LATENCY + 2 + LATENCY) begin
-          fail("table reset waited too long for the pipeline");
-        end
-      end
+      version_model = 1'b0;
+      reset_table_model();
+      reset_pending = 1'b0;
+      table_reset_cycle = cycle + 1;
+      table_resets_seen++;
     end
     if (table_reset) begin
       reset_pending = 1'b1;
