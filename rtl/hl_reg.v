@@ -121,6 +121,7 @@ module hl_reg #(
     input  [`HL_UNITS-1:0] unit_reset_busy,
     input                  cal_done_event,
     input                  cal_timeout_event,
+    input                  cal_error_event,
     input                  measure_event,
     input                  histogram_event,
     input                  wander_event,
@@ -636,7 +637,9 @@ module hl_reg #(
         table_reset_wait_reg <= 1'b0;
       end
 
-      if (reset_request && (write_bits[`HL_RESET_CALIBRATION] || write_bits[`HL_RESET_ANALYSIS])) begin
+      // A table reset stops a busy calibration unit as well, so wait for it too
+      if (reset_request && (write_bits[`HL_RESET_CALIBRATION] || write_bits[`HL_RESET_TABLES]
+                            || write_bits[`HL_RESET_ANALYSIS])) begin
         unit_reset_wait_reg <= 1'b1;
       end else if (reset_settle_reg == 2'd0 && !(|unit_reset_busy)) begin
         unit_reset_wait_reg <= 1'b0;
@@ -713,6 +716,7 @@ module hl_reg #(
   assign irq_set[`HL_IRQ_MEASURE] = measure_event;
   assign irq_set[`HL_IRQ_HISTOGRAM] = histogram_event;
   assign irq_set[`HL_IRQ_WANDER] = wander_event;
+  assign irq_set[`HL_IRQ_CAL_ERROR] = cal_error_event;
 
   assign irq_clear = (write_execute && write_irq_status) ? write_bits[CAUSES-1:0] : {CAUSES{1'b0}};
 

@@ -153,6 +153,7 @@ module hl_tdc #(
   wire                                       analysis_soft_reset;
   wire                                       cal_done_event;
   wire                                       cal_timeout_event;
+  wire                                       cal_error_event;
   wire                                       measure_event;
   wire                                       histogram_event;
   wire                                       wander_event;
@@ -296,6 +297,7 @@ module hl_tdc #(
       .unit_reset_busy     (unit_reset_busy),
       .cal_done_event      (cal_done_event),
       .cal_timeout_event   (cal_timeout_event),
+      .cal_error_event     (cal_error_event),
       .measure_event       (measure_event),
       .histogram_event     (histogram_event),
       .wander_event        (wander_event),
@@ -471,9 +473,11 @@ module hl_tdc #(
       .unit_read_data          (unit_read_data[`HL_UNIT_CDT*`HL_AXIL_DATA_WIDTH+:`HL_AXIL_DATA_WIDTH]),
       .unit_error              (unit_error[`HL_UNIT_CDT]),
       .soft_reset              (cal_soft_reset),
+      .table_reset             (table_reset),
       .reset_busy              (unit_reset_busy[`HL_UNIT_CDT]),
       .done_event              (cal_done_event),
       .timeout_event           (cal_timeout_event),
+      .error_event             (cal_error_event),
       .channel_enabled         (channel_enabled),
       .active_offset           (active_offset),
       .cal_enable              (cal_enable),

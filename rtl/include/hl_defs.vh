@@ -194,7 +194,7 @@
 `define HL_RESET_ANALYSIS       4
 
 // Interrupt causes
-`define HL_IRQ_CAUSES           14
+`define HL_IRQ_CAUSES           15
 `define HL_IRQ_THRESHOLD        0
 `define HL_IRQ_TIMER            1
 `define HL_IRQ_DMA_ERROR        2
@@ -209,6 +209,7 @@
 `define HL_IRQ_MEASURE          11
 `define HL_IRQ_HISTOGRAM        12
 `define HL_IRQ_WANDER           13
+`define HL_IRQ_CAL_ERROR        14
 
 // Error register bits
 `define HL_ERROR_OFFSET         0

@@ -112,6 +112,8 @@
   logic [`HL_UNITS-1:0]              unit_reset_busy = '0;
   logic                              cal_done_event = 0;
   logic                              cal_timeout_event = 0;
+  logic                              cal_error_event = 0;
+  bit                                cal_unit_running = 0;
   logic                              measure_event = 0;
   logic                              histogram_event = 0;
   logic                              wander_event = 0;
@@ -216,6 +218,7 @@
     .unit_reset_busy     (unit_reset_busy),
     .cal_done_event      (cal_done_event),
     .cal_timeout_event   (cal_timeout_event),
+    .cal_error_event     (cal_error_event),
     .measure_event       (measure_event),
     .histogram_event     (histogram_event),
     .wander_event        (wander_event),
@@ -298,7 +301,7 @@
 
     // Stay busy for a while after the unit's soft reset
     always @(posedge clk) begin
-      if ((unit == `HL_UNIT_CDT) ? cal_soft_reset : analysis_soft_reset) begin
+      if ((unit == `HL_UNIT_CDT) ? (cal_soft_reset || (table_reset && cal_unit_running)) : analysis_soft_reset) begin
         reset_countdown = unit_reset_clocks + unit;
         unit_reset_busy[unit] <= 1'b1;
       end else if (reset_countdown > 0) begin

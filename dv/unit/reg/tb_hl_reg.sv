@@ -59,7 +59,7 @@ module tb_hl_reg #(
   function automatic void build_map();
     registers = {};
     registers.push_back('{"SCRATCH", 20'h00004, ACCESS_RW, 32'h0, 32'hFFFF_FFFF});
-    registers.push_back('{"IRQ_ENABLE", 20'h00018, ACCESS_RW, 32'h0, 32'h0000_3FFF});
+    registers.push_back('{"IRQ_ENABLE", 20'h00018, ACCESS_RW, 32'h0, 32'h0000_7FFF});
     registers.push_back('{"LOAD_LO", 20'h00028, ACCESS_RW, 32'h0, 32'hFFFF_FFFF});
     registers.push_back('{"LOAD_HI", 20'h0002C, ACCESS_RW, 32'h0, 32'h0000_3FFF});
     registers.push_back('{"CAL_SELECT", 20'h00038, ACCESS_RW, 32'h0, channel_mask()});
@@ -80,7 +80,7 @@ module tb_hl_reg #(
     registers.push_back('{"DMA_ERROR_LO", 20'h00068, ACCESS_RO, 32'h0, 32'h0});
     registers.push_back('{"DMA_ERROR_HI", 20'h0006C, ACCESS_RO, 32'h0, 32'h0});
     registers.push_back('{"TABLE_STATUS", 20'h00090, ACCESS_RO, 32'h0, 32'h0});
-    registers.push_back('{"IRQ_STATUS", 20'h00014, ACCESS_W1C, 32'h0, 32'h0000_3FFF});
+    registers.push_back('{"IRQ_STATUS", 20'h00014, ACCESS_W1C, 32'h0, 32'h0000_7FFF});
     registers.push_back('{"ERROR", 20'h0003C, ACCESS_W1C, 32'h0, 32'h0000_0003});
     for (int channel = 0; channel < CHANNELS; channel++) begin
       registers.push_back('{$sformatf("CH%0d_CTRL", channel), channel_address(channel, 6'h00), ACCESS_RW,
@@ -381,21 +381,23 @@ module tb_hl_reg #(
     unit_log.delete();
 
     // Interrupt causes of the units
-    write(`HL_REG_IRQ_STATUS, 32'h3FFF);
+    write(`HL_REG_IRQ_STATUS, 32'h7FFF);
     @(posedge clk);
     cal_done_event <= 1;
     cal_timeout_event <= 1;
+    cal_error_event <= 1;
     measure_event <= 1;
     histogram_event <= 1;
     wander_event <= 1;
     @(posedge clk);
     cal_done_event <= 0;
     cal_timeout_event <= 0;
+    cal_error_event <= 0;
     measure_event <= 0;
     histogram_event <= 0;
     wander_event <= 0;
-    read_expect(`HL_REG_IRQ_STATUS, 32'h3E00, "IRQ_STATUS after the unit causes");
-    write(`HL_REG_IRQ_STATUS, 32'h3E00);
+    read_expect(`HL_REG_IRQ_STATUS, 32'h7E00, "IRQ_STATUS after the unit causes");
+    write(`HL_REG_IRQ_STATUS, 32'h7E00);
 
     // Proposed offsets land in the shadow offsets of the masked channels
     @(posedge clk);
@@ -442,7 +444,7 @@ module tb_hl_reg #(
     logic [31:0] data;
     $display("test: interrupt status, enable and same-clock set and clear");
     write(`HL_REG_IRQ_ENABLE, 32'h0);
-    write(`HL_REG_IRQ_STATUS, 32'h3FFF);
+    write(`HL_REG_IRQ_STATUS, 32'h7FFF);
 
     // Set each cause from its source
     @(posedge clk);
@@ -512,7 +514,7 @@ module tb_hl_reg #(
     read_expect(`HL_REG_ERROR, 32'h1, "ERROR.OFFSET set in the clock of its clear");
     write(`HL_REG_ERROR, 32'h3);
     read_expect(`HL_REG_ERROR, 32'h0, "ERROR after clear");
-    write(`HL_REG_IRQ_STATUS, 32'h3FFF);
+    write(`HL_REG_IRQ_STATUS, 32'h7FFF);
     read_expect(`HL_REG_IRQ_STATUS, 32'h000, "IRQ_STATUS after clear");
     write(`HL_REG_IRQ_ENABLE, 32'h0);
     model[`HL_REG_IRQ_ENABLE] = 32'h0;
@@ -786,7 +788,7 @@ module tb_hl_reg #(
   task automatic test_soft_reset();
     logic [31:0] data;
     $display("test: soft resets hold their response until done");
-    write(`HL_REG_IRQ_STATUS, 32'h3FFF);
+    write(`HL_REG_IRQ_STATUS, 32'h7FFF);
 
     // Channels
     flush_pulses = 0;
@@ -812,8 +814,9 @@ module tb_hl_reg #(
     read_expect(`HL_REG_IRQ_STATUS, 32'h100, "RESET_DONE after a DMA reset");
     write(`HL_REG_IRQ_STATUS, 32'h100);
 
-    // Tables
+    // Tables, answered once the calibration unit is idle as well
     table_sequence_clocks = 63;
+    cal_resets_seen = 0;
     fork
       write(`HL_REG_SOFT_RESET, 32'h4);
       begin
@@ -822,16 +825,31 @@ module tb_hl_reg #(
       end
     join
     check(table_resets_seen == 1, "table_reset not pulsed once");
+    check(cal_resets_seen == 0, "a calibration soft reset with a table reset");
     check(&table_ready, "SOFT_RESET answered before every table was ready");
+    check(write_response_cycle > unit_reset_done_cycle, "SOFT_RESET answered before the calibration unit was done");
     read_expect(`HL_REG_IRQ_STATUS, 32'h100, "RESET_DONE after a table reset");
     write(`HL_REG_IRQ_STATUS, 32'h100);
+
+    // A table reset that stops a running calibration unit waits for its reset
+    cal_unit_running = 1;
+    unit_reset_clocks = 300;
+    unit_reset_done_cycle = 0;
+    write(`HL_REG_SOFT_RESET, 32'h4);
+    check(unit_reset_done_cycle != 0 && write_response_cycle > unit_reset_done_cycle,
+          "table SOFT_RESET answered before the stopped calibration unit was done");
+    check(cal_resets_seen == 0, "a calibration soft reset with a table reset");
+    read_expect(`HL_REG_IRQ_STATUS, 32'h100, "RESET_DONE after a table reset that stopped calibration");
+    write(`HL_REG_IRQ_STATUS, 32'h100);
+    cal_unit_running = 0;
+    unit_reset_clocks = 30;
 
     // Calibration and analysis finish at once, then all bits together
     write(`HL_REG_SOFT_RESET, 32'h18);
     read_expect(`HL_REG_IRQ_STATUS, 32'h100, "RESET_DONE after calibration and analysis resets");
     write(`HL_REG_IRQ_STATUS, 32'h100);
     write(`HL_REG_SOFT_RESET, 32'h1F);
-    check(flush_pulses == 2 && dma_resets_seen == 2 && table_resets_seen == 2, "combined soft reset");
+    check(flush_pulses == 2 && dma_resets_seen == 2 && table_resets_seen == 3, "combined soft reset");
     check(&table_ready && write_response_cycle > dma_done_cycle, "combined soft reset answered early");
     write(`HL_REG_IRQ_STATUS, 32'h100);
     write(`HL_REG_SOFT_RESET, 32'h0);
