@@ -19,9 +19,11 @@ module hl_cdt #(
     output [    `HL_AXIL_DATA_WIDTH-1:0]  unit_read_data,
     output                                unit_error,
     input                                 soft_reset,
+    input                                 table_reset,
     output                                reset_busy,
     output                                done_event,
     output                                timeout_event,
+    output                                error_event,
 
     // Channels. The hits of sample k arrive in cycle k + HL_CAP_LATENCY, and a
     // tag of capture cycle j in cycle j + 17.
@@ -177,6 +179,7 @@ module hl_cdt #(
   wire                         host_waiting;
   wire                         build_start;
   wire                         build_finished;
+  wire                         stop_now;
 
   // Hit counting
   reg  [      LIMIT_WIDTH-1:0] elapsed_reg;
@@ -207,6 +210,8 @@ module hl_cdt #(
   reg                          timeout_event_reg;
   reg                          offset_load_reg;
   reg                          timeout_flag_reg;
+  reg                          close_flag_reg;
+  reg                          stopped_reg;
   reg  [      DATA_WIDTH-1:0] run_count_reg;
   reg  [         CHANNELS-1:0] done_mask_reg;
   reg  [         CHANNELS-1:0] timeout_mask_reg;
@@ -226,12 +231,19 @@ module hl_cdt #(
   wire                         offset_finished;
   wire                         offset_timed_out;
   wire [         CHANNELS-1:0] offset_missing;
+  wire [         CHANNELS-1:0] offset_failed;
+  wire                         offset_fail_event;
+  wire [       DATA_WIDTH-1:0] offset_close_count;
   wire [         CHANNELS-1:0] offset_mask;
   wire [CHANNELS*RAW_WIDTH-1:0] tag_raw_time;
 
   integer index;
   genvar channel;
   genvar line;
+
+  // Stop at once on the calibration soft reset, and on a table soft reset
+  // while busy, so that the table reset never meets a write phase
+  assign stop_now = soft_reset || (table_reset && busy_reg);
 
   // Decode the register port
   assign answer = (unit_request || request_pending_reg) && !reset_active_reg;
@@ -285,6 +297,8 @@ module hl_cdt #(
         read_value[`HL_CDT_STATUS_OFFSET] = (state_reg == STATE_OFFSET);
         read_value[`HL_CDT_STATUS_TIMEOUT] = timeout_flag_reg;
         read_value[`HL_CDT_STATUS_CLEARING] = clearing;
+        read_value[`HL_CDT_STATUS_CLOSE] = close_flag_reg;
+        read_value[`HL_CDT_STATUS_STOPPED] = stopped_reg;
         read_value[`HL_CDT_STATUS_LINES_LSB+:LINES] = line_done_reg;
         read_value[`HL_CDT_STATUS_CHANNEL_LSB+:CHANNEL_WIDTH] = run_channel_reg;
       end
@@ -296,6 +310,8 @@ module hl_cdt #(
       `HL_CDT_REG_DONE_MASK: read_value[CHANNELS-1:0] = done_mask_reg;
       `HL_CDT_REG_TIMEOUT_MASK: read_value[CHANNELS-1:0] = timeout_mask_reg;
       `HL_CDT_REG_OFFSET_MASK: read_value[CHANNELS-1:0] = offset_mask;
+      `HL_CDT_REG_CLOSE_COUNT: read_value = offset_close_count;
+      `HL_CDT_REG_CLOSE_MASK: read_value[CHANNELS-1:0] = offset_failed;
       default: begin
         if (proposed_hit) begin
           read_value = proposed_value;
@@ -480,7 +496,7 @@ module hl_cdt #(
         state_next = STATE_IDLE;
       end
     endcase
-    if (soft_reset) begin
+    if (stop_now) begin
       state_next = STATE_CLEAR;
       select_next = {CHANNELS{1'b0}};
       enable_next = {CHANNELS{1'b0}};
@@ -490,7 +506,7 @@ module hl_cdt #(
   assign enter_count = (state_reg == STATE_CHOOSE) && (state_next == STATE_COUNT);
   assign enter_offset = (state_reg == STATE_IDLE) && (state_next == STATE_OFFSET);
   assign build_start = (state_reg == STATE_PORT) && (state_next == STATE_BUILD);
-  assign own_swap = (state_reg == STATE_SWAP) && !soft_reset;
+  assign own_swap = (state_reg == STATE_SWAP) && !stop_now;
   assign clearing = (state_reg == STATE_CLEAR);
 
   // Clear only once the increments still in flight have been written, since
@@ -511,14 +527,14 @@ module hl_cdt #(
       cal_enable_reg <= enable_next;
       select_reg <= select_next;
       cal_select_reg <= host_cal_select | select_next;
-      if (soft_reset || (state_reg != STATE_CLEAR)) begin
+      if (stop_now || (state_reg != STATE_CLEAR)) begin
         clear_code_reg <= {ADDR_WIDTH{1'b0}};
       end else if (clear_write) begin
         clear_code_reg <= clear_code_reg + 1'b1;
       end
       drain_reg <= (state_reg == STATE_DRAIN) ? drain_reg - {{(DRAIN_WIDTH - 1) {1'b0}}, (drain_reg != 0)}
                    : DRAIN_CLOCKS;
-      if (soft_reset) begin
+      if (stop_now) begin
         reset_active_reg <= 1'b1;
       end else if ((state_reg == STATE_CLEAR) && (state_next == STATE_IDLE)) begin
         reset_active_reg <= 1'b0;
@@ -528,7 +544,7 @@ module hl_cdt #(
 
   // Keep the busy flag, the mode and a pending stop
   always @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
+    if (!rst_n || stop_now) begin
       busy_reg <= 1'b0;
       offset_mode_reg <= 1'b0;
       stop_reg <= 1'b0;
@@ -594,7 +610,7 @@ module hl_cdt #(
     if (!rst_n) begin
       use_pipe_reg <= {HIT_DELAY{1'b0}};
     end else begin
-      use_pipe_reg <= {use_pipe_reg[HIT_DELAY-2:0], use_now && !soft_reset};
+      use_pipe_reg <= {use_pipe_reg[HIT_DELAY-2:0], use_now && !stop_now};
     end
   end
 
@@ -628,7 +644,7 @@ module hl_cdt #(
   generate
     for (line = 0; line < LINES; line = line + 1) begin : g_line
       always @(posedge clk) begin
-        if (!rst_n || soft_reset || enter_count) begin
+        if (!rst_n || stop_now || enter_count) begin
           line_count_reg[line*BIN_WIDTH+:BIN_WIDTH] <= {BIN_WIDTH{1'b0}};
           line_done_reg[line] <= 1'b0;
         end else if (accept[line]) begin
@@ -638,7 +654,7 @@ module hl_cdt #(
       end
 
       always @(posedge clk) begin
-        if (!rst_n || soft_reset) begin
+        if (!rst_n || stop_now) begin
           count_valid_reg[line] <= 1'b0;
         end else begin
           count_valid_reg[line] <= accept[line];
@@ -668,7 +684,7 @@ module hl_cdt #(
   hl_cdt_build u_build (
       .clk         (clk),
       .rst_n       (rst_n),
-      .flush       (soft_reset),
+      .flush       (stop_now),
       .start       (build_start),
       .k           (run_k_reg),
       .guard       (run_guard_reg),
@@ -689,7 +705,7 @@ module hl_cdt #(
   // Own the table port from the first write to the swap, and hold a host
   // swap of the same channel until after the calibration swap
   always @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
+    if (!rst_n || stop_now) begin
       own_port_reg <= 1'b0;
     end else if (build_start) begin
       own_port_reg <= 1'b1;
@@ -729,21 +745,34 @@ module hl_cdt #(
       timeout_event_reg <= 1'b0;
       offset_load_reg <= 1'b0;
       timeout_flag_reg <= 1'b0;
+      close_flag_reg <= 1'b0;
+      stopped_reg <= 1'b0;
       run_count_reg <= {DATA_WIDTH{1'b0}};
       done_mask_reg <= {CHANNELS{1'b0}};
       timeout_mask_reg <= {CHANNELS{1'b0}};
     end else begin
-      done_event_reg <= own_swap || ((state_reg == STATE_OFFSET) && offset_finished && !soft_reset);
-      timeout_event_reg <= !soft_reset && (((state_reg == STATE_COUNT) && !run_done && run_timeout)
+      done_event_reg <= own_swap || ((state_reg == STATE_OFFSET) && offset_finished && !stop_now);
+      timeout_event_reg <= !stop_now && (((state_reg == STATE_COUNT) && !run_done && run_timeout)
                                            || ((state_reg == STATE_OFFSET) && !offset_finished && offset_timed_out));
       offset_load_reg <= command_load
-                         || ((state_reg == STATE_OFFSET) && offset_finished && run_auto_load_reg && !soft_reset);
-      if (soft_reset || enter_count || enter_offset) begin
+                         || ((state_reg == STATE_OFFSET) && offset_finished && run_auto_load_reg && !stop_now
+                             && !(|offset_failed));
+      if (stop_now || enter_count || enter_offset) begin
         timeout_flag_reg <= 1'b0;
       end else if ((state_reg == STATE_COUNT) && !run_done && run_timeout) begin
         timeout_flag_reg <= 1'b1;
       end else if ((state_reg == STATE_OFFSET) && !offset_finished && offset_timed_out) begin
         timeout_flag_reg <= 1'b1;
+      end
+      if (stop_now || enter_count || enter_offset) begin
+        close_flag_reg <= 1'b0;
+      end else if (offset_fail_event) begin
+        close_flag_reg <= 1'b1;
+      end
+      if (stop_now) begin
+        stopped_reg <= busy_reg;
+      end else if (enter_count || enter_offset) begin
+        stopped_reg <= 1'b0;
       end
       if (own_swap) begin
         run_count_reg <= run_count_reg + 1'b1;
@@ -754,9 +783,9 @@ module hl_cdt #(
       timeout_mask_reg <= (timeout_mask_reg & ~((access_write && (register_offset == `HL_CDT_REG_TIMEOUT_MASK))
                                                 ? write_bits[CHANNELS-1:0] : {CHANNELS{1'b0}}))
                           | (run_mask & {CHANNELS{(state_reg == STATE_COUNT) && !run_done && run_timeout
-                                                  && !soft_reset}})
+                                                  && !stop_now}})
                           | (offset_missing & {CHANNELS{(state_reg == STATE_OFFSET) && !offset_finished
-                                                        && offset_timed_out && !soft_reset}});
+                                                        && offset_timed_out && !stop_now}});
     end
   end
 
@@ -787,6 +816,9 @@ module hl_cdt #(
       .finished         (offset_finished),
       .timed_out        (offset_timed_out),
       .missing          (offset_missing),
+      .failed           (offset_failed),
+      .fail_event       (offset_fail_event),
+      .close_count      (offset_close_count),
       .proposal_mask    (offset_mask),
       .proposed_offset  (proposed_offset)
   );
@@ -797,6 +829,7 @@ module hl_cdt #(
   assign reset_busy = reset_active_reg;
   assign done_event = done_event_reg;
   assign timeout_event = timeout_event_reg;
+  assign error_event = offset_fail_event;
   assign cal_enable = cal_enable_reg;
   assign cal_falling = run_falling_reg;
   assign cal_select = cal_select_reg;

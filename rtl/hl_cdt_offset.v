@@ -23,6 +23,9 @@ module hl_cdt_offset #(
     output                                    finished,
     output                                    timed_out,
     output [                    CHANNELS-1:0] missing,
+    output [                    CHANNELS-1:0] failed,
+    output                                    fail_event,
+    output [                            31:0] close_count,
     output [                    CHANNELS-1:0] proposal_mask,
     output [   CHANNELS*`HL_OFFSET_WIDTH-1:0] proposed_offset
 );
@@ -36,6 +39,8 @@ module hl_cdt_offset #(
   localparam integer CHANNEL_WIDTH = `HL_CHANNEL_WIDTH;
   localparam integer COUNT_WIDTH = 21;
   localparam integer DELAY = `HL_CDT_TAG_DELAY;
+  localparam integer NEAR_STAGES = `HL_CDT_CLOSE_STAGES;
+  localparam [RAW_WIDTH-1:0] CLOSE_DISTANCE = `HL_CDT_CLOSE_DISTANCE;
   localparam integer SPAN = `HL_CDT_PAIR_SPAN;
   localparam integer SLOTS = 2 * SPAN + 1;
   localparam integer WIDE_WIDTH = SUM_WIDTH + 1;
@@ -45,9 +50,9 @@ module hl_cdt_offset #(
   localparam signed [PROPOSAL_WIDTH-1:0] OFFSET_HIGH = 32767;
   localparam signed [PROPOSAL_WIDTH-1:0] OFFSET_LOW = -32768;
 
-  // The last pair of capture cycle b + LIMIT - 1 is summed 24 clocks later and
+  // The last pair of capture cycle b + LIMIT - 1 is summed 32 clocks later and
   // its proposal written within another CHANNELS + 3. Judge the time-out past both.
-  localparam [LIMIT_WIDTH:0] TIMEOUT_MARGIN = 56;
+  localparam [LIMIT_WIDTH:0] TIMEOUT_MARGIN = 64;
   localparam integer LAST_INDEX = CHANNELS - 1;
   localparam [CHANNEL_WIDTH-1:0] LAST_CHANNEL = LAST_INDEX[CHANNEL_WIDTH-1:0];
   localparam [LIMIT_WIDTH-1:0] ELAPSED_ONE = 1;
@@ -56,6 +61,7 @@ module hl_cdt_offset #(
   // Run timing
   reg  [          LIMIT_WIDTH-1:0] elapsed_reg;
   reg  [                DELAY-1:0] use_pipe_reg;
+  reg  [                DELAY-1:0] judge_pipe_reg;
   wire                             use_now;
   reg                              timed_out_reg;
   reg  [            LIMIT_WIDTH:0] timeout_at_reg;
@@ -66,8 +72,15 @@ module hl_cdt_offset #(
   reg  [             CHANNELS-1:0] in_valid_reg;
   reg  [             CHANNELS-1:0] in_falling_reg;
   reg  [   CHANNELS*RAW_WIDTH-1:0] in_raw_reg;
-  reg  [             CHANNELS-1:0] used_reg;
-  reg  [   CHANNELS*RAW_WIDTH-1:0] used_raw_reg;
+  reg  [             CHANNELS-1:0] seen_reg;
+  reg  [             CHANNELS-1:0] seen_use_reg;
+  reg  [   CHANNELS*RAW_WIDTH-1:0] seen_raw_reg;
+  wire [             CHANNELS-1:0] used;
+  wire [             CHANNELS-1:0] used_close;
+  wire [   CHANNELS*RAW_WIDTH-1:0] used_raw;
+  reg  [             CHANNELS-1:0] wait1_close_reg;
+  reg  [             CHANNELS-1:0] wait2_close_reg;
+  reg  [             CHANNELS-1:0] wait3_close_reg;
   reg  [             CHANNELS-1:0] wait1_reg;
   reg  [             CHANNELS-1:0] wait2_reg;
   reg  [             CHANNELS-1:0] wait3_reg;
@@ -76,15 +89,25 @@ module hl_cdt_offset #(
   reg  [   CHANNELS*RAW_WIDTH-1:0] wait3_raw_reg;
   reg  [                SLOTS-1:0] reference_valid_reg;
   reg  [      SLOTS*RAW_WIDTH-1:0] reference_raw_reg;
+  reg  [                SLOTS-1:0] reference_close_reg;
   reg                              reference_used;
+  reg                              reference_close;
   reg  [            RAW_WIDTH-1:0] reference_raw;
 
   // Pairs and sums
   reg  [             CHANNELS-1:0] pair_valid_reg;
+  reg  [             CHANNELS-1:0] pair_left_reg;
   reg  [  CHANNELS*DIFF_WIDTH-1:0] pair_difference_reg;
   reg  [   CHANNELS*SUM_WIDTH-1:0] sum_reg;
   reg  [ CHANNELS*COUNT_WIDTH-1:0] count_reg;
+  reg  [ CHANNELS*COUNT_WIDTH-1:0] left_count_reg;
   reg  [             CHANNELS-1:0] complete_reg;
+  reg  [             CHANNELS-1:0] failed_reg;
+  reg                              fail_event_reg;
+  reg  [                     31:0] close_count_reg;
+  reg  [                      5:0] left_now;
+  wire [             CHANNELS-1:0] left_counted;
+  wire [             CHANNELS-1:0] fail_now;
   wire [          COUNT_WIDTH-1:0] count_last;
 
   // Proposals
@@ -127,8 +150,10 @@ module hl_cdt_offset #(
   always @(posedge clk) begin
     if (!rst_n) begin
       use_pipe_reg <= {DELAY{1'b0}};
+      judge_pipe_reg <= {DELAY{1'b0}};
     end else begin
       use_pipe_reg <= {use_pipe_reg[DELAY-2:0], use_now};
+      judge_pipe_reg <= {judge_pipe_reg[DELAY-2:0], run};
     end
   end
 
@@ -164,27 +189,79 @@ module hl_cdt_offset #(
     end
   endgenerate
 
-  // Keep tags of the calibrated polarity from used capture cycles
+  // Keep tags of the calibrated polarity from capture cycle b on, and mark
+  // those inside the settle and limit window
   always @(posedge clk) begin
     if (!rst_n) begin
-      used_reg <= {CHANNELS{1'b0}};
+      seen_reg <= {CHANNELS{1'b0}};
+      seen_use_reg <= {CHANNELS{1'b0}};
     end else begin
-      used_reg <= in_valid_reg & ~(in_falling_reg ^ {CHANNELS{falling}}) & {CHANNELS{use_pipe_reg[DELAY-1]}};
+      seen_reg <= in_valid_reg & ~(in_falling_reg ^ {CHANNELS{falling}}) & {CHANNELS{judge_pipe_reg[DELAY-1]}};
+      seen_use_reg <= {CHANNELS{use_pipe_reg[DELAY-1]}};
     end
   end
 
   always @(posedge clk) begin
-    used_raw_reg <= in_raw_reg;
+    seen_raw_reg <= in_raw_reg;
   end
+
+  // Mark tags closer than four periods to the previous or next tag of their
+  // channel. A channel's tags come in time order, so only neighbours count,
+  // and a tag NEAR_STAGES capture cycles or more after another is never close
+  // to it. Each tag waits NEAR_STAGES clocks for its successor.
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_near
+      reg  [NEAR_STAGES-1:0] near_valid_reg;
+      reg  [NEAR_STAGES-1:0] near_use_reg;
+      reg  [NEAR_STAGES-1:0] near_close_reg;
+      reg  [NEAR_STAGES-1:0] near_last_reg;
+      reg  [NEAR_STAGES*RAW_WIDTH-1:0] near_raw_reg;
+      reg  [RAW_WIDTH-1:0] last_raw_reg;
+      wire [RAW_WIDTH-1:0] seen_raw;
+      wire [RAW_WIDTH-1:0] distance;
+      wire                 close_now;
+
+      assign seen_raw = seen_raw_reg[channel*RAW_WIDTH+:RAW_WIDTH];
+      assign distance = seen_raw - last_raw_reg;
+      assign close_now = seen_reg[channel] && (|near_last_reg) && (distance < CLOSE_DISTANCE);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          near_valid_reg <= {NEAR_STAGES{1'b0}};
+          near_last_reg <= {NEAR_STAGES{1'b0}};
+        end else begin
+          near_valid_reg <= {near_valid_reg[NEAR_STAGES-2:0], seen_reg[channel]};
+          near_last_reg <= seen_reg[channel] ? {{(NEAR_STAGES - 1) {1'b0}}, 1'b1}
+                           : {near_last_reg[NEAR_STAGES-2:0], 1'b0};
+        end
+      end
+
+      always @(posedge clk) begin
+        near_use_reg <= {near_use_reg[NEAR_STAGES-2:0], seen_use_reg[channel]};
+        near_close_reg <= {near_close_reg[NEAR_STAGES-2:0] | (near_last_reg[NEAR_STAGES-2:0] & {(NEAR_STAGES - 1) {close_now}}),
+                           close_now};
+        near_raw_reg <= {near_raw_reg[(NEAR_STAGES-1)*RAW_WIDTH-1:0], seen_raw};
+        if (seen_reg[channel]) begin
+          last_raw_reg <= seen_raw;
+        end
+      end
+
+      assign used[channel] = near_valid_reg[NEAR_STAGES-1] && near_use_reg[NEAR_STAGES-1];
+      assign used_close[channel] = near_close_reg[NEAR_STAGES-1];
+      assign used_raw[channel*RAW_WIDTH+:RAW_WIDTH] = near_raw_reg[(NEAR_STAGES-1)*RAW_WIDTH+:RAW_WIDTH];
+    end
+  endgenerate
 
   // Hold the reference tags of the last five capture cycles
   always @* begin
     reference_used = 1'b0;
+    reference_close = 1'b0;
     reference_raw = {RAW_WIDTH{1'b0}};
     for (index = 0; index < CHANNELS; index = index + 1) begin
       if (reference_channel == index[CHANNEL_WIDTH-1:0]) begin
-        reference_used = used_reg[index];
-        reference_raw = used_raw_reg[index*RAW_WIDTH+:RAW_WIDTH];
+        reference_used = used[index];
+        reference_close = used_close[index];
+        reference_raw = used_raw[index*RAW_WIDTH+:RAW_WIDTH];
       end
     end
   end
@@ -199,6 +276,7 @@ module hl_cdt_offset #(
 
   always @(posedge clk) begin
     reference_raw_reg <= {reference_raw_reg[(SLOTS-1)*RAW_WIDTH-1:0], reference_raw};
+    reference_close_reg <= {reference_close_reg[SLOTS-2:0], reference_close};
   end
 
   // Delay channel tags until the reference tags two capture cycles later are
@@ -209,16 +287,19 @@ module hl_cdt_offset #(
       wait2_reg <= {CHANNELS{1'b0}};
       wait3_reg <= {CHANNELS{1'b0}};
     end else begin
-      wait1_reg <= used_reg;
+      wait1_reg <= used;
       wait2_reg <= wait1_reg;
       wait3_reg <= wait2_reg & participants_reg & {CHANNELS{run}};
     end
   end
 
   always @(posedge clk) begin
-    wait1_raw_reg <= used_raw_reg;
+    wait1_raw_reg <= used_raw;
     wait2_raw_reg <= wait1_raw_reg;
     wait3_raw_reg <= wait2_raw_reg;
+    wait1_close_reg <= used_close;
+    wait2_close_reg <= wait1_close_reg;
+    wait3_close_reg <= wait2_close_reg;
   end
 
   // Pair each channel tag with the earliest reference tag in reach
@@ -227,11 +308,13 @@ module hl_cdt_offset #(
   generate
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_pair
       reg                         found;
+      reg                         chosen_close;
       reg  signed [RAW_WIDTH-1:0] difference;
       reg  [DIFF_WIDTH-1:0]       chosen;
       integer                     slot;
       wire [RAW_WIDTH-1:0] channel_raw;
       wire [COUNT_WIDTH-1:0] count;
+      wire [COUNT_WIDTH-1:0] left_count;
       wire signed [SUM_WIDTH-1:0] sum;
       wire signed [DIFF_WIDTH-1:0] pair_difference;
 
@@ -239,21 +322,26 @@ module hl_cdt_offset #(
 
       always @* begin
         found = 1'b0;
+        chosen_close = 1'b0;
         chosen = {DIFF_WIDTH{1'b0}};
         for (slot = 0; slot < SLOTS; slot = slot + 1) begin
           difference = channel_raw - reference_raw_reg[slot*RAW_WIDTH+:RAW_WIDTH];
           if (reference_valid_reg[slot] && (difference <= PAIR_HIGH) && (difference >= PAIR_LOW)) begin
             found = 1'b1;
+            chosen_close = reference_close_reg[slot];
             chosen = difference[DIFF_WIDTH-1:0];
           end
         end
       end
 
+      // Leave out a pair with a close tag on either side
       always @(posedge clk) begin
         if (!rst_n || start) begin
           pair_valid_reg[channel] <= 1'b0;
+          pair_left_reg[channel] <= 1'b0;
         end else begin
-          pair_valid_reg[channel] <= wait3_reg[channel] && run && found;
+          pair_valid_reg[channel] <= wait3_reg[channel] && run && found && !wait3_close_reg[channel] && !chosen_close;
+          pair_left_reg[channel] <= wait3_reg[channel] && run && found && (wait3_close_reg[channel] || chosen_close);
         end
       end
 
@@ -263,6 +351,7 @@ module hl_cdt_offset #(
 
       // Sum the first 2^M differences
       assign count = count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH];
+      assign left_count = left_count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH];
       assign sum = sum_reg[channel*SUM_WIDTH+:SUM_WIDTH];
       assign pair_difference = pair_difference_reg[channel*DIFF_WIDTH+:DIFF_WIDTH];
 
@@ -271,15 +360,48 @@ module hl_cdt_offset #(
           sum_reg[channel*SUM_WIDTH+:SUM_WIDTH] <= {SUM_WIDTH{1'b0}};
           count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH] <= {COUNT_WIDTH{1'b0}};
           complete_reg[channel] <= 1'b0;
-        end else if (pair_valid_reg[channel] && run && !complete_reg[channel]) begin
+        end else if (pair_valid_reg[channel] && run && !complete_reg[channel] && !failed_reg[channel]) begin
           sum_reg[channel*SUM_WIDTH+:SUM_WIDTH] <= sum + {{(SUM_WIDTH - DIFF_WIDTH) {pair_difference[DIFF_WIDTH-1]}},
                                                          pair_difference};
           count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH] <= count + COUNT_ONE;
           complete_reg[channel] <= (count == count_last);
         end
       end
+
+      // Fail the channel at its 2^M-th left-out pair
+      assign left_counted[channel] = pair_left_reg[channel] && run && !complete_reg[channel] && !failed_reg[channel];
+      assign fail_now[channel] = left_counted[channel] && (left_count == count_last);
+
+      always @(posedge clk) begin
+        if (!rst_n || start) begin
+          left_count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH] <= {COUNT_WIDTH{1'b0}};
+          failed_reg[channel] <= 1'b0;
+        end else if (left_counted[channel]) begin
+          left_count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH] <= left_count + COUNT_ONE;
+          failed_reg[channel] <= fail_now[channel];
+        end
+      end
     end
   endgenerate
+
+  // Count the left-out pairs of every channel, saturating
+  always @* begin
+    left_now = 6'd0;
+    for (index = 0; index < CHANNELS; index = index + 1) begin
+      left_now = left_now + {5'd0, left_counted[index]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      close_count_reg <= 32'd0;
+      fail_event_reg <= 1'b0;
+    end else begin
+      close_count_reg <= ({1'b0, close_count_reg} + {27'd0, left_now} > 33'hFFFF_FFFF) ? 32'hFFFF_FFFF
+                         : close_count_reg + {26'd0, left_now};
+      fail_event_reg <= |fail_now;
+    end
+  end
 
   // Visit the channels in turn and turn each completed sum into a proposal
   assign scan_mask = {{(CHANNELS - 1) {1'b0}}, 1'b1} << scan_reg;
@@ -365,9 +487,12 @@ module hl_cdt_offset #(
     end
   end
 
-  assign finished = run && !first_reg && (&(mask_reg | ~participants_reg));
+  assign finished = run && !first_reg && (&(mask_reg | failed_reg | ~participants_reg));
   assign timed_out = timed_out_reg && !finished;
-  assign missing = participants_reg & ~mask_reg;
+  assign missing = participants_reg & ~mask_reg & ~failed_reg;
+  assign failed = failed_reg;
+  assign fail_event = fail_event_reg;
+  assign close_count = close_count_reg;
   assign proposal_mask = mask_reg;
   assign proposed_offset = proposal_reg;
 

@@ -7,7 +7,7 @@ bind hl_cdt hl_cdt_checker #(
   .rst_n                  (rst_n),
   .unit_request           (unit_request),
   .unit_done              (unit_done),
-  .soft_reset             (soft_reset),
+  .soft_reset             (stop_now),
   .reset_busy             (reset_busy),
   .cal_enable             (cal_enable),
   .host_table_write_valid (host_table_write_valid),
@@ -29,5 +29,11 @@ bind hl_cdt hl_cdt_checker #(
   .bin_write              ({g_line[3].u_histogram.write_valid_reg, g_line[2].u_histogram.write_valid_reg,
                             g_line[1].u_histogram.write_valid_reg, g_line[0].u_histogram.write_valid_reg}),
   .bin_value              ({g_line[3].u_histogram.write_value_reg, g_line[2].u_histogram.write_value_reg,
-                            g_line[1].u_histogram.write_value_reg, g_line[0].u_histogram.write_value_reg})
+                            g_line[1].u_histogram.write_value_reg, g_line[0].u_histogram.write_value_reg}),
+  .offset_run             (state_reg == STATE_OFFSET),
+  .error_event            (error_event),
+  .offset_load            (offset_load),
+  .command_load           (command_load),
+  .offset_complete        (u_offset.complete_reg),
+  .offset_failed          (u_offset.failed_reg)
 );

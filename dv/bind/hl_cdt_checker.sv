@@ -30,7 +30,13 @@ module hl_cdt_checker #(
   input logic [`HL_LINES*`HL_CDT_BIN_WIDTH-1:0]        line_count,
   input logic [`HL_CDT_BIN_WIDTH-1:0]                  count_last,
   input logic [`HL_LINES-1:0]                          bin_write,
-  input logic [`HL_LINES*`HL_CDT_BIN_WIDTH-1:0]        bin_value
+  input logic [`HL_LINES*`HL_CDT_BIN_WIDTH-1:0]        bin_value,
+  input logic                                          offset_run,
+  input logic                                          error_event,
+  input logic                                          offset_load,
+  input logic                                          command_load,
+  input logic [CHANNELS-1:0]                           offset_complete,
+  input logic [CHANNELS-1:0]                           offset_failed
 );
 
   localparam int BIN_WIDTH = `HL_CDT_BIN_WIDTH;
@@ -109,5 +115,19 @@ module hl_cdt_checker #(
     !own_port |-> (table_write_valid == host_table_write_valid) && (window_write_valid == host_window_write_valid)
                   && (host_table_write_ready == table_write_ready))
     else $error("hl_cdt: host table port not passed through");
+
+  // Close tags fail a channel only inside an offset run, and a failed channel
+  // never completes
+  a_error_in_run: assert property (@(posedge clk) disable iff (!rst_n)
+    error_event |-> offset_run)
+    else $error("hl_cdt: CAL_ERROR outside an offset run");
+
+  a_failed_or_complete: assert property (@(posedge clk) disable iff (!rst_n)
+    (offset_complete & offset_failed) == '0)
+    else $error("hl_cdt: a channel both completed and failed");
+
+  a_no_load_after_failure: assert property (@(posedge clk) disable iff (!rst_n)
+    offset_load && (offset_failed != '0) |-> $past(command_load))
+    else $error("hl_cdt: proposals loaded automatically after a failed channel");
 
 endmodule

@@ -17,6 +17,8 @@
 `define HL_CDT_REG_DONE_MASK        8'h2C
 `define HL_CDT_REG_TIMEOUT_MASK     8'h30
 `define HL_CDT_REG_OFFSET_MASK      8'h34
+`define HL_CDT_REG_CLOSE_COUNT      8'h38
+`define HL_CDT_REG_CLOSE_MASK       8'h3C
 `define HL_CDT_REG_PROPOSED         8'h40
 `define HL_CDT_REG_PROPOSED_LAST    8'h7C
 
@@ -57,6 +59,8 @@
 `define HL_CDT_STATUS_OFFSET        2
 `define HL_CDT_STATUS_TIMEOUT       3
 `define HL_CDT_STATUS_CLEARING      4
+`define HL_CDT_STATUS_CLOSE         5
+`define HL_CDT_STATUS_STOPPED       6
 `define HL_CDT_STATUS_LINES_LSB     8
 `define HL_CDT_STATUS_CHANNEL_LSB   16
 
@@ -76,6 +80,11 @@
 `define HL_CDT_DIFF_WIDTH           12
 `define HL_CDT_SUM_WIDTH            32
 `define HL_CDT_PAIR_SPAN            2
+
+// Close tags: neighbours less than four periods apart, found within eight
+// capture cycles
+`define HL_CDT_CLOSE_DISTANCE       16'd16384
+`define HL_CDT_CLOSE_STAGES         8
 
 // Latencies from a sample to the unit's input registers
 `define HL_CDT_HIT_DELAY            8

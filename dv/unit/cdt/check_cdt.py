@@ -27,6 +27,9 @@ CAL_RUN_COUNT = 0x828
 CAL_DONE_MASK = 0x82C
 CAL_TIMEOUT_MASK = 0x830
 CAL_OFFSET_MASK = 0x834
+CAL_CLOSE_COUNT = 0x838
+CAL_CLOSE_MASK = 0x83C
+CLOSE_DISTANCE = 16384
 CAL_PROPOSED = 0x840
 
 MASKS = {CAL_CONFIG: 0x001F1F7F, CAL_SETTLE: 0xFFFF, CAL_TIME_LIMIT: 0xFFFFFFFF, CAL_OFFSET_CONFIG: 0x00011F0F}
@@ -106,6 +109,7 @@ class Log:
         self.host_swaps = []
         self.done = []
         self.timeouts = []
+        self.errors = []
         self.loads = []
         self.requests = []
         self.responses = []
@@ -155,6 +159,8 @@ class Log:
             self.done.append(int(rest[0]))
         elif kind == "TO":
             self.timeouts.append(int(rest[0]))
+        elif kind == "ERR":
+            self.errors.append(int(rest[0]))
         elif kind == "LOAD":
             self.loads.append([int(rest[0]), int(rest[1], 16), {}])
         elif kind == "LOADV":
@@ -390,7 +396,25 @@ def check_writes(runs, own, log, report):
     for run in finished:
         expected = run.writes
         got = own[position:position + len(expected)]
+
+        # A soft reset, or a table soft reset of the busy unit, cuts the write
+        # phase short: the writes up to the clock after it, and no swap
+        cut = next((value for value in log.soft if value > run.begin), None)
+        run.cut = False
+        if cut is not None and got and got[-1][0] > cut + 1:
+            got = [item for item in got if item[0] <= cut + 1]
+            run.cut = True
+        elif cut is not None and got and not any(got[-1][0] < cycle < cut and mask >> run.channel & 1
+                                                 for cycle, mask in log.swaps):
+            run.cut = True
+        elif cut is not None and not got:
+            following = min([other.begin for other in runs if other.begin > run.begin], default=1 << 62)
+            run.cut = cut < following
         position += len(got)
+        if run.cut:
+            report.note(f"run of channel {run.channel} from cycle {run.begin}: write phase cut by the soft reset at "
+                        f"cycle {cut} after {len(got)} of {len(expected)} writes")
+            expected = expected[:len(got)]
         if len(got) < len(expected):
             report.error("table", f"run of channel {run.channel} from cycle {run.begin}: {len(got)} of "
                          f"{len(expected)} writes seen")
@@ -422,7 +446,7 @@ def check_swaps(runs, log, report):
     cal_swaps = []
     host = [(cycle, channel) for cycle, mask in log.host_swaps for channel in range(log.channels) if mask >> channel & 1]
     seen = [(cycle, channel) for cycle, mask in log.swaps for channel in range(log.channels) if mask >> channel & 1]
-    finished = [run for run in runs if run.outcome == "finished"]
+    finished = [run for run in runs if run.outcome == "finished" and not run.cut]
     for run in finished:
         after = [cycle for cycle, channel in seen if channel == run.channel and run.last_write is not None
                  and cycle > run.last_write]
@@ -498,11 +522,100 @@ def check_events(runs, offsets, log, report):
                 timeouts.remove(found[0])
     for cycle in done:
         report.error("event", f"CAL_DONE at cycle {cycle} belongs to no run")
+
+    # One CAL_ERROR per capture cycle in which channels fail, before the run's CAL_DONE
+    errors = list(log.errors)
+    for run in offsets:
+        cycles = sorted(set(run.failed.values()))
+        for cycle in cycles:
+            found = [value for value in errors if cycle + log.tag_latency <= value <= cycle + log.tag_latency + 64]
+            if not found:
+                report.error("event", f"offset run from cycle {run.begin}: no CAL_ERROR for the failure at capture "
+                             f"cycle {cycle}")
+                continue
+            errors.remove(found[0])
+            done_event = getattr(run, "done_event", None)
+            if done_event is not None and found[0] > done_event:
+                report.error("event", f"offset run from cycle {run.begin}: CAL_ERROR at {found[0]} after CAL_DONE")
+    for cycle in errors:
+        report.error("event", f"CAL_ERROR at cycle {cycle} belongs to no failure")
     for cycle in timeouts:
         report.error("event", f"CAL_TIMEOUT at cycle {cycle} belongs to no run")
 
 
 # Offset runs
+
+def close_tags(tags, config, begin):
+    """Tags of the calibrated polarity from capture cycle begin on that lie less than four periods from
+    the previous or next such tag of their channel, by (channel, cycle)."""
+    close = set()
+    by_channel = defaultdict(list)
+    for tag in tags:
+        if tag.falling == config.falling and tag.cycle >= begin:
+            by_channel[tag.channel].append(tag)
+    for items in by_channel.values():
+        items.sort(key=lambda item: item.cycle)
+        for first, second in zip(items, items[1:]):
+            if abs(calibration.signed_time(second.time - first.time)) < CLOSE_DISTANCE:
+                close.add((first.channel, first.cycle))
+                close.add((second.channel, second.cycle))
+    return close
+
+
+def offset_run(config, begin, participants, tags, offsets, stop=None):
+    """Pairs, sums and proposals of an offset run, leaving out pairs with a close tag."""
+    needed = 1 << config.m
+    mask = (1 << 58) - 1
+    close = close_tags(tags, config, begin)
+
+    def usable(tag):
+        if tag.falling != config.falling or tag.cycle < begin + config.settle:
+            return False
+        if config.limit and tag.cycle >= begin + config.limit:
+            return False
+        return stop is None or tag.cycle < stop
+
+    reference = sorted([tag for tag in tags if tag.channel == config.reference and usable(tag)],
+                       key=lambda tag: tag.cycle)
+    reference_cycles = [tag.cycle for tag in reference]
+    sums = {number: 0 for number in participants}
+    pairs = {number: 0 for number in participants}
+    left = {number: 0 for number in participants}
+    completed = {}
+    failed = {}
+    for tag in sorted(tags, key=lambda item: item.cycle):
+        number = tag.channel
+        if number not in participants or number in completed or number in failed or not usable(tag):
+            continue
+        raw = (tag.time - offsets[number]) & mask
+        low = bisect.bisect_left(reference_cycles, tag.cycle - calibration.PAIR_CYCLES)
+        high = bisect.bisect_right(reference_cycles, tag.cycle + calibration.PAIR_CYCLES)
+        for candidate in reference[low:high]:
+            raw_reference = (candidate.time - offsets[config.reference]) & mask
+            if abs(calibration.signed_time(raw - raw_reference)) <= calibration.PAIR_DISTANCE:
+                if (number, tag.cycle) in close or (candidate.channel, candidate.cycle) in close:
+                    left[number] += 1
+                    if left[number] == needed:
+                        failed[number] = tag.cycle
+                else:
+                    sums[number] += calibration.signed_time(tag.time - candidate.time)
+                    pairs[number] += 1
+                    if pairs[number] == needed:
+                        completed[number] = tag.cycle
+                break
+
+    proposals = {}
+    for number in completed:
+        total = sums[number]
+        mean = total if config.m == 0 else (total + (1 << (config.m - 1))) >> config.m
+        proposals[number] = min(max(offsets[number] - mean, calibration.OFFSET_MIN), calibration.OFFSET_MAX)
+    ended = {**completed, **failed}
+    end = max(ended.values()) if len(ended) == len(participants) and ended else None
+    if not participants:
+        end = begin
+    timed_out = end is None and bool(config.limit) and (stop is None or stop >= begin + config.limit)
+    return proposals, completed, failed, timed_out, end, pairs, sum(left.values())
+
 
 def offset_runs(log, registers, report):
     runs = []
@@ -522,20 +635,22 @@ def offset_runs(log, registers, report):
         offsets = {number: log.offsets[number].at(begin) if number in log.offsets else 0 for number in range(log.channels)}
         stops = [cycle for cycle, command_value in registers.commands if command_value & ABORT and cycle > begin]
         stop = stops[0] - log.tag_latency if stops else None
-        proposals, completed, timed_out, end, pairs = calibration.offset_run(config, begin, participants, log.tags,
-                                                                            offsets, stop)
+        proposals, completed, failed, timed_out, end, pairs, left = offset_run(config, begin, participants, log.tags,
+                                                                              offsets, stop)
         run = Run("offset", None, begin, config)
         run.participants = participants
         run.proposals = proposals
         run.completed = completed
+        run.failed = failed
+        run.left = left
         run.offsets = offsets
         run.end = end
         run.outcome = "finished" if end is not None else "timeout" if timed_out else "stopped"
         run.command = command_cycle
         runs.append(run)
         report.note(f"offset run from cycle {begin} (reference {config.reference}, M {config.m}, settle {config.settle}, "
-                    f"limit {config.limit}): {len(participants)} channels, {len(completed)} completed, {run.outcome}, "
-                    f"pairs {dict(pairs)}")
+                    f"limit {config.limit}): {len(participants)} channels, {len(completed)} completed, "
+                    f"{len(failed)} failed, {left} pairs left out, {run.outcome}, pairs {dict(pairs)}")
     return runs
 
 
@@ -549,7 +664,7 @@ def check_loads(offsets, log, registers, report):
         if kind == "run":
             proposals = dict(run.proposals)
             mask = sum(1 << number for number in run.completed)
-            if run.outcome == "finished" and run.config.auto_load:
+            if run.outcome == "finished" and run.config.auto_load and not run.failed:
                 expect_load(loads, run.end + log.tag_latency, mask, proposals, report, f"automatic load of the run "
                             f"from cycle {run.begin}")
         else:
@@ -612,7 +727,8 @@ def check_reads(runs, offsets, log, registers, report):
                 report.error("read", f"CAL_RUN_COUNT read {data} at cycle {request}, model {low} to {high}")
         elif address == CAL_STATUS:
             compared += check_status(data, request, last, density, offsets, cleared, log, report)
-        elif address in (CAL_DONE_MASK, CAL_TIMEOUT_MASK, CAL_OFFSET_MASK) or address >= CAL_PROPOSED:
+        elif address in (CAL_DONE_MASK, CAL_TIMEOUT_MASK, CAL_OFFSET_MASK, CAL_CLOSE_COUNT, CAL_CLOSE_MASK) \
+                or address >= CAL_PROPOSED:
             compared += check_mask_read(address, data, request, density, offsets, log, registers, report)
     report.note(f"{compared} register reads compared")
 
@@ -675,7 +791,12 @@ def check_status(data, request, last, density, offsets, cleared, log, report):
                     report.error("status", f"CAL_STATUS 0x{data:08x} at cycle {request}: in the run of channel "
                                  f"{last.channel}")
     elif cleared and not active_offsets:
-        if data & 0xF0F != 0 and (last is None or not last.config.background or last.begin < max(log.soft)):
+        last_soft = max(value for value in log.soft if value <= request)
+        restarted = any(last_soft < cycle <= request for cycle, write, address, value, strobe in log.requests
+                        if write and address == CAL_CTRL and value & (START | OFFSET_START))
+        if restarted:
+            pass
+        elif data & 0xF0F != 0 and (last is None or not last.config.background or last.begin < max(log.soft)):
             report.error("status", f"CAL_STATUS 0x{data:08x} at cycle {request}: after a soft reset")
         checked = 1
     return checked
@@ -724,7 +845,7 @@ def check_mask_read(address, data, request, density, offsets, log, registers, re
             if run.outcome == "timeout":
                 cycle = run.begin + run.config.limit - 1 + log.tag_latency
                 for number in run.participants:
-                    if number in run.completed:
+                    if number in run.completed or number in run.failed:
                         continue
                     if since[number] < cycle and cycle + 64 < request:
                         expected |= 1 << number
@@ -735,13 +856,23 @@ def check_mask_read(address, data, request, density, offsets, log, registers, re
         return 1
     previous = [run for run in offsets if run.begin < request]
     if not previous:
-        expected_mask, proposals = 0, {}
+        expected_mask, proposals, failed_mask, left = 0, {}, 0, 0
     else:
         run = previous[-1]
         if request < (run.end if run.end is not None else run.begin + (run.config.limit or 1 << 40)) + log.tag_latency + 64:
             return 0
         expected_mask = sum(1 << number for number in run.completed)
         proposals = run.proposals
+        failed_mask = sum(1 << number for number in run.failed)
+        left = run.left
+    if address == CAL_CLOSE_MASK:
+        if data != failed_mask:
+            report.error("read", f"CAL_CLOSE_MASK 0x{data:04x} at cycle {request}, model 0x{failed_mask:04x}")
+        return 1
+    if address == CAL_CLOSE_COUNT:
+        if data != left:
+            report.error("read", f"CAL_CLOSE_COUNT {data} at cycle {request}, model {left}")
+        return 1
     if address == CAL_OFFSET_MASK:
         if data != expected_mask:
             report.error("read", f"CAL_OFFSET_MASK 0x{data:04x} at cycle {request}, model 0x{expected_mask:04x}")

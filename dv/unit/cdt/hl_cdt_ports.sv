@@ -18,9 +18,11 @@ interface hl_cdt_ports #(
   logic [`HL_AXIL_DATA_WIDTH-1:0]             unit_read_data;
   logic                                       unit_error;
   logic                                       soft_reset;
+  logic                                       table_reset;
   logic                                       reset_busy;
   logic                                       done_event;
   logic                                       timeout_event;
+  logic                                       error_event;
 
   // Channel state
   logic [CHANNELS-1:0]                        channel_enabled;
@@ -75,6 +77,7 @@ interface hl_cdt_ports #(
     unit_write_data = '0;
     unit_write_strobe = '0;
     soft_reset = 1'b0;
+    table_reset = 1'b0;
     host_cal_select = '0;
     host_table_write_valid = '0;
     host_window_write_valid = '0;

@@ -25,6 +25,8 @@ module tb_hl_cdt;
   localparam logic [19:0] CAL_DONE_MASK = 20'h0082C;
   localparam logic [19:0] CAL_TIMEOUT_MASK = 20'h00830;
   localparam logic [19:0] CAL_OFFSET_MASK = 20'h00834;
+  localparam logic [19:0] CAL_CLOSE_COUNT = 20'h00838;
+  localparam logic [19:0] CAL_CLOSE_MASK = 20'h0083C;
   localparam logic [19:0] CAL_PROPOSED = 20'h00840;
 
   localparam logic [31:0] CMD_START = 32'h1;
@@ -216,6 +218,8 @@ module tb_hl_cdt;
   longint              swaps_seen = 0;
   longint              done_events = 0;
   longint              timeout_events = 0;
+  longint              error_events = 0;
+  longint              port_writes = 0;
 
   always @(negedge clk) begin
     #0.2;
@@ -253,12 +257,16 @@ module tb_hl_cdt;
       if ((cdt.table_write_valid & cdt.window_write_valid) != '0) fail("table and window write in one clock");
       if ($countones(cdt.table_write_valid | cdt.window_write_valid) > 1) fail("table port write to two channels");
       for (int channel = 0; channel < CHANNELS; channel++) begin
-        if (cdt.table_write_valid[channel] && cdt.table_write_ready[channel])
+        if (cdt.table_write_valid[channel] && cdt.table_write_ready[channel]) begin
           log_line($sformatf("TW %0d %0d %0d %0d %0d", cycle, channel, cdt.table_write_line, cdt.table_write_code,
                              cdt.table_write_value));
-        if (cdt.window_write_valid[channel] && cdt.table_write_ready[channel])
+          port_writes++;
+        end
+        if (cdt.window_write_valid[channel] && cdt.table_write_ready[channel]) begin
           log_line($sformatf("WW %0d %0d %0d %0d %0d", cycle, channel, cdt.table_write_line, cdt.window_write_window,
                              cdt.window_write_guard));
+          port_writes++;
+        end
         if ((cdt.table_write_valid[channel] || cdt.window_write_valid[channel]) && cdt.table_busy[channel] &&
             cdt.table_write_ready[channel])
           fail($sformatf("channel %0d written while its freed version is in use", channel));
@@ -298,6 +306,10 @@ module tb_hl_cdt;
       if (cdt.timeout_event) begin
         log_line($sformatf("TO %0d", cycle));
         timeout_events++;
+      end
+      if (cdt.error_event) begin
+        log_line($sformatf("ERR %0d", cycle));
+        error_events++;
       end
       if (cdt.offset_load) begin
         log_line($sformatf("LOAD %0d %h", cycle, cdt.offset_load_mask));
@@ -465,8 +477,8 @@ module tb_hl_cdt;
     read_register(CAL_TIMEOUT_MASK, data);
     read_register(CAL_OFFSET_MASK, data);
     for (int channel = 0; channel < CHANNELS; channel++) read_register(CAL_PROPOSED + 20'(4 * channel), data);
-    read_register(20'h00838, data, 1);
-    read_register(20'h0083C, data, 1);
+    read_register(CAL_CLOSE_COUNT, data);
+    read_register(CAL_CLOSE_MASK, data);
     read_register(CAL_PROPOSED + 20'(4 * CHANNELS), data, CHANNELS < 48);
     read_register(20'h008FC, data, 1);
     write_register(20'h008F0, 32'hFFFF_FFFF, 1);
@@ -635,6 +647,7 @@ module tb_hl_cdt;
     end
     access(0, CAL_LINE_COUNT0, '0, data, error);
     access(0, CAL_STATUS, '0, data, error);
+    if (!data[6]) fail("CAL_STATUS.STOPPED clear after a soft reset in mid-run");
     access(0, CAL_CONFIG, '0, data, error);
     access(0, CAL_RUN_COUNT, '0, data, error);
 
@@ -645,7 +658,62 @@ module tb_hl_cdt;
     @(negedge clk);
     cdt.soft_reset = 1'b0;
     access(0, CAL_STATUS, '0, data, error, 4'hF, 0);
+    if (data[6]) fail("CAL_STATUS.STOPPED set after a soft reset of an idle unit");
     wait_clocks(200);
+    read_results();
+  endtask
+
+  // Table soft reset at the first, a middle and the last write of a write
+  // phase: the unit stops as on its own soft reset, with STOPPED set
+  task automatic test_table_reset();
+    int positions [3] = '{1, 386, 772};
+    logic [31:0] status;
+    logic [31:0] after;
+    foreach (positions[index]) begin
+      automatic longint writes_before;
+      automatic longint swaps_before;
+      note($sformatf("run: channel 6, table soft reset at write %0d of the write phase", positions[index]));
+      random_patterns(6, 256);
+      start_run(6, 0, 0, 0, 14, 8, 16, 0);
+      do begin
+        read_register(CAL_STATUS, status);
+      end while (!status[1]);
+      writes_before = port_writes;
+      wait (port_writes >= writes_before + positions[index] - 1);
+      @(negedge clk);
+      swaps_before = swaps_seen;
+      cdt.table_reset = 1'b1;
+      log_line($sformatf("SOFT %0d", cycle));
+      @(negedge clk);
+      cdt.table_reset = 1'b0;
+      #0.5;
+      if (!cdt.reset_busy) fail("reset_busy low after a table soft reset of a busy unit");
+      while (cdt.reset_busy) begin
+        @(negedge clk);
+        #0.5;
+      end
+      read_register(CAL_STATUS, status);
+      if (status[1:0] != 2'b00 || !status[6])
+        fail($sformatf("CAL_STATUS 0x%08h after a table soft reset in the write phase", status));
+      wait_clocks(300);
+      if (swaps_seen != swaps_before) fail("calibration swap after a table soft reset");
+      $display("tb_hl_cdt: table soft reset at write %0d, %0d writes taken in all", positions[index],
+               port_writes - writes_before);
+      if (port_writes - writes_before > positions[index] + 1 || port_writes - writes_before < positions[index] - 1)
+        fail("the table soft reset did not stop the write phase where it came");
+    end
+
+    note("idle: table soft reset leaves the unit alone");
+    read_register(CAL_STATUS, status);
+    @(negedge clk);
+    cdt.table_reset = 1'b1;
+    @(negedge clk);
+    cdt.table_reset = 1'b0;
+    #0.5;
+    if (cdt.reset_busy) fail("reset_busy high after a table soft reset of an idle unit");
+    read_register(CAL_STATUS, after);
+    if (after != status) fail($sformatf("CAL_STATUS 0x%08h after a table soft reset of the idle unit, was 0x%08h",
+                                        after, status));
     read_results();
   endtask
 
@@ -706,6 +774,102 @@ module tb_hl_cdt;
     while (position > 0 && tag_queue[position - 1].capture > item.capture) position--;
     tag_queue.insert(position, item);
   endfunction
+
+  // Source events every spacing_min to spacing_max clocks, with a second tag
+  // of the same polarity one to three periods after the first on a share of
+  // the channels' events, which the source rule forbids
+  task automatic offset_traffic_close(longint clocks, int skews [CHANNELS], int double_percent [CHANNELS],
+                                      int spacing_min, int spacing_max);
+    longint stop = cycle + clocks;
+    while (cycle < stop) begin
+      automatic longint base = (cycle + 40) * 4096 + longint'($urandom % 4096);
+      automatic bit falling = ($urandom % 5) != 0;
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        tag_t item;
+        longint raw;
+        raw = base + skews[channel] + int'($urandom % 65) - 32;
+        item.channel = channel;
+        item.capture = raw / 4096 + 1 + ($urandom % 2);
+        item.falling = falling;
+        item.time_value = 58'(raw + longint'(offset_of(cdt.active_offset, channel)));
+        insert_tag(item);
+        if (int'($urandom % 100) < double_percent[channel]) begin
+          raw += 4096 + longint'($urandom % 8192);
+          item.capture = raw / 4096 + 1 + ($urandom % 2);
+          item.time_value = 58'(raw + longint'(offset_of(cdt.active_offset, channel)));
+          insert_tag(item);
+        end
+      end
+      wait_clocks(spacing_min + $urandom % (spacing_max - spacing_min + 1));
+    end
+  endtask
+
+  task automatic test_close_tags();
+    int skews [CHANNELS];
+    int doubles [CHANNELS];
+    logic [31:0] data;
+    note("offsets: second tags within four periods on channels 0 and 5, M 4");
+    cdt.channel_enabled = '1;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      skews[channel] = int'($urandom % 1201) - 600;
+      doubles[channel] = 0;
+      cdt.active_offset[channel * 16 +: 16] = 16'(int'($urandom % 2001) - 1000);
+    end
+    doubles[0] = 10;
+    doubles[5] = 30;
+    write_register(CAL_CONFIG, config_word(0, 1, 0, 0, 14, 8));
+    write_register(CAL_SETTLE, 32'd24);
+    write_register(CAL_TIME_LIMIT, 32'd0);
+    write_register(CAL_OFFSET_CONFIG, 32'h0001_0400);
+    write_register(CAL_CTRL, CMD_OFFSET_START);
+    offset_traffic_close(1500, skews, doubles, 10, 14);
+    wait_idle();
+    read_register(CAL_STATUS, data);
+    if (data[5]) fail("CAL_STATUS.CLOSE set after a run in which every channel completed");
+    read_register(CAL_CLOSE_COUNT, data);
+    if (data == 0) fail("no pair left out with second tags on channels 0 and 5");
+    read_register(CAL_CLOSE_MASK, data);
+    read_register(CAL_OFFSET_MASK, data);
+    for (int channel = 0; channel < CHANNELS; channel++) read_register(CAL_PROPOSED + 20'(4 * channel), data);
+
+    note("offsets: a source every one to three clocks, every channel fails, M 3, automatic load");
+    begin
+      automatic longint errors_before = error_events;
+      automatic longint done_before_run = done_events;
+      for (int channel = 0; channel < CHANNELS; channel++) doubles[channel] = 0;
+      write_register(CAL_OFFSET_CONFIG, 32'h0001_0302);
+      write_register(CAL_CTRL, CMD_OFFSET_START);
+      offset_traffic_close(600, skews, doubles, 1, 3);
+      wait_idle();
+      if (error_events == errors_before) fail("no CAL_ERROR with a source faster than the rule");
+      if (done_events != done_before_run + 1) fail("no CAL_DONE at the end of the failed run");
+      read_register(CAL_STATUS, data);
+      if (!data[5]) fail("CAL_STATUS.CLOSE clear after a run with failed channels");
+      read_register(CAL_CLOSE_MASK, data);
+      if (data[15:0] != 16'hFFFB) fail($sformatf("CAL_CLOSE_MASK 0x%04h, every participant expected", data[15:0]));
+      read_register(CAL_CLOSE_COUNT, data);
+      read_register(CAL_OFFSET_MASK, data);
+      if (data[15:0] != 16'h0) fail("a proposal from a source faster than the rule");
+    end
+
+    note("offsets: one fast channel fails, the others complete, no automatic load");
+    for (int channel = 0; channel < CHANNELS; channel++) doubles[channel] = 0;
+    doubles[9] = 100;
+    write_register(CAL_OFFSET_CONFIG, 32'h0001_0301);
+    write_register(CAL_CTRL, CMD_OFFSET_START);
+    offset_traffic_close(1200, skews, doubles, 8, 12);
+    wait_idle();
+    read_register(CAL_CLOSE_MASK, data);
+    if (data[15:0] != 16'h0200) fail($sformatf("CAL_CLOSE_MASK 0x%04h, channel 9 alone expected", data[15:0]));
+    read_register(CAL_CLOSE_COUNT, data);
+    read_register(CAL_OFFSET_MASK, data);
+    read_register(CAL_STATUS, data);
+    write_register(CAL_CTRL, CMD_LOAD_OFFSETS);
+    wait_clocks(20);
+    write_register(CAL_CONFIG, config_word(0, 0, 0, 0, 14, 8));
+    write_register(CAL_SETTLE, 32'd16);
+    write_register(CAL_OFFSET_CONFIG, 32'h0000_0A00);
+  endtask
 
   task automatic test_offsets();
     int skews [CHANNELS];
@@ -807,8 +971,10 @@ module tb_hl_cdt;
     done_before = done_events;
     test_host_meets_calibration();
     test_soft_reset();
+    test_table_reset();
     test_background();
     test_offsets();
+    test_close_tags();
     if (long_run) test_long_run();
 
     wait_clocks(50);
