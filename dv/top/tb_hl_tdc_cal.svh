@@ -372,7 +372,9 @@
     traffic_all(TRAFFIC_OFF);
     wait_clocks(100);
 
+    // The offset run needs source edges of one polarity at least four periods apart
     $display("cal_source: offset run, reference 0, M 8, automatic load");
+    u_line.set_cal_rate(3.0, 6.0);
     cal_configure(0, 1, 0, 0, 14, 8, 24, 0);
     write_register(CAL_OFFSET_CONFIG, 32'h0001_0800);
     write_register(CAL_CTRL, 32'h4);
