@@ -157,7 +157,7 @@ hl_fin
 Port                    Dir  Width     Meaning
 ======================  ===  ========  ==========================================================
 ``flush``               in   1         Channel soft reset
-``table_reset``         in   1         Pulse: rewrite both versions with the linear table
+``table_reset``         in   1         Pulse: rewrite both versions once the pipeline drains
 ``edge_*``, ``token_in``  in  \-       From ``hl_cap``
 ``choice_count``        in   184       From ``hl_crs``
 ``pending_offset``      in   16        ``CH_OFFSET`` of the pending set
@@ -181,8 +181,8 @@ Port                    Dir  Width     Meaning
 ``active_version``      out  1
 ``active_window``       out  32
 ``active_guard``        out  20
-``table_ready``         out  1         Reset sequence finished
-``table_busy``          out  1         Freed version still in use, or sequence running
+``table_ready``         out  1         No table reset waiting or running
+``table_busy``          out  1         Freed version still in use, or a table reset not done
 ``busy``                out  1         An edge or a token is inside ``hl_fin``
 ======================  ===  ========  ==========================================================
 
@@ -193,6 +193,19 @@ swap in the same clock does not redirect the write. No edge looks up the written
 version in clock ``t + 1``, because an edge of a newly active version, or the
 first edge after the reset sequence, reaches ``hl_fin`` at least
 ``HL_CAP_LATENCY`` clocks later. If you drive ``hl_fin`` directly, keep that gap.
+
+A ``table_reset`` pulse in clock ``t`` lowers ``table_ready`` from ``t + 1``, so
+capture accepts no edge from the sample it takes then. The last edge of an
+earlier sample reaches ``hl_fin`` by ``t + HL_CAP_LATENCY + 1`` and leaves the time
+computation ``HL_FIN_LATENCY`` clocks later. The reset therefore waits on the
+drain counter, loaded with ``HL_CAP_LATENCY + HL_FIN_LATENCY + 1``, with the
+version, the windows and both tables unchanged, and ``hl_fin_linear`` starts in
+clock ``t + 17``, when the version and windows return to their reset values. The
+wait is fixed rather than taken from the busy flags, so every channel is ready
+again in the same clock. Every edge accepted before the pulse reads the old
+tables, and the sequence writes land while no edge is in flight, so the swap
+checker and the swap proof count them like any other write. A swap or table
+write during the wait or the sequence is not taken.
 
 hl_chq
 ~~~~~~
@@ -489,9 +502,11 @@ selection.
 =========================  ===  ==============  ==========================================
 ``unit_*``                 \-   \-              Unit register port, own slice
 ``soft_reset``             in   1               Calibration soft reset
+``table_reset``            in   1               Table soft reset, stops a busy unit
 ``reset_busy``             out  1
 ``done_event``             out  1               ``CAL_DONE`` cause
 ``timeout_event``          out  1               ``CAL_TIMEOUT`` cause
+``error_event``            out  1               ``CAL_ERROR`` cause, a channel failed on close tags
 ``channel_enabled``        in   CHANNELS        Enable in force per channel
 ``active_offset``          in   CHANNELS x 16   Offset in force per channel, for raw times
 ``cal_enable``             out  CHANNELS        Search calibration hits (one-hot or 0)
@@ -537,3 +552,23 @@ on ``cal_tag_*`` in cycle ``j + 17``.
 ``cal_tag_time``, ``active_offset`` and ``channel_enabled`` (out). A tag of a
 channel with ``cal_source`` set leaves ``hl_chq`` on ``cal_tag_*`` after the order
 clamp and never reaches the filters, the lane or the queue.
+
+``hl_cdt`` takes ``table_reset`` as its own soft reset while it is busy, in the
+clock the channels see it, and ``hl_reg`` answers a table soft reset once the
+tables are ready and no unit reset is busy. The calibration unit drops its write
+phase at once, and a write it issued in that clock lands in the inactive version
+before the table reset sequence begins, so the sequence overwrites it.
+
+``hl_cdt_offset`` judges close tags before pairing. Each channel's tags of the
+calibrated polarity from the first capture cycle of the run pass an eight-stage
+delay with a close bit per stage, and a one-hot register marks the stage of the
+channel's previous tag. A new tag compares its 16-bit raw time with that tag's,
+sets its own close bit when they lie less than 16,384 LSB apart, and sets the
+previous tag's bit in place. Tags reach the delay in time order, and a tag eight
+or more capture cycles after another lies at least 17,409 LSB later, so the
+comparison is exact. The pairing stages then carry the close bit of the channel
+tag and of each reference slot. A pair with either bit set goes to a per-channel
+left-out counter instead of the sum, the channel fails at its ``2^M``-th left-out
+pair, and a 32-bit counter adds the left-out pairs of every channel, saturating.
+The delay adds eight clocks to the pairing, and the time-out margin grows from
+56 to 64 clocks.
