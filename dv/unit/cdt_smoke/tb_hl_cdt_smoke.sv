@@ -567,7 +567,7 @@ module tb_hl_cdt_smoke;
     if (value != `HL_CDT_CONFIG_RESET) fail($sformatf("CAL_CONFIG 0x%08x after reset", value));
     read_register(`HL_CDT_REG_OFFSET_CONFIG, value);
     if (value != `HL_CDT_OFFSET_CONFIG_RESET) fail($sformatf("CAL_OFFSET_CONFIG 0x%08x after reset", value));
-    register_access(1'b0, 8'h38, 32'h0, value, error);
+    register_access(1'b0, 8'hF0, 32'h0, value, error);
     if (!error) fail("read of an unmapped offset answered OKAY");
 
     $display("tb_hl_cdt_smoke: code density on live data, channel 0");
@@ -636,13 +636,48 @@ module tb_hl_cdt_smoke;
     $display("tb_hl_cdt_smoke: calibration source with a settle time, channel 0");
     code_density(0, 14, 40, 1'b1, 8);
 
+    // The offset run needs source edges of one polarity four periods apart or more
     $display("tb_hl_cdt_smoke: offset run, channel 1 offset 300");
     apply(16'h000C, 16'h000C, 0);
     wait_cycles(100);
     apply(16'h000D, 16'h000D, 300);
-    offset_run(6, 20, 300);
-    write_register(`HL_CDT_REG_CTRL, 32'h8);
-    wait_cycles(3);
+    begin
+      automatic int fast_period = source_period;
+      source_period = 4 * PERIOD_TAPS + 60 + $urandom_range(0, 100);
+      $display("tb_hl_cdt_smoke: source period %0d taps for the offset run", source_period);
+      offset_run(6, 20, 300);
+      write_register(`HL_CDT_REG_CTRL, 32'h8);
+      wait_cycles(3);
+
+      // The fast source again: every tag is close, so channel 1 fails
+      $display("tb_hl_cdt_smoke: offset run on the fast source, %0d taps", fast_period);
+      source_period = fast_period;
+      begin
+        automatic int deadline;
+        automatic bit error_seen = 1'b0;
+        write_register(`HL_CDT_REG_OFFSET_CONFIG, 32'h0001_0300);
+        write_register(`HL_CDT_REG_CTRL, 32'h4);
+        deadline = cycle + 4000;
+        while (!cdt.done_event && cycle < deadline) begin
+          if (cdt.error_event) error_seen = 1'b1;
+          @(posedge clk);
+        end
+        if (!cdt.done_event) fail("offset run on the fast source did not end");
+        if (!error_seen) fail("no CAL_ERROR on the fast source");
+        if (cdt.offset_load) fail("proposals loaded after a failed channel");
+        wait_cycles(2);
+        if (cdt.offset_load) fail("proposals loaded after a failed channel");
+        read_register(`HL_CDT_REG_CLOSE_MASK, value);
+        if (value != 32'h2) fail($sformatf("CAL_CLOSE_MASK 0x%08x on the fast source", value));
+        read_register(`HL_CDT_REG_CLOSE_COUNT, value);
+        if (value != 32'd8) fail($sformatf("CAL_CLOSE_COUNT %0d on the fast source, expected 8", value));
+        read_register(`HL_CDT_REG_OFFSET_MASK, value);
+        if (value != 32'h0) fail($sformatf("CAL_OFFSET_MASK 0x%08x on the fast source", value));
+        read_register(`HL_CDT_REG_STATUS, value);
+        if (!value[`HL_CDT_STATUS_CLOSE]) fail("CAL_STATUS.CLOSE clear after the fast source");
+        write_register(`HL_CDT_REG_OFFSET_CONFIG, 32'h0000_0A00);
+      end
+    end
 
     $display("tb_hl_cdt_smoke: background mode with an idle channel 1");
     live_still[1] = 1'b1;
