@@ -442,6 +442,72 @@ def test_queue_count_fifo_full():
     assert queue.lost == 5
 
 
+def test_queue_loss_counts_saturate():
+    top = records.LOSS_COUNT_MAX
+
+    # A run that has already dropped 2^48 - 3 tags stops counting at 2^48 - 1
+    queue = channel.ChannelQueue(depth=4)
+    for cycle in range(4):
+        queue.push(tag(cycle))
+    queue.run_count = top - 2
+    for cycle in range(4, 9):
+        assert not queue.push(tag(cycle))
+    assert queue.run_count == top
+    queue.pop()
+    queue.settle()
+    assert queue.push(tag(9))
+    entries = [queue.pop() for _ in range(4)]
+    assert (entries[-1].tag.cycle, entries[-1].loss, entries[-1].count) == (9, 1, top)
+    assert records.decode(records.overflow(5, top + 5)) == {"type": "overflow", "channel": 5, "count": top}
+
+    # A run added to the newest entry of a full count FIFO saturates as well
+    queue = channel.ChannelQueue(depth=8)
+    for cycle in range(8):
+        queue.push(tag(cycle))
+    for run in range(5):
+        if run == 4:
+            queue.counts[-1] = top - 1
+        for drop in range(3):
+            assert not queue.push(tag(10 * run + 10 + drop))
+        queue.pop()
+        assert queue.push(tag(10 * run + 19))
+    assert list(queue.counts) == [3, 3, 3, top]
+
+    # The LOST counter wraps at 2^48 while the reported count saturates
+    queue = channel.ChannelQueue(depth=1)
+    queue.push(tag(0))
+    queue.lost = top
+    assert not queue.push(tag(1)) and queue.lost == 0 and queue.run_count == 1
+
+
+def test_loss_accounting_of_saturated_counts():
+    top = records.LOSS_COUNT_MAX
+
+    # 2^48 + 4 tags lost between two tags and reported as 2^48 - 1
+    lost = range(1, top + 6)
+    written = [("tag", 0), ("overflow", top), ("tag", top + 6)]
+    account = stream.account_loss(written, lost, top + 6)
+    assert account.late == [] and account.saturated == 1 and account.reported == top + 5
+    assert not account.early and not account.tail_lost
+
+    # One short of saturation the same report is late
+    account = stream.account_loss([("tag", 0), ("overflow", top - 1), ("tag", top + 6)], lost, top + 6)
+    assert account.late == [(top + 6, top + 5, top - 1)] and account.saturated == 0
+
+    # A saturated tagless entry covers every drop at the end of the stream
+    account = stream.account_loss([("tag", 0), ("overflow", top)], lost, top + 5)
+    assert account.late == [] and account.reported == top + 5 and account.tail_lost and account.tail_reported
+
+    # A report before the saturated one is still owed in full
+    lost = range(1, top + 4)
+    written = [("tag", 0), ("overflow", 3), ("tag", 4), ("overflow", top), ("tag", top + 9)]
+    account = stream.account_loss(written, lost, top + 9)
+    assert account.late == [] and account.reported == top + 3 and not account.early
+    written[1] = ("overflow", 2)
+    account = stream.account_loss(written, lost, top + 9)
+    assert account.late == [(4, 3, 2)] and account.reported == top + 3
+
+
 # Stream
 
 def test_merge_order():

@@ -20,6 +20,7 @@ TAPS = capture.TAPS
 PERIOD_LSB = timing.PERIOD
 COARSE_TOP = 1 << 46
 TIME_MASK = records.TIME_MASK
+COUNTER_MASK = (1 << 48) - 1
 
 REG_APPLY = 0x00008
 REG_SOFT_RESET = 0x0000C
@@ -739,7 +740,7 @@ def compare_counters(events, settings, expected, accepted, window_misses, summar
                            if segment["last"] > start and segment["first"] < edge]
             if any(summary[index]["mode"] != "exact" for index in overlapping):
                 continue
-            predicted = sum(summary[index]["reported"].get(channel, 0) for index in overlapping)
+            predicted = sum(summary[index]["reported"].get(channel, 0) for index in overlapping) & COUNTER_MASK
         else:
             continue
         compared += 1

@@ -187,7 +187,7 @@ class ChannelQueue:
         if len(self.entries) >= self.depth:
             self.run_count = min(self.run_count + 1, LOSS_COUNT_MAX)
             self.run_last = tag
-            self.lost += 1
+            self.lost = (self.lost + 1) & COUNTER_MASK
             return False
         if self.run_count:
             self._report(tag, tagless=False)

@@ -4,7 +4,7 @@ from bisect import bisect_left
 from dataclasses import dataclass, field
 
 from . import records
-from .records import TIME_MASK
+from .records import LOSS_COUNT_MAX, TIME_MASK
 
 BEAT_BYTES = 16
 RECORD_BYTES = 8
@@ -96,6 +96,7 @@ class LossAccount:
     early: bool = False
     tail_lost: bool = False
     tail_reported: bool = False
+    saturated: int = 0
 
 
 def account_loss(written, lost, last=None):
@@ -107,19 +108,32 @@ def account_loss(written, lost, last=None):
     is taken as caught up from there. More than the loss so far is allowed, because a full count
     FIFO adds a run to a report already queued. When the tag at position last was lost, only a
     tagless entry can report it, so the channel's last record must be an overflow record.
+
+    A count of 2^48 - 1 is saturated and stands for that many losses or more, so it covers every
+    loss up to the channel's next tag, or up to the end when no tag follows it. lost may be a range,
+    which stands for more losses than a list can hold.
     """
     account = LossAccount()
-    lost = sorted(lost)
+    lost = lost if isinstance(lost, range) else sorted(lost)
+    covering = False
     for kind, value in written:
         if kind == "overflow":
             account.reported += value
+            if value >= LOSS_COUNT_MAX:
+                account.saturated += 1
+                covering = True
             continue
         before = bisect_left(lost, value)
-        if account.reported < before:
+        if account.reported < before and covering:
+            account.reported = before
+        elif account.reported < before:
             account.late.append((value, before, account.reported))
             account.reported = before
         elif account.reported > before:
             account.early = True
+        covering = False
+    if covering:
+        account.reported = max(account.reported, len(lost))
     account.tail_lost = last is not None and bool(lost) and lost[-1] == last
     account.tail_reported = bool(written) and written[-1][0] == "overflow"
     return account
