@@ -96,7 +96,8 @@ module hl_hst_checker #(
     end else begin
       horizon_seen_reg <= 1'b1;
       horizon_last_reg <= bus_horizon;
-      lane_seen_reg <= lane_seen_reg | bus_valid;
+      // Forget each lane's last time at the soft reset that follows a counter load
+      lane_seen_reg <= (soft_reset && jumped_reg) ? '0 : lane_seen_reg | bus_valid;
       for (int lane = 0; lane < CHANNELS; lane++) begin
         if (bus_valid[lane]) lane_last_reg[lane] <= bus_time[lane*TIME_WIDTH+:TIME_WIDTH];
       end

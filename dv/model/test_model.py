@@ -895,20 +895,64 @@ def test_calibration_offsets():
     assert proposals == {1: -50 - 152} and list(completed) == [1] and pairs[2] == 0
     assert end is None and not timed_out
 
-    # M = 0 takes the first pair; two reference tags in reach take the earlier one
+    # M = 0 takes the first pair
     config = calibration.Config.from_registers(0x00080E10, 0, 0, 0x00000000)
-    tags = [Tag(0, 10, 1, 10 * 4096), Tag(0, 12, 1, 10 * 4096 + 500), Tag(1, 11, 1, 10 * 4096 + 300)]
+    tags = [Tag(0, 10, 1, 10 * 4096), Tag(1, 11, 1, 10 * 4096 + 300)]
     proposals, *_ = calibration.offset_run(config, 0, [1], tags, {0: 0, 1: 0})
     assert proposals == {1: -300}
+
+    # Two reference tags in reach lie within four periods of each other, so the pair is left out
+    tags = [Tag(0, 10, 1, 10 * 4096), Tag(0, 12, 1, 10 * 4096 + 500), Tag(1, 11, 1, 10 * 4096 + 300)]
+    run = calibration.offset_run_detail(config, 0, [1], tags, {0: 0, 1: 0})
+    assert run.proposals == {} and run.failed == {1: 11} and run.close_count == 1 and run.end == 11
 
     # Negative means round half up, and proposals saturate
     config = calibration.Config.from_registers(0x00080E10, 0, 0, 0x00000100)
     tags = [Tag(0, 10, 1, 40960), Tag(1, 10, 1, 40960 - 3), Tag(0, 20, 1, 81920), Tag(1, 20, 1, 81920 - 2)]
     proposals, *_ = calibration.offset_run(config, 0, [1], tags, {0: 0, 1: 0})
     assert proposals == {1: 2}
-    tags = [Tag(0, 10, 1, 40960 + 32000), Tag(1, 10, 1, 40960 - 1000 + 32767)] * 2
+    tags = [Tag(0, cycle, 1, 4096 * cycle + 32000) for cycle in (10, 20)]
+    tags += [Tag(1, cycle, 1, 4096 * cycle - 1000 + 32767) for cycle in (10, 20)]
     proposals, *_ = calibration.offset_run(config, 0, [1], tags, {0: 32000, 1: 32767})
     assert proposals == {1: 32767}
+
+
+def test_calibration_close_tags():
+    from hl_model import calibration
+    Tag = calibration.CalTag
+    config = calibration.Config.from_registers(0x00080E10, 0, 0, 0x00000300)
+
+    # Falling edges every ten clocks on the reference and two channels, channel 1 two LSB late
+    tags = []
+    for cycle in range(10, 200, 10):
+        tags += [Tag(0, cycle, 1, 4096 * cycle), Tag(1, cycle, 1, 4096 * cycle + 2), Tag(2, cycle, 1, 4096 * cycle)]
+    # An edge four periods less one LSB after the one at 50 makes both close on channel 1, and the
+    # rising edges in between are of the other polarity
+    tags += [Tag(1, 54, 1, 4096 * 50 + 2 + 16383), Tag(1, 52, 0, 4096 * 52), Tag(1, 51, 0, 4096 * 51)]
+    # One exactly four periods after the reference's edge at 90 leaves both alone
+    tags.append(Tag(0, 94, 1, 4096 * 94))
+    close = calibration.close_tags(tags, 0, 1)
+    assert {(tag.channel, tag.cycle) for tag in tags if id(tag) in close} == {(1, 50), (1, 54)}
+    run = calibration.offset_run_detail(config, 0, [1, 2], tags, {0: 0, 1: 0, 2: 0})
+    # Channel 1 leaves out the pair at 50 and completes at 90; the tag at 54 finds no reference tag
+    assert run.completed == {1: 90, 2: 80} and run.left_out == {1: 1, 2: 0} and run.close_count == 1
+    assert run.proposals == {1: -2, 2: 0} and run.failed == {} and run.end == 90
+
+    # A close reference tag leaves out the pairs of every channel
+    tags.append(Tag(0, 33, 1, 4096 * 33))
+    run = calibration.offset_run_detail(config, 0, [1, 2], tags, {0: 0, 1: 0, 2: 0})
+    assert run.left_out == {1: 2, 2: 1} and run.close_count == 3
+    assert run.completed == {1: 100, 2: 90} and run.end == 100
+
+    # Edges every two clocks are all close: 2^M pairs left out fail the channel, which gets no proposal,
+    # and pairs are no longer counted once their channel has failed
+    config = calibration.Config.from_registers(0x00080E10, 0, 0, 0x00000100)
+    tags = [Tag(number, cycle, 1, 4096 * cycle) for cycle in range(10, 40, 2) for number in (0, 1)]
+    tags += [Tag(number, cycle, 1, 4096 * cycle) for cycle in (50, 60) for number in (0, 2)]
+    run = calibration.offset_run_detail(config, 0, [1, 2], tags, {0: 0, 1: 0, 2: 0})
+    assert run.failed == {1: 12} and run.completed == {2: 60} and run.proposals == {2: 0}
+    assert run.close_count == 2 and run.left_out == {1: 2, 2: 0} and run.end == 60
+    assert calibration.offset_run(config, 0, [1, 2], tags, {0: 0, 1: 0, 2: 0})[0] == {2: 0}
 
 
 def test_capture_span_matches_capture():

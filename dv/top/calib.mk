@@ -62,7 +62,7 @@ test-top-accuracy-short-sim:
 test-top-accuracy-short-verilator:
 	@echo "test-top-accuracy-short: Verilator, seed $(SEED), two channels"
 	mkdir -p $(CAL_TOP_BUILD)/accuracy-short-verilator-$(SEED)
-	$(call VERILATOR_RUN,$(TOP_TB),tb_hl_tdc,$(CAL_TOP_BUILD)/verilator-two,-GCHANNELS=2 $(call VERILATOR_TOP_OPTIONS,tb_hl_tdc)) +TEST=accuracy +SEED=$(SEED) \
+	$(call VERILATOR_EXEC,$(TOP_TWO_VERILATOR),tb_hl_tdc) +TEST=accuracy +SEED=$(SEED) \
 		+verilator+error+limit+1000 +OUT=$(CAL_TOP_BUILD)/accuracy-short-verilator-$(SEED) \
 		+TARGET=test-top-accuracy-short-verilator +SCALE=-1 +K=14 +M=6 +INTERVALS=300 +TIMEOUT=300000
 	python3 dv/top/check_cal.py --channels 2 --simulator Verilator $(CAL_TOP_BUILD)/accuracy-short-verilator-$(SEED)

@@ -157,6 +157,15 @@ class Checker:
             elif self.co_run is None:
                 self.co_registers[address] = data
 
+    def bank_cleared(self, bank):
+        """A clear taken after the close and before the read: the interval's results are gone."""
+        self.bank_run[bank] = None
+        self.bank_done[bank] = None
+        self.bank_bins[bank] = {}
+        self.bank_counters[bank] = BankCounters()
+        self.lossy.discard(bank)
+        self.report.note(f"analysis: bank {bank} cleared after its close, before its results were read")
+
     def soft_reset(self, edge):
         self.report.note(f"analysis: analysis soft reset at edge {edge}")
         self.context_run = [None] * 8
@@ -431,6 +440,9 @@ def check(run, events, settings, expected, report):
             continue
         if item[0] == "X" and item[2] == "HST_LOSSY":
             checker.lossy.add(int(item[3][0]))
+            continue
+        if item[0] == "X" and item[2] == "HST_CLEARED":
+            checker.bank_cleared(int(item[3][0]))
             continue
         if item[0] != "X" or item[2] not in ("MSR_READ", "HST_READ", "CO_READ"):
             continue

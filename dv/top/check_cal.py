@@ -33,6 +33,11 @@ CH_DIVIDER = 0x0C
 CTRL_RESET = 0x0C
 RESET_CHANNELS = 0
 RESET_TABLES = 2
+RESET_CALIBRATION = 3
+# A table soft reset accepted at edge n takes edges up to sample n + 1, and the next from the first sample
+# with READY set, which comes before its write response
+TABLE_RESET_FIRST = 2
+TABLE_RESET_AFTER_RESPONSE = 4
 
 # An edge of sample k reaches the filter stage in cycle k + 17, held edges one later
 FILTER_LATENCY = 17
@@ -42,7 +47,10 @@ SWAP_LAST = 24
 # Samples of a candidate span after the last possible boundary
 SWAP_TAIL = 200
 
-TESTS = ("filters", "cal_reset", "cal_drift", "cal_live", "cal_idle", "cal_source", "cal_swap", "accuracy")
+TESTS = ("filters", "cal_reset", "cal_drift", "cal_live", "cal_idle", "cal_source", "cal_swap", "accuracy",
+         "table_reset", "cal_reset_write", "offset_close")
+# Tests whose interval accuracy must meet the targets whatever their length
+ACCURACY_TESTS = ("offset_close",)
 
 # A tag goes to the calibration unit when cal_select was high in its capture cycle or the five before
 SOURCE_LOOKBACK = calibration.SOURCE_LOOKBACK
@@ -160,11 +168,14 @@ class CalRuns:
         self.rises = interrupt_rises(events)
         self.last_sample = events.end[0]
         self.runs = []
+        self.resets = sorted(edge for edge, address, data, _ in events.writes
+                             if address == REG_SOFT_RESET and data & ((1 << RESET_TABLES) | (1 << RESET_CALIBRATION)))
         aborts = registers.aborts()
         starts = registers.starts()
         for index, start in enumerate(starts):
             config = registers.config(start)
-            stop = min([value for value in aborts + starts[index + 1:] if value > start], default=self.last_sample)
+            stop = min([value for value in aborts + starts[index + 1:] + self.resets if value > start],
+                       default=self.last_sample)
             if config.background:
                 self.background(start, config, stop)
             else:
@@ -268,7 +279,13 @@ class CalRuns:
         if run.outcome in ("finished", "timeout"):
             after = [rise for rise in self.rises if rise > run.end]
             run.event = after[0] if after else None
-            if run.event is None:
+            cut = [edge for edge in self.resets if edge > run.end and (run.event is None or edge < run.event)]
+            if cut:
+                # A soft reset before the interrupt ends the write phase without its swap
+                run.outcome = "cut"
+                run.event = None
+                run.alternatives = []
+            elif run.event is None:
                 self.report.error("calibration", f"run of channel {number}: no interrupt after sample {run.end}")
         distinct = f", {len(run.alternatives)} possible tables" if len(run.alternatives) > 1 else ""
         self.report.note(f"calibration run of channel {number} from sample {begins[0]}"
@@ -320,6 +337,7 @@ class History:
             tables, windows = files[number].snapshot(0)
             self.periods[number].append([-(1 << 62), 0, tables, windows, None, None])
 
+        responses = sorted(events.responses)
         items = [(edge, 0, "write", (address, data)) for edge, address, data, _ in events.writes]
         items += [(edge, 1, "cal", (number, alternatives)) for edge, number, alternatives in cal_swaps]
         items += [(edge, 2, "load", values) for edge, values in loads]
@@ -380,7 +398,8 @@ class History:
                 if data >> RESET_CHANNELS & 1:
                     self.resets.append(edge)
                 if data >> RESET_TABLES & 1:
-                    self.reset_tables(files, edge)
+                    following = [response for response in responses if response >= edge]
+                    self.soft_reset_tables(files, edge, following[0] if following else edge)
             elif address == REG_TABLE_SELECT:
                 select = {"channel": data & 0xF, "line": (data >> 4) & 3, "code": (data >> 8) & 0xFF}
             elif address == REG_TABLE_DATA:
@@ -413,6 +432,17 @@ class History:
             target.reset()
             tables, windows = target.snapshot(0)
             self.periods[number].append([edge, 0, tables, windows, None, None])
+
+    def soft_reset_tables(self, files, edge, response):
+        """The reset tables from the first sample with READY set, which is found from the ring; the
+        seventh field is the reset's write edge, after which the channel takes no edge until then."""
+        self.table_resets.append(edge)
+        for number, target in enumerate(files):
+            target.reset()
+            tables, windows = target.snapshot(0)
+            self.periods[number].append([None, 0, tables, windows,
+                                         (edge + TABLE_RESET_FIRST, response + TABLE_RESET_AFTER_RESPONSE), None,
+                                         edge])
 
     def timeline(self, number):
         return channel.Timeline([(edge + FILTER_LATENCY, item) for edge, item in self.changes[number]])
@@ -488,7 +518,12 @@ def run_channel(line_log, history, number, ring, selects, report, last_sample):
     def version_of(sample):
         return periods.at(sample)[1]
 
+    waits = [item for item in periods.items if len(item) > 6]
+
     def taking_of(sample):
+        for item in waits:
+            if item[6] + TABLE_RESET_FIRST <= sample and (item[0] is None or sample < item[0]):
+                return False
         return history.enabled(number, sample)
 
     def streamed_evidence(edge):
@@ -528,7 +563,8 @@ def run_channel(line_log, history, number, ring, selects, report, last_sample):
         periods.items[index][2], periods.items[index][3] = alternatives[best[3]]
         periods.refresh()
         chosen = f", tables {best[3] + 1} of {len(alternatives)}" if len(alternatives) > 1 else ""
-        report.note(f"channel {number}: swap near edge {low} to {high} takes effect from sample {best[0]} "
+        kind = "table soft reset" if len(periods.items[index]) > 6 else "swap"
+        report.note(f"channel {number}: {kind} near edge {low} to {high} takes effect from sample {best[0]} "
                     f"({best[1]} of {best[2]} nearby streamed tags found in the ring{chosen})")
     span = calibration.capture_span(taps_of, position, last_sample, window_of, version_of, taking_of, state=state,
                                     samples=listed)
@@ -609,14 +645,16 @@ def offset_runs(events, registers, selects, history, expected, channels, report)
         participants = [number for number in range(channels)
                         if history.enabled(number, begin) and number != config.reference]
         offsets = {number: history.offset_at(number, begin) for number in range(channels)}
-        proposals, completed, timed_out, end, pairs = calibration.offset_run(config, begin, participants, tags, offsets)
+        outcome = calibration.offset_run_detail(config, begin, participants, tags, offsets)
+        proposals, completed, end = outcome.proposals, outcome.completed, outcome.end
         event = next((rise for rise in rises if end is not None and rise > end), None)
         report.note(f"offset run from sample {begin} (reference {config.reference}, M {config.m}): "
-                    f"{len(completed)} of {len(participants)} channels completed, ends at {end}, interrupt at {event}; "
+                    f"{len(completed)} of {len(participants)} channels completed, {len(outcome.failed)} failed on "
+                    f"close tags, {outcome.close_count} pairs left out, ends at {end}, interrupt at {event}; "
                     f"proposals {proposals}")
         results.append({"begin": begin, "config": config, "proposals": proposals, "completed": completed,
-                        "end": end, "event": event})
-        if end is not None and config.auto_load and event is not None:
+                        "failed": outcome.failed, "close_count": outcome.close_count, "end": end, "event": event})
+        if end is not None and config.auto_load and event is not None and not outcome.failed:
             loads.append((event, dict(proposals)))
     for edge in registers.loads():
         previous = [result for result in results if result["begin"] < edge]
@@ -645,6 +683,15 @@ def check_offset_reads(events, results, loads, report):
             compared += 1
             if data != expected:
                 report.error("offset", f"CAL_OFFSET_MASK read 0x{data:04x} at edge {edge}, model 0x{expected:04x}")
+        elif address == calibration.CAL_CLOSE_MASK:
+            expected = sum(1 << number for number in result["failed"])
+            compared += 1
+            if data != expected:
+                report.error("offset", f"CAL_CLOSE_MASK read 0x{data:04x} at edge {edge}, model 0x{expected:04x}")
+        elif address == calibration.CAL_CLOSE_COUNT:
+            compared += 1
+            if data != result["close_count"]:
+                report.error("offset", f"CAL_CLOSE_COUNT read {data} at edge {edge}, model {result['close_count']}")
         elif (REG_CHANNEL_BASE <= address < REG_CHANNEL_BASE + REG_CHANNEL_STRIDE * 16
               and (address - REG_CHANNEL_BASE) % REG_CHANNEL_STRIDE == REG_CH_OFFSET):
             number = (address - REG_CHANNEL_BASE) // REG_CHANNEL_STRIDE
@@ -781,8 +828,8 @@ def check(run, events, settings, expected, report, channels=16):
     top.compare_counters(events, settings, predicted, {}, misses, summary, report)
     check_offset_reads(events, results, loads, report)
     check_run_reads(events, cal_runs, report)
-    interval_accuracy(events, predicted, line_log, report, targets=events.test == "accuracy" and
-                      any(int(args[3]) >= 20000 for _, kind, args in events.notes if kind == "ACCURACY"))
+    interval_accuracy(events, predicted, line_log, report, targets=events.test in ACCURACY_TESTS or (
+        events.test == "accuracy" and any(int(args[3]) >= 20000 for _, kind, args in events.notes if kind == "ACCURACY")))
     if events.test == "cal_drift":
         drift_summary(events, predicted, line_log, report)
     return predicted

@@ -44,6 +44,14 @@ module hl_delay_line #(
   real cal_interval_min = 1.0;
   real cal_interval_max = 8.0;
 
+  // Optional quiet gaps: after each burst of cal_burst_toggles[i] toggles, in turn, the source
+  // waits cal_gap_min to cal_gap_max periods
+  int  cal_burst_toggles [$];
+  int  cal_burst_index = 0;
+  int  cal_burst_done = 0;
+  real cal_gap_min = 0.0;
+  real cal_gap_max = 0.0;
+
   // Source switch of each line input: time of each cal_select change and the level after it
   edge_t switches [CHANNELS][$];
   bit    switch_base [CHANNELS];
@@ -240,7 +248,14 @@ module hl_delay_line #(
     real last = cal_edges.size() > 0 ? cal_edges[$].time_ps : sample_time(sample);
     bit  level = cal_edges.size() > 0 ? cal_edges[$].level : cal_base;
     while (last < horizon) begin
-      last += PERIOD * (cal_interval_min + (cal_interval_max - cal_interval_min) * uniform());
+      if (cal_burst_toggles.size() > 0 && cal_burst_done >= cal_burst_toggles[cal_burst_index]) begin
+        last += PERIOD * (cal_gap_min + (cal_gap_max - cal_gap_min) * uniform());
+        cal_burst_index = (cal_burst_index + 1) % cal_burst_toggles.size();
+        cal_burst_done = 0;
+      end else begin
+        last += PERIOD * (cal_interval_min + (cal_interval_max - cal_interval_min) * uniform());
+      end
+      cal_burst_done++;
       level = !level;
       item.time_ps = last;
       item.level = level;
@@ -252,6 +267,16 @@ module hl_delay_line #(
   function automatic void set_cal_rate(real low, real high);
     cal_interval_min = low;
     cal_interval_max = high;
+    cal_burst_toggles.delete();
+  endfunction
+
+  // Bursts of toggles at the set rate, with a quiet gap after each
+  function automatic void set_cal_bursts(int toggles [$], real gap_low, real gap_high);
+    cal_burst_toggles = toggles;
+    cal_burst_index = 0;
+    cal_burst_done = 0;
+    cal_gap_min = gap_low;
+    cal_gap_max = gap_high;
   endfunction
 
   // Source of a line input at a time: 1 for the calibration source

@@ -832,10 +832,11 @@ module tb_hl_tdc;
     segment("no_hst", first, edge_now(), "exact", 0, 0);
   endtask
 
-  // Calibration, analysis and wander tests
+  // Calibration, analysis, wander and hardening tests
   `include "tb_hl_tdc_cal.svh"
   `include "tb_hl_tdc_analysis.svh"
   `include "tb_hl_tdc_wander.svh"
+  `include "tb_hl_tdc_hardening.svh"
 
   // Run
   longint wall_clocks = 0;
@@ -876,6 +877,7 @@ module tb_hl_tdc;
         run_cal_test(test_name, found);
         if (!found) run_analysis_test(test_name, found);
         if (!found) run_wander_test(test_name, found);
+        if (!found) run_hardening_test(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase

@@ -421,6 +421,45 @@
     segment("cal_swap", first, edge_now(), "exact", 0, 0);
   endtask
 
+  // Intervals between channels 0 and 1, each noted with its true edges for the accuracy check
+  task automatic accuracy_intervals(int intervals);
+    real deltas [];
+    real starts [];
+    real next_start;
+    int  sent_first;
+    int  sent_second;
+
+    // Intervals in increasing order, so both channels' edges stay in time order and overlap
+    deltas = new[intervals];
+    starts = new[intervals];
+    foreach (deltas[index]) deltas[index] = random_real(10000.0, 1000000.0);
+    deltas.sort();
+    next_start = u_line.edge_time(edge_now() + 20);
+    foreach (starts[index]) begin
+      starts[index] = next_start;
+      next_start += PERIOD * random_real(12.0, 13.0);
+    end
+    sent_first = 0;
+    sent_second = 0;
+    while (sent_second < intervals) begin
+      automatic real horizon = u_line.edge_time(edge_now() + 6);
+      while (sent_first < intervals && starts[sent_first] < horizon) begin
+        u_line.add_edge(0, starts[sent_first], 1);
+        u_line.add_edge(0, starts[sent_first] + 3.0 * PERIOD, 0);
+        sent_first++;
+      end
+      while (sent_second < sent_first && starts[sent_second] + deltas[sent_second] < horizon) begin
+        u_line.add_edge(1, starts[sent_second] + deltas[sent_second], 1);
+        u_line.add_edge(1, starts[sent_second] + deltas[sent_second] + 3.0 * PERIOD, 0);
+        note($sformatf("PAIR %0d %.6f %.6f", sent_second, starts[sent_second],
+                       starts[sent_second] + deltas[sent_second]));
+        sent_second++;
+      end
+      wait_clocks(1);
+      if (edge_now() % 100000 == 0) $display("accuracy: %0d intervals sent at edge %0d", sent_second, edge_now());
+    end
+  endtask
+
   // Interval accuracy between channels 0 and 1 after code-density and offset calibration
   task automatic test_accuracy();
     real    scale = 1.0;
@@ -428,11 +467,6 @@
     int     m = 10;
     int     intervals = 20000;
     longint first;
-    real    deltas [];
-    real    starts [];
-    real    next_start;
-    int     sent_first;
-    int     sent_second;
     logic [31:0] data;
     void'($value$plusargs("SCALE=%f", scale));
     void'($value$plusargs("K=%d", k));
@@ -467,35 +501,7 @@
     set_channels('1);
     for (int channel = 0; channel < CHANNELS; channel++) read_register(channel_register(channel, `HL_CH_OFFSET), data);
 
-    // Intervals in increasing order, so both channels' edges stay in time order and overlap
-    deltas = new[intervals];
-    starts = new[intervals];
-    foreach (deltas[index]) deltas[index] = random_real(10000.0, 1000000.0);
-    deltas.sort();
-    next_start = u_line.edge_time(edge_now() + 20);
-    foreach (starts[index]) begin
-      starts[index] = next_start;
-      next_start += PERIOD * random_real(12.0, 13.0);
-    end
-    sent_first = 0;
-    sent_second = 0;
-    while (sent_second < intervals) begin
-      automatic real horizon = u_line.edge_time(edge_now() + 6);
-      while (sent_first < intervals && starts[sent_first] < horizon) begin
-        u_line.add_edge(0, starts[sent_first], 1);
-        u_line.add_edge(0, starts[sent_first] + 3.0 * PERIOD, 0);
-        sent_first++;
-      end
-      while (sent_second < sent_first && starts[sent_second] + deltas[sent_second] < horizon) begin
-        u_line.add_edge(1, starts[sent_second] + deltas[sent_second], 1);
-        u_line.add_edge(1, starts[sent_second] + deltas[sent_second] + 3.0 * PERIOD, 0);
-        note($sformatf("PAIR %0d %.6f %.6f", sent_second, starts[sent_second],
-                       starts[sent_second] + deltas[sent_second]));
-        sent_second++;
-      end
-      wait_clocks(1);
-      if (edge_now() % 100000 == 0) $display("accuracy: %0d intervals sent at edge %0d", sent_second, edge_now());
-    end
+    accuracy_intervals(intervals);
     wait_clocks(100);
     drain();
     log_counters("accuracy");

@@ -50,6 +50,20 @@ $(TOP_VERILATOR_BIN): $(TOP_VERILATOR_SOURCES)
 	mkdir -p $(TOP_LEVEL_BUILD)
 	$(call VERILATOR_BUILD,$(TOP_TB),tb_hl_tdc,$(TOP_LEVEL_VERILATOR),$(call VERILATOR_TOP_OPTIONS,tb_hl_tdc))
 
+# The two-channel build of the accuracy and offset tests, made once for both like the one above
+TOP_TWO_VERILATOR := $(BUILD)/test/calib/verilator-two
+TOP_TWO_VERILATOR_BIN := $(TOP_TWO_VERILATOR)/tb_hl_tdc
+
+.PHONY: build-top-verilator-two
+
+build-top-verilator-two: $(TOP_TWO_VERILATOR_BIN)
+
+$(TOP_TWO_VERILATOR_BIN): $(TOP_VERILATOR_SOURCES)
+	@echo "build-top-verilator-two: two channels"
+	rm -f $@
+	mkdir -p $(dir $(TOP_TWO_VERILATOR))
+	$(call VERILATOR_BUILD,$(TOP_TB),tb_hl_tdc,$(TOP_TWO_VERILATOR),-GCHANNELS=2 $(call VERILATOR_TOP_OPTIONS,tb_hl_tdc))
+
 # The top-level file list of a build without one unit: the build's RTL list in
 # place of the full one, and none of the unit's checkers. It is written whole
 # and then moved, because both halves of a test make it.
@@ -83,7 +97,9 @@ $(eval $(call TOP_TEST_RULES,stream,+TAGS=65536 +TIMEOUT=400000))
 $(eval $(call TOP_TEST_RULES,corners,))
 $(eval $(call TOP_TEST_RULES,resets,))
 
-# The analysis and calibration tests, whose files are read before this one,
-# run the same build
+# The analysis, calibration and hardening tests, whose files are read before this one,
+# run the same builds
 $(foreach test,$(TOP_ANALYSIS_TESTS),test-top-$(test)-verilator) test-top-stream-long-verilator \
-	$(foreach test,$(CAL_TOP_TESTS),test-top-$(test)-verilator): $(TOP_VERILATOR_BIN)
+	$(foreach test,$(CAL_TOP_TESTS),test-top-$(test)-verilator) \
+	$(foreach test,$(HARDENING_CAL_TESTS) $(HARDENING_TOP_TESTS),test-top-$(test)-verilator): $(TOP_VERILATOR_BIN)
+test-top-accuracy-short-verilator test-top-offset-close-verilator: $(TOP_TWO_VERILATOR_BIN)

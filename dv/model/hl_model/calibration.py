@@ -151,6 +151,8 @@ OFFSET_MAX = 32767
 PAIR_CYCLES = 2
 PAIR_DISTANCE = 2047
 SOURCE_LOOKBACK = 5
+CLOSE_DISTANCE = 4 * PERIOD
+CLOSE_COUNT_MAX = (1 << 32) - 1
 CLEAR_CLOCKS = 192
 
 CONFIG_RESET = 0x00080E00
@@ -331,11 +333,43 @@ def signed_time(value):
     return value - (1 << 58) if value >> 57 else value
 
 
-def offset_run(config, begin, participants, tags, offsets, stop=None):
-    """Pairs, sums and proposals of an offset run.
+def close_tags(tags, begin, falling):
+    """Tags that break the source rule: the previous or next tag of the same channel and polarity, from
+    capture cycle begin on, is less than CLOSE_DISTANCE away. Returns the ids of those tags."""
+    by_channel = {}
+    for tag in tags:
+        if tag.falling == falling and tag.cycle >= begin:
+            by_channel.setdefault(tag.channel, []).append(tag)
+    close = set()
+    for items in by_channel.values():
+        items.sort(key=lambda tag: tag.cycle)
+        for index, tag in enumerate(items):
+            for neighbour in (index - 1, index + 1):
+                if 0 <= neighbour < len(items) and abs(signed_time(items[neighbour].time - tag.time)) < CLOSE_DISTANCE:
+                    close.add(id(tag))
+    return close
+
+
+@dataclass
+class OffsetRun:
+    """Outcome of an offset run: proposals and the cycle at which each channel completed or failed."""
+
+    proposals: dict
+    completed: dict
+    failed: dict
+    timed_out: bool
+    end: int
+    pairs: dict
+    left_out: dict
+    close_count: int
+
+
+def offset_run_detail(config, begin, participants, tags, offsets, stop=None):
+    """Pairs, sums, close tags and proposals of an offset run.
 
     tags are CalTag items of every channel on the source; offsets maps each channel to its signed offset.
-    Returns (proposals, completed cycle per channel, timed_out, end cycle).
+    A pair whose channel tag or reference tag is close is left out and counted while its channel has
+    neither completed nor failed, and a channel fails with its 2^M-th pair left out.
     """
     pairs_needed = 1 << config.m
     mask = (1 << 58) - 1
@@ -347,38 +381,57 @@ def offset_run(config, begin, participants, tags, offsets, stop=None):
             return False
         return stop is None or tag.cycle < stop
 
+    close = close_tags(tags, begin, config.falling)
     reference = sorted([tag for tag in tags if tag.channel == config.reference and usable(tag)],
                        key=lambda tag: tag.cycle)
     reference_cycles = [tag.cycle for tag in reference]
     sums = {number: 0 for number in participants}
     pairs = {number: 0 for number in participants}
+    left_out = {number: 0 for number in participants}
     completed = {}
+    failed = {}
+    close_count = 0
     for tag in sorted(tags, key=lambda item: item.cycle):
         number = tag.channel
-        if number not in participants or number in completed or not usable(tag):
+        if number not in participants or number in completed or number in failed or not usable(tag):
             continue
         raw = (tag.time - offsets[number]) & mask
         low = bisect.bisect_left(reference_cycles, tag.cycle - PAIR_CYCLES)
         high = bisect.bisect_right(reference_cycles, tag.cycle + PAIR_CYCLES)
         for candidate in reference[low:high]:
             raw_reference = (candidate.time - offsets[config.reference]) & mask
-            if abs(signed_time(raw - raw_reference)) <= PAIR_DISTANCE:
+            if abs(signed_time(raw - raw_reference)) > PAIR_DISTANCE:
+                continue
+            if id(tag) in close or id(candidate) in close:
+                left_out[number] += 1
+                close_count = min(close_count + 1, CLOSE_COUNT_MAX)
+                if left_out[number] == pairs_needed:
+                    failed[number] = tag.cycle
+            else:
                 sums[number] += signed_time(tag.time - candidate.time)
                 pairs[number] += 1
                 if pairs[number] == pairs_needed:
                     completed[number] = tag.cycle
-                break
+            break
 
     proposals = {}
     for number in completed:
         total = sums[number]
         mean = total if config.m == 0 else (total + (1 << (config.m - 1))) >> config.m
         proposals[number] = min(max(offsets[number] - mean, OFFSET_MIN), OFFSET_MAX)
-    end = max(completed.values()) if len(completed) == len(participants) and completed else None
+    settled = {**completed, **failed}
+    end = max(settled.values()) if len(settled) == len(participants) and settled else None
     if not participants:
         end = begin
     timed_out = end is None and bool(config.limit) and (stop is None or stop >= begin + config.limit)
-    return proposals, completed, timed_out, end, pairs
+    return OffsetRun(proposals=proposals, completed=completed, failed=failed, timed_out=timed_out, end=end,
+                     pairs=pairs, left_out=left_out, close_count=close_count)
+
+
+def offset_run(config, begin, participants, tags, offsets, stop=None):
+    """Returns (proposals, completed cycle per channel, timed_out, end cycle, pairs) of offset_run_detail."""
+    run = offset_run_detail(config, begin, participants, tags, offsets, stop)
+    return run.proposals, run.completed, run.timed_out, run.end, run.pairs
 
 
 # Registers
@@ -394,6 +447,8 @@ CAL_RUN_COUNT = 0x828
 CAL_DONE_MASK = 0x82C
 CAL_TIMEOUT_MASK = 0x830
 CAL_OFFSET_MASK = 0x834
+CAL_CLOSE_COUNT = 0x838
+CAL_CLOSE_MASK = 0x83C
 CAL_PROPOSED = 0x840
 
 COMMAND_START = 1

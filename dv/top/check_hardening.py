@@ -1,0 +1,65 @@
+"""Counter load and histogram close checks of the top-level hardening tests."""
+
+import sys
+from pathlib import Path
+
+TOP = Path(__file__).resolve().parent
+sys.path.insert(0, str(TOP.parent / "model"))
+sys.path.insert(0, str(TOP))
+
+import check_analysis  # noqa: E402
+from hl_model.histogram import COUNTER_MASK  # noqa: E402
+
+TESTS = ("load_back", "hst_close")
+HST_BASE = 0x02000
+BIN_BASE = 0x40000
+REG_COARSE_LO = 0x00020
+# Clocks from the coarse count of a read's clock to the read seen in the log
+COARSE_READ_LAG = 8
+
+
+def handles(test_name):
+    return test_name in TESTS
+
+
+def coarse_reads(run, settings, report):
+    """COARSE_LO reads against the count the load gives their clock."""
+    compared = 0
+    for item in check_analysis.read_log(run):
+        if item[0] != "R" or item[2] != REG_COARSE_LO:
+            continue
+        edge, value = item[1], item[3]
+        counts = [settings.count(edge - lag)[0] & 0xFFFFFFFF for lag in range(COARSE_READ_LAG + 1)]
+        compared += 1
+        if value not in counts:
+            report.error("load", f"COARSE_LO read {value} at edge {edge}, the model gives {counts[-1]} to {counts[0]}")
+    if not settings.loads:
+        report.error("load", "the run loads no count")
+    for edge, value in settings.loads:
+        report.note(f"load: count {value} from sample {edge}")
+    report.note(f"load: {compared} coarse count reads compared")
+
+
+def lost_in_reads(run, report):
+    """Stops lost in every interval whose counters were read at the first access after the close."""
+    items = check_analysis.read_log(run)
+    lossy = []
+    for position, item in enumerate(items):
+        if item[0] == "X" and item[2] == "HST_READ":
+            bank = int(item[3][0])
+            for following in items[position + 1:position + 4]:
+                if following[0] == "R" and following[2] == HST_BASE + 0x100 * bank + 0x48:
+                    lossy.append((bank, following[3]))
+                    break
+    report.note(f"hst_close: lost stops at the first counter read of each bank: {lossy}")
+    if not any(value for _, value in lossy):
+        report.error("coverage", "hst_close: no interval lost a stop before its close")
+
+
+def check(run, events, settings, expected, report):
+    check_analysis.check(run, events, settings, expected, report)
+    if events.test == "load_back":
+        coarse_reads(run, settings, report)
+    if events.test == "hst_close":
+        lost_in_reads(run, report)
+    return COUNTER_MASK

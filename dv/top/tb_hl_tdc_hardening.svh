@@ -1,0 +1,442 @@
+  // Table soft reset, close tags, counter load and histogram close tests
+
+  localparam logic [19:0] CAL_CLOSE_COUNT = 20'h00838;
+  localparam logic [19:0] CAL_CLOSE_MASK = 20'h0083C;
+  localparam int          CAL_STATUS_BUSY = 0;
+  localparam int          CAL_STATUS_WRITING = 1;
+  localparam int          CAL_STATUS_CLOSE = 5;
+  localparam int          CAL_STATUS_STOPPED = 6;
+  localparam int          IRQ_CAL_ERROR = 14;
+  // Entries of a calibration write phase: four lines of 192 codes and four window pairs
+  localparam int          CAL_WRITES = 4 * 192 + 4;
+
+  // Soft reset of the tables alone, its response taken without host delays
+  task automatic table_soft_reset(string what);
+    logic [31:0] data;
+    u_host.random_delays = 0;
+    $display("%s: table soft reset at edge %0d", test_name, edge_now());
+    write_register(`HL_REG_SOFT_RESET, 32'h1 << `HL_RESET_TABLES);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      read_register(channel_register(channel, `HL_CH_STATUS), data);
+      if (!data[`HL_CH_STATUS_READY] || data[`HL_CH_STATUS_VERSION])
+        fail($sformatf("%s: CH_STATUS 0x%08h of channel %0d after the table soft reset", what, data, channel));
+    end
+    u_host.random_delays = 1;
+  endtask
+
+  // Swap the channels of a mask and wait until their freed versions are out of use
+  task automatic swap_and_settle(logic [15:0] channels);
+    logic [31:0] status;
+    int          polls = 0;
+    write_register(`HL_REG_TABLE_SWAP, 32'(channels));
+    do begin
+      wait_clocks(20);
+      read_register(`HL_REG_TABLE_STATUS, status);
+      polls++;
+    end while ((status[15:0] & channels) != 0 && polls < 100);
+  endtask
+
+  // Host tables: every fourth channel on version 1, the next on version 0 after two swaps, the rest linear
+  task automatic mixed_tables();
+    logic [15:0] once = '0;
+    logic [15:0] twice = '0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      if (channel % 4 == 0) once[channel] = 1;
+      if (channel % 4 == 1) twice[channel] = 1;
+    end
+    u_host.random_delays = 0;
+    for (int channel = 0; channel < CHANNELS; channel++) if (once[channel] || twice[channel]) write_random_table(channel);
+    swap_and_settle(once | twice);
+    for (int channel = 0; channel < CHANNELS; channel++) if (twice[channel]) write_random_table(channel);
+    swap_and_settle(twice);
+    u_host.random_delays = 1;
+    expect_register(channel_register(0, `HL_CH_STATUS), 32'h2, 32'h2, "CH_STATUS.VERSION of channel 0 before the reset");
+    expect_register(channel_register(1, `HL_CH_STATUS), 32'h2, 32'h0, "CH_STATUS.VERSION of channel 1 before the reset");
+  endtask
+
+  // Table soft resets during full-rate bursts on every channel
+  task automatic test_table_reset();
+    int     offsets [CHANNELS];
+    longint first;
+    foreach (offsets[channel]) offsets[channel] = int'($urandom % 2001) - 1000;
+    bring_up(20, '1, offsets);
+    first = edge_now();
+    for (int round = 0; round < 2; round++) begin
+      mixed_tables();
+      $display("table_reset: burst %0d at edge %0d", round, edge_now());
+      interval_min = 1.55;
+      interval_max = 2.6;
+      traffic_all(TRAFFIC_RANDOM);
+      wait_clocks(200 + $urandom % 200);
+      table_soft_reset($sformatf("burst %0d", round));
+      expect_irq(`HL_IRQ_RESET_DONE, 1, "RESET_DONE after the table soft reset");
+      wait_clocks(300);
+      traffic_stop();
+      wait_clocks(200);
+    end
+    drain();
+    log_counters("table_reset");
+    segment("table_reset", first, edge_now(), "exact", 0, 0);
+  endtask
+
+  // Poll CAL_STATUS without host delays until WRITING is set; gives the edge of the last read that saw it clear
+  task automatic cal_wait_writing(int hits, output longint clear_edge);
+    logic [31:0] status;
+    logic [31:0] count;
+    int          fewest;
+    longint      start = edge_now();
+
+    // Wait in steps until every line is within 200 hits of the end
+    do begin
+      wait_clocks(100);
+      fewest = hits;
+      for (int line = 0; line < 4; line++) begin
+        read_register(CAL_LINE_COUNT0 + 20'(4 * line), count);
+        if (int'(count) < fewest) fewest = int'(count);
+      end
+      read_register(CAL_STATUS, status);
+    end while (fewest < hits - 200 && !status[CAL_STATUS_WRITING] && edge_now() - start < 400000);
+    u_host.random_delays = 0;
+    clear_edge = edge_now();
+    read_register(CAL_STATUS, status);
+    while (!status[CAL_STATUS_WRITING] && status[CAL_STATUS_BUSY] && edge_now() - start < 400000) begin
+      clear_edge = edge_now();
+      read_register(CAL_STATUS, status);
+    end
+    u_host.random_delays = 1;
+    if (!status[CAL_STATUS_WRITING]) fail($sformatf("no write phase seen, CAL_STATUS 0x%08h", status));
+  endtask
+
+  // Table soft resets at the first, a middle and the last entry of a calibration write phase
+  task automatic test_cal_reset_write();
+    localparam int CHANNEL = 3;
+    logic [31:0] data;
+    logic [31:0] runs;
+    logic [31:0] done_mask;
+    longint      clear_edge;
+    longint      first;
+    int          aims [3] = '{0, CAL_WRITES / 2, CAL_WRITES - 6};
+    cal_bring_up(1.0, '1);
+    u_line.set_cal_rate(0.5, 1.0);
+    first = edge_now();
+    traffic_all(TRAFFIC_RANDOM);
+    traffic[CHANNEL] = TRAFFIC_OFF;
+
+    for (int step = 0; step < 3; step++) begin
+      // Host tables active on the channel, so the tables before the reset are not the reset table
+      write_random_table(CHANNEL);
+      swap_and_settle(16'h1 << CHANNEL);
+      read_register(CAL_RUN_COUNT, runs);
+      read_register(CAL_DONE_MASK, done_mask);
+      cal_configure(CHANNEL, step % 2, 1, step == 1, 14);
+      write_register(CAL_CTRL, 32'h1);
+      cal_wait_writing(1 << 14, clear_edge);
+
+      // The write phase began after clear_edge, and it takes CAL_WRITES entries and the swap
+      while (edge_now() < clear_edge + aims[step]) @(negedge clk);
+      note($sformatf("CAL_CUT %0d", step));
+      $display("cal_reset_write: write phase seen after edge %0d, reset aimed at entry %0d", clear_edge, aims[step]);
+      table_soft_reset($sformatf("write phase %0d", step));
+
+      // The run ends without its swap, CAL_DONE or a count, and STOPPED tells that it was cut short
+      read_register(CAL_STATUS, data);
+      if (data != (32'h1 << CAL_STATUS_STOPPED)) fail($sformatf("CAL_STATUS 0x%08h after the cut, expected STOPPED alone", data));
+      expect_register(CAL_RUN_COUNT, '1, runs, "CAL_RUN_COUNT after the cut");
+      expect_register(CAL_DONE_MASK, '1, done_mask, "CAL_DONE_MASK after the cut");
+      for (int line = 0; line < 4; line++)
+        expect_register(CAL_LINE_COUNT0 + 20'(4 * line), '1, 32'h0, $sformatf("CAL_LINE_COUNT%0d after the cut", line));
+      expect_irq(`HL_IRQ_CAL_DONE, 0, "CAL_DONE after the cut");
+      if (cal_select !== '0) fail($sformatf("cal_select 0x%04h after the cut", cal_select));
+
+      // Background mode stays stopped
+      wait_clocks(3000);
+      read_register(CAL_STATUS, data);
+      if (data[CAL_STATUS_BUSY]) fail($sformatf("CAL_STATUS 0x%08h: the unit restarted after the cut", data));
+      if (cal_select !== '0) fail($sformatf("cal_select 0x%04h after the cut", cal_select));
+
+      // Tags of the channel on the reset table
+      traffic[CHANNEL] = TRAFFIC_RANDOM;
+      wait_clocks(1500);
+      traffic[CHANNEL] = TRAFFIC_OFF;
+      wait_clocks(200);
+    end
+
+    // A run after the cuts clears STOPPED and finishes as usual
+    $display("cal_reset_write: a whole run at edge %0d", edge_now());
+    cal_configure(CHANNEL, 0, 1, 0, 14);
+    write_register(CAL_CTRL, 32'h1);
+    wait_clocks(100);
+    read_register(CAL_STATUS, data);
+    if (data[CAL_STATUS_STOPPED] || !data[CAL_STATUS_BUSY]) fail($sformatf("CAL_STATUS 0x%08h during a new run", data));
+    cal_expect(32'h1 << `HL_IRQ_CAL_DONE, "run after the cuts");
+    cal_wait_idle();
+    cal_log_status("after_cuts");
+    traffic[CHANNEL] = TRAFFIC_RANDOM;
+    wait_clocks(2000);
+    traffic_stop();
+    drain();
+    log_counters("cal_reset_write");
+    segment("cal_reset_write", first, edge_now(), "exact", 0, 0);
+  endtask
+
+  // One offset run and the registers that tell its outcome
+  task automatic offset_close_run(int k, int m, string what, output logic [31:0] status);
+    logic [31:0] data;
+    cal_configure(0, 0, 0, 0, k, 8, 32, 0);
+    write_register(CAL_OFFSET_CONFIG, (32'(m) << 8) | (32'h1 << 16));
+    write_register(CAL_CTRL, 32'h4);
+    cal_expect(32'h1 << `HL_IRQ_CAL_DONE, what);
+    cal_wait_idle();
+    read_register(CAL_STATUS, status);
+    read_register(CAL_CLOSE_COUNT, data);
+    $display("offset_close: %s: CAL_STATUS 0x%08h, CAL_CLOSE_COUNT %0d", what, status, data);
+    read_register(CAL_CLOSE_MASK, data);
+    read_register(CAL_OFFSET_MASK, data);
+    for (int channel = 0; channel < CHANNELS; channel++) read_register(CAL_PROPOSED + 20'(4 * channel), data);
+    for (int channel = 0; channel < CHANNELS; channel++) read_register(channel_register(channel, `HL_CH_OFFSET), data);
+  endtask
+
+  // Offset runs on a fast source: one where every pair is close, one where only single pulses pair
+  task automatic test_offset_close();
+    real         scale = 1.0;
+    int          k = 14;
+    int          m = 10;
+    int          intervals = 2000;
+    longint      first;
+    logic [31:0] status;
+    logic [31:0] data;
+    int          bursts [$] = '{2, 2, 2, 4};
+    void'($value$plusargs("SCALE=%f", scale));
+    void'($value$plusargs("K=%d", k));
+    void'($value$plusargs("M=%d", m));
+    void'($value$plusargs("INTERVALS=%d", intervals));
+    if (scale <= 0.0) scale = random_real(0.75, 1.5);
+    $display("offset_close: PVT scale %.4f, K %0d, M %0d, %0d intervals", scale, k, m, intervals);
+    note($sformatf("ACCURACY %.6f %0d %0d %0d", scale, k, m, intervals));
+    cal_bring_up(scale, '1);
+    u_line.set_cal_rate(0.5, 1.0);
+    first = edge_now();
+
+    for (int channel = 0; channel < 2; channel++) begin
+      cal_configure(channel, 0, 1, 0, k);
+      write_register(CAL_CTRL, 32'h1);
+      cal_expect(32'h1 << `HL_IRQ_CAL_DONE, $sformatf("run of channel %0d", channel));
+      cal_wait_idle();
+      cal_log_status($sformatf("channel%0d", channel));
+    end
+
+    // Same-polarity edges one to two periods apart: every pair is left out and channel 1 fails
+    $display("offset_close: offset run on a source toggling every 0.5 to 1 period");
+    clear_irq();
+    offset_close_run(k, m, "fast source", status);
+    if (!status[CAL_STATUS_CLOSE]) fail($sformatf("CAL_STATUS 0x%08h after a failed offset run", status));
+    expect_register(CAL_CLOSE_MASK, '1, 32'h2, "CAL_CLOSE_MASK after the fast source");
+    expect_register(CAL_OFFSET_MASK, '1, 32'h0, "CAL_OFFSET_MASK after the fast source");
+    expect_irq(IRQ_CAL_ERROR, 1, "CAL_ERROR after the fast source");
+
+    // Single pulses, and a double pulse after every third: the close pairs are left out and counted, the
+    // rest give the offset
+    $display("offset_close: offset run on single pulses between bursts");
+    u_line.set_cal_bursts(bursts, 4.6, 6.0);
+    offset_close_run(k, m, "single pulses", status);
+    if (status[CAL_STATUS_CLOSE]) fail($sformatf("CAL_STATUS 0x%08h after a completed offset run", status));
+    expect_register(CAL_CLOSE_MASK, '1, 32'h0, "CAL_CLOSE_MASK after single pulses");
+    expect_register(CAL_OFFSET_MASK, '1, 32'h2, "CAL_OFFSET_MASK after single pulses");
+    expect_irq(IRQ_CAL_ERROR, 0, "CAL_ERROR after single pulses");
+    u_line.set_cal_rate(0.5, 1.0);
+
+    // The loaded offsets take effect on disabled channels
+    set_channels('0);
+    for (int channel = 0; channel < CHANNELS; channel++) wait_idle(channel);
+    set_channels('1);
+    for (int channel = 0; channel < CHANNELS; channel++) read_register(channel_register(channel, `HL_CH_OFFSET), data);
+    accuracy_intervals(intervals);
+    wait_clocks(100);
+    drain();
+    log_counters("offset_close");
+    segment("offset_close", first, edge_now(), "exact", 0, 0);
+  endtask
+
+  // Read the coarse count and check it against the load
+  task automatic expect_count_after_load(logic [63:0] load);
+    logic [31:0] low;
+    logic [31:0] high;
+    longint      read_edge;
+    longint      since;
+    read_register(`HL_REG_COARSE_LO, low);
+    read_edge = edge_now();
+    read_register(`HL_REG_COARSE_HI, high);
+    since = longint'({high[13:0], low}) - longint'(load);
+    $display("load_back: count %0d at edge %0d, %0d after the load value", {high[13:0], low}, read_edge, since);
+    if (since < 0 || since > read_edge - load_edge) fail($sformatf("count %0d after a load of %0d at edge %0d",
+                                                                  {high[13:0], low}, load, load_edge));
+  endtask
+
+  // A counter load that moves the count back, with tags and analysis results on both sides
+  task automatic test_load_back();
+    int          offsets [CHANNELS];
+    longint      first;
+    longint      loaded;
+    logic [63:0] load;
+    logic [31:0] data;
+    foreach (offsets[channel]) offsets[channel] = int'($urandom % 8001) - 4000;
+    bring_up(15, '0, offsets);
+    analysis_channels('1, 16'hFFFF);
+
+    // Start late, so the times after the load lie below every time before it
+    wait_clocks(20000);
+    first = edge_now();
+
+    // Traffic into a bank and a context ahead of the load
+    bank_clear(4'h1);
+    bank_open(0, 0, 0, 16'h0006, 1, 1, 10, 0);
+    context_setup(0, 0, 0, 1, 0, 0, 1, 0, 0);
+    write_register(msr_register(0, CTX_CONTROL), 32'h1);
+    interval_min = 1.6;
+    interval_max = 7.0;
+    traffic_all(TRAFFIC_RANDOM);
+    wait_clocks(4000);
+    traffic_stop();
+    wait_clocks(64);
+    write_register(msr_register(0, CTX_CONTROL), 32'h2);
+    context_wait_done(0);
+    context_read(0);
+    bank_close(0);
+    bank_wait_idle(0);
+    bank_read(0, 0, 383);
+    drain();
+    segment("before_load", first, edge_now() - 16, "exact", 0, 0);
+
+    // Every channel idle and the stream empty, then a load back to the first few thousand counts
+    set_channels('0);
+    for (int channel = 0; channel < CHANNELS; channel++) wait_idle(channel);
+    drain();
+    expect_register(`HL_REG_STATUS, 32'h8, 32'h8, "STATUS every channel idle before the load");
+    read_register(`HL_REG_COARSE_LO, data);
+    load = 64'd1000 + 64'($urandom % 1000);
+    $display("load_back: count %0d, load %0d at edge %0d", data, load, edge_now());
+    write_register(`HL_REG_LOAD_LO, load[31:0]);
+    write_register(`HL_REG_LOAD_HI, load[63:32]);
+    write_register(`HL_REG_LOAD, 32'h1);
+    loaded = edge_now();
+    expect_register(`HL_REG_ERROR, 32'h2, 32'h0, "ERROR.LOAD after a load with every channel idle");
+    expect_irq(`HL_IRQ_LOAD_ERROR, 0, "LOAD_ERROR after an accepted load");
+    expect_count_after_load(load);
+    expect_register(`HL_REG_EPOCH, '1, 32'h0, "EPOCH after a load");
+
+    // The analysis units are cleared after a load, then run again on the new count
+    write_register(`HL_REG_SOFT_RESET, 32'h1 << `HL_RESET_ANALYSIS);
+    first = edge_now();
+    analysis_channels('1, 16'hFFFF);
+    bank_open(0, 0, 0, 16'h0006, 1, 1, 10, 0);
+    write_register(msr_register(0, CTX_CONTROL), 32'h1);
+    traffic_all(TRAFFIC_RANDOM);
+    wait_clocks(4000);
+    traffic_stop();
+    wait_clocks(64);
+    write_register(msr_register(0, CTX_CONTROL), 32'h2);
+    context_wait_done(0);
+    context_read(0);
+    bank_close(0);
+    bank_wait_idle(0);
+    bank_read(0, 0, 383);
+    drain();
+    log_counters("load_back");
+    segment("after_load", first, edge_now(), "exact", 0, 0);
+    if (first - loaded < 16) fail("the segment after the load starts too close to it");
+  endtask
+
+  // Wait until a bank reads idle, polling without host delays
+  task automatic bank_poll_idle(int bank, int limit);
+    logic [31:0] status;
+    int          polls = 0;
+    do begin
+      read_register(hst_register(bank, 8'h10), status);
+      polls++;
+    end while (status[2:0] != 0 && polls < limit);
+    if (status[2:0] != 0) fail($sformatf("bank %0d not idle after %0d reads", bank, polls));
+  endtask
+
+  // Counters of a bank read in the first access after it reads idle, lost stops first
+  task automatic bank_read_counters_first(int bank);
+    logic [31:0] data;
+    note($sformatf("HST_READ %0d 0 63", bank));
+    for (int offset = 'h48; offset >= 'h18; offset -= 8) begin
+      read_register(hst_register(bank, 8'(offset)), data);
+      read_register(hst_register(bank, 8'(offset + 4)), data);
+    end
+    read_register(hst_register(bank, 8'h50), data);
+    read_register(hst_register(bank, 8'h54), data);
+    read_register(hst_register(bank, 8'h00), data);
+    read_register(hst_register(bank, 8'h10), data);
+    for (int index = 0; index < 64; index++) read_register(bin_register(bank, index), data);
+  endtask
+
+  // Histogram intervals closed while stops are still being lost
+  task automatic test_hst_close();
+    int          offsets [CHANNELS];
+    longint      first;
+    logic [31:0] status;
+    foreach (offsets[channel]) offsets[channel] = 0;
+    poll_min = 16;
+    poll_max = 64;
+    bring_up(15, '0, offsets);
+    analysis_channels('1, 16'h0001);
+    first = edge_now();
+
+    for (int round = 0; round < 4; round++) begin
+      int bank = round % 4;
+      $display("hst_close: round %0d, bank %0d at edge %0d", round, bank, edge_now());
+      bank_clear(4'h1 << bank);
+      bank_open(bank, 0, 0, 16'hFFFE, 1, 1, 10, 0);
+      note($sformatf("HST_LOSSY %0d", bank));
+
+      // Fifteen stop channels at the capture limit, still running at the close
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        interval_period[channel] = PERIOD * (1.52 + 0.002 * channel);
+        next_edge[channel] = u_line.edge_time(edge_now() + 4) + random_real(0.0, PERIOD);
+      end
+      traffic_all(TRAFFIC_PERIODIC);
+      wait_clocks(400 + $urandom % 200);
+      consumer_pause();
+      u_host.random_delays = 0;
+      bank_close(bank);
+
+      if (round % 2 == 0) begin
+        // Counters in the first access after the bank reads idle, and again later
+        bank_poll_idle(bank, 2000);
+        bank_read_counters_first(bank);
+        u_host.random_delays = 1;
+        consumer_resume();
+        wait_clocks(400);
+        bank_read(bank, 0, 63);
+      end else begin
+        // Clears from the close on: the first one after the bank is idle is taken, and nothing counts after it
+        for (int clear = 0; clear < 40; clear++) write_register(hst_register(bank, 8'h0C), 32'h1);
+        read_register(hst_register(bank, 8'h10), status);
+        if (!status[2]) fail($sformatf("HB_STATUS 0x%08h: no clear taken after the close", status));
+        note($sformatf("HST_CLEARED %0d", bank));
+        u_host.random_delays = 1;
+        consumer_resume();
+        bank_poll_idle(bank, 20000);
+        bank_read(bank, 0, 63);
+      end
+      traffic_stop();
+      wait_clocks(200);
+    end
+    drain();
+    log_counters("hst_close");
+    segment("hst_close", first, edge_now(), "exact", 0, 0);
+  endtask
+
+  task automatic run_hardening_test(string name, output bit found);
+    found = 1;
+    case (name)
+      "table_reset": test_table_reset();
+      "cal_reset_write": test_cal_reset_write();
+      "offset_close": test_offset_close();
+      "load_back": test_load_back();
+      "hst_close": test_hst_close();
+      default: found = 0;
+    endcase
+  endtask
