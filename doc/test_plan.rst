@@ -98,6 +98,27 @@ top-wander     Wander at the minimum tau0 with windows missing a tested or a
                reference edge, and the analysis soft reset in mid-run
 top-accuracy-  Calibration, offset calibration and intervals on the
 short          two-channel build, tables and tags bit for bit
+top-table-     Two table soft resets, each in a burst at the capture limit
+reset          on every channel with host tables on version 1, on version
+               0 after two swaps and the reset table: every tag of both
+               tables, the version and READY after each reset
+top-cal-       Table soft resets at the first, a middle and one of the last
+reset-write    entries of a calibration write phase, one of them in
+               background mode: the status, counts and masks after each,
+               the unit stopped, the tags on the reset table, then a whole
+               run
+top-offset-    An offset run on a source toggling every 0.5 to 1 period,
+close          which fails on close tags (close count, masks, interrupt, no
+               load), then one on single pulses between double pulses,
+               whose proposals give intervals within the accuracy targets
+               on the two-channel build
+top-load-back  A counter load back to a count below every earlier tag, with
+               tags, a histogram bank and a context on both sides, the count
+               read back, and the analysis soft reset after the load
+top-hst-close  Histogram intervals closed while stops are lost at the
+               capture limit: the counters read in the first access after
+               the bank reads idle, and a clear taken in its first idle
+               clock leaves every counter at 0
 =============  ============================================================
 
 Every test above runs under both simulators in the list. The sixteen-channel

@@ -49,8 +49,9 @@ SWAP_TAIL = 200
 
 TESTS = ("filters", "cal_reset", "cal_drift", "cal_live", "cal_idle", "cal_source", "cal_swap", "accuracy",
          "table_reset", "cal_reset_write", "offset_close")
-# Tests whose interval accuracy must meet the targets whatever their length
-ACCURACY_TESTS = ("offset_close",)
+# Tests whose mean interval error must meet its target whatever their length. The sigma target is for
+# tables from 2^18 hits, and these tests calibrate with fewer.
+MEAN_TESTS = ("offset_close",)
 
 # A tag goes to the calibration unit when cal_select was high in its capture cycle or the five before
 SOURCE_LOOKBACK = calibration.SOURCE_LOOKBACK
@@ -557,8 +558,11 @@ def run_channel(line_log, history, number, ring, selects, report, last_sample):
                 found = sum(1 for edge in evidence
                             if (edge.falling, edge_time(settings, history, periods, number, edge)[0]
                                 & records.TIME_MASK) in observed)
-                if best is None or found > best[1]:
-                    best = (candidate, found, len(evidence), choice)
+                # The first sample of a table soft reset also decides how many edges are taken, so there
+                # a predicted tag missing from the ring counts against the candidate
+                score = 2 * found - len(evidence) if len(periods.items[index]) > 6 else found
+                if best is None or score > best[4]:
+                    best = (candidate, found, len(evidence), choice, score)
         periods.items[index][0] = best[0]
         periods.items[index][2], periods.items[index][3] = alternatives[best[3]]
         periods.refresh()
@@ -771,7 +775,9 @@ def interval_accuracy(events, expected, line_log, report, targets):
     print(f"check: accuracy at {label}: {len(errors)} intervals, error sigma {sigma:.3f} ps, mean {mean:+.3f} ps, "
           f"largest {np.abs(errors).max() if len(errors) else float('nan'):.2f} ps "
           f"(targets: sigma at most {SIGMA_TARGET} ps, mean at most {MEAN_TARGET} ps)")
-    if targets and not (sigma <= SIGMA_TARGET and abs(mean) <= MEAN_TARGET):
+    if targets == "mean" and not abs(mean) <= MEAN_TARGET:
+        report.error("accuracy", f"{label}: mean {mean:+.3f} ps misses its target")
+    elif targets is True and not (sigma <= SIGMA_TARGET and abs(mean) <= MEAN_TARGET):
         report.error("accuracy", f"{label}: sigma {sigma:.3f} ps and mean {mean:+.3f} ps miss the targets")
 
 
@@ -828,8 +834,12 @@ def check(run, events, settings, expected, report, channels=16):
     top.compare_counters(events, settings, predicted, {}, misses, summary, report)
     check_offset_reads(events, results, loads, report)
     check_run_reads(events, cal_runs, report)
-    interval_accuracy(events, predicted, line_log, report, targets=events.test in ACCURACY_TESTS or (
-        events.test == "accuracy" and any(int(args[3]) >= 20000 for _, kind, args in events.notes if kind == "ACCURACY")))
+    if events.test in MEAN_TESTS:
+        targets = "mean"
+    else:
+        targets = events.test == "accuracy" and any(int(args[3]) >= 20000 for _, kind, args in events.notes
+                                                    if kind == "ACCURACY")
+    interval_accuracy(events, predicted, line_log, report, targets)
     if events.test == "cal_drift":
         drift_summary(events, predicted, line_log, report)
     return predicted

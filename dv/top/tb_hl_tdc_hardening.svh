@@ -234,9 +234,11 @@
     expect_register(CAL_OFFSET_MASK, '1, 32'h0, "CAL_OFFSET_MASK after the fast source");
     expect_irq(IRQ_CAL_ERROR, 1, "CAL_ERROR after the fast source");
 
-    // Single pulses, and a double pulse after every third: the close pairs are left out and counted, the
-    // rest give the offset
-    $display("offset_close: offset run on single pulses between bursts");
+    // Single pulses, and a double pulse after every third: the two edges of a polarity in a double pulse
+    // lie 3 to 3.8 periods apart, past the dead time and close, so their pairs are left out and counted,
+    // and the single pulses give the offset
+    $display("offset_close: offset run on single pulses between double pulses");
+    u_line.set_cal_rate(1.5, 1.9);
     u_line.set_cal_bursts(bursts, 4.6, 6.0);
     offset_close_run(k, m, "single pulses", status);
     if (status[CAL_STATUS_CLOSE]) fail($sformatf("CAL_STATUS 0x%08h after a completed offset run", status));
@@ -384,19 +386,20 @@
     analysis_channels('1, 16'h0001);
     first = edge_now();
 
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 8; round++) begin
       int bank = round % 4;
       $display("hst_close: round %0d, bank %0d at edge %0d", round, bank, edge_now());
-      bank_clear(4'h1 << bank);
-      bank_open(bank, 0, 0, 16'hFFFE, 1, 1, 10, 0);
+      // Each bank starts cleared, by rst_n or by the clear at the end of its last round
+      bank_poll_idle(bank, 20000);
+      bank_open(bank, 0, 0, 16'h01FE, 1, 1, 10, 0);
       note($sformatf("HST_LOSSY %0d", bank));
 
-      // Fifteen stop channels at the capture limit, still running at the close
-      for (int channel = 0; channel < CHANNELS; channel++) begin
+      // Eight stop channels at the capture limit, still running at the close
+      for (int channel = 0; channel < 9; channel++) begin
         interval_period[channel] = PERIOD * (1.52 + 0.002 * channel);
         next_edge[channel] = u_line.edge_time(edge_now() + 4) + random_real(0.0, PERIOD);
+        traffic[channel] = TRAFFIC_PERIODIC;
       end
-      traffic_all(TRAFFIC_PERIODIC);
       wait_clocks(400 + $urandom % 200);
       consumer_pause();
       u_host.random_delays = 0;
@@ -410,8 +413,11 @@
         consumer_resume();
         wait_clocks(400);
         bank_read(bank, 0, 63);
+        write_register(hst_register(bank, 8'h0C), 32'h1);
       end else begin
-        // Clears from the close on: the first one after the bank is idle is taken, and nothing counts after it
+        // Clears from the close on, each round a clock later: the first one after the bank is idle is
+        // taken, and nothing counts after it
+        wait_clocks(round / 2);
         for (int clear = 0; clear < 40; clear++) write_register(hst_register(bank, 8'h0C), 32'h1);
         read_register(hst_register(bank, 8'h10), status);
         if (!status[2]) fail($sformatf("HB_STATUS 0x%08h: no clear taken after the close", status));
