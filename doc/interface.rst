@@ -302,14 +302,14 @@ write is accepted at edge ``n``, every channel accepts edges up to sample ``n + 
 as usual, and samples from ``n + 2`` on accept no edge until the reset has ended.
 An edge accepted up to sample ``n + 1`` is computed entirely with the tables,
 windows and version in force before the reset, including the window and version
-of sample ``n + 2`` when the edge takes a line from that sample. Once every such
-edge has left the time computation (about 16 clocks), the channel's version is
-set to 0, both windows to ``W = 192``, ``G = 8``, and the reset sequence rewrites
-both versions with the linear table. ``CH_STATUS.READY`` is low from the clock
-after the reset until the sequence has finished, and the channel accepts edges
-again from the first sample with ``READY`` set. No tag mixes entries of the
-reset table with entries of an earlier one. After the reset every channel's
-version is 0, whatever swaps came before it.
+of sample ``n + 2`` when the edge takes a line from that sample. Every such edge
+has left the time computation 17 clocks after sample ``n + 1``. Then the
+channel's version is set to 0, both windows to ``W = 192``, ``G = 8``, and the
+reset sequence rewrites both versions with the linear table in 96 clocks.
+``CH_STATUS.READY`` is low from sample ``n + 2`` until the sequence has finished,
+and the channel accepts edges again from the first sample with ``READY`` set.
+No tag mixes entries of the reset table with entries of an earlier one. After
+the reset every channel's version is 0, whatever swaps came before it.
 
 Channel filters and queue
 -------------------------
@@ -627,7 +627,8 @@ TABLES         Rewrites both versions of every table with the linear table,
                sets the version of every channel to 0 and the windows to
                ``W = 192``, ``G = 8``, once the edges already accepted have
                left the time computation (see `Tables`_). Channels accept no
-               edge until it ends. It includes the calibration soft reset.
+               edge until it ends. It stops a busy calibration unit as the
+               calibration soft reset does.
 CALIBRATION    Stops calibration and clears its histograms, see `Ending a run`_.
 ANALYSIS       Clears measurement, histogram and wander state (not built yet).
 =============  ==============================================================
@@ -667,13 +668,14 @@ Host swap and calibration writes       On the channel being written, the host sw
 Table soft reset and edges in flight   Edges accepted up to sample ``n + 1`` keep the
                                        old tables, later samples wait for ``READY``,
                                        see `Tables`_.
-Table soft reset and calibration       The calibration unit is reset in the same clock
-                                       as by ``SOFT_RESET`` bit 3, so a write phase
-                                       ends without its swap or ``CAL_DONE``, and
-                                       ``CAL_STATUS.STOPPED`` tells whether a run was
-                                       cut short. The tables are then rewritten. The
-                                       write response and ``RESET_DONE`` follow once
-                                       both resets have ended.
+Table soft reset and calibration       With ``CAL_STATUS.BUSY`` set, the calibration
+                                       unit is reset in the same clock as by
+                                       ``SOFT_RESET`` bit 3, so a write phase ends
+                                       without its swap or ``CAL_DONE``, and
+                                       ``CAL_STATUS.STOPPED`` is set. The tables are
+                                       then rewritten. The write response and
+                                       ``RESET_DONE`` follow once both resets have
+                                       ended. An idle unit is not touched.
 Offset run and a fast source           Pairs with a close tag are left out and counted,
                                        see `Close tags`_.
 Calibration register access and a run  Answered at once. Settings act from the next
@@ -813,8 +815,9 @@ TIMEOUT       The last run timed out, cleared when a run starts
 CLEARING      The histograms are being cleared
 CLOSE         The last offset run failed a channel on close tags, cleared
               when a run starts
-STOPPED       The last calibration soft reset, or table soft reset, came
-              while ``BUSY`` was set, cleared when a run starts
+STOPPED       A calibration soft reset or table soft reset stopped the unit
+              while ``BUSY`` was set, cleared when a run starts and by a
+              calibration soft reset of an idle unit
 LINES_DONE    Lines of the current or last run that have counted ``N`` hits
 CHANNEL       Channel of the current or last code-density run
 ============  =============================================================
@@ -912,12 +915,14 @@ offsets and ``CAL_CLOSE_COUNT`` are kept. ``CAL_STATUS.STOPPED`` is set when
 ``BUSY`` was set in the clock of the reset, and cleared otherwise. The reset ends
 once the histograms are clear.
 
-A table soft reset includes the calibration soft reset, in the same clock, so it
+A table soft reset that comes while ``BUSY`` is set stops the unit in the same
+clock, exactly as the calibration soft reset does, and sets ``STOPPED``, so it
 never leaves a mixed table. A write phase that it cuts short has written only the
 inactive version, and the table reset then rewrites both versions with the
 linear table and sets version 0. A host swap that was waiting behind the
 calibration swap is dropped. In background mode the unit stays stopped until you
-start it again.
+start it again. A table soft reset while ``BUSY`` is clear leaves the unit and its
+registers unchanged.
 
 Calibration source
 ^^^^^^^^^^^^^^^^^^
