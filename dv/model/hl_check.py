@@ -13,6 +13,7 @@ class Report:
         self.errors = 0
         self.limit = limit
         self.shown = defaultdict(int)
+        self.compared = 0
 
     def error(self, kind, text):
         self.errors += 1
@@ -24,6 +25,12 @@ class Report:
 
     def note(self, text):
         print(f"{self.prefix}: {text}")
+
+    def expect(self, kind, what, observed, expected):
+        """Count one register value compared, and report it when it differs from the model."""
+        self.compared += 1
+        if observed != expected:
+            self.error(kind, f"{what}: read 0x{observed:08x}, model 0x{expected:08x}")
 
 
 def arguments(description, target, target_help=None, top=False, more=(), argv=None):

@@ -3,11 +3,11 @@
 
 import argparse
 import sys
-from collections import defaultdict
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+from hl_check import Report  # noqa: E402
 from hl_model import histogram  # noqa: E402
 from hl_model.histogram import BankCounters, BankSettings, BusEvent, CounterSettings  # noqa: E402
 from hl_model.records import TIME_MASK  # noqa: E402
@@ -22,27 +22,6 @@ BUSY_LIMIT = 200
 COUNTER_NAMES = {0x28: "hits", 0x30: "underflow", 0x38: "overflow", 0x40: "saturated", 0x48: "lost",
                  0x50: "no_start"}
 UNKNOWN = None
-
-
-class Report:
-    def __init__(self, limit=15):
-        self.errors = 0
-        self.limit = limit
-        self.shown = defaultdict(int)
-        self.compared = 0
-
-    def error(self, kind, text):
-        self.errors += 1
-        self.shown[kind] += 1
-        if self.shown[kind] <= self.limit:
-            print(f"ERROR {kind}: {text}")
-        elif self.shown[kind] == self.limit + 1:
-            print(f"ERROR {kind}: further errors of this kind not shown")
-
-    def expect(self, kind, what, observed, expected):
-        self.compared += 1
-        if observed != expected:
-            self.error(kind, f"{what}: read 0x{observed:08x}, model 0x{expected:08x}")
 
 
 class Bank:
@@ -431,7 +410,7 @@ def main(argv=None):
     if not path.exists():
         print(f"FAIL check_hst: {path} is missing")
         return 1
-    report = Report()
+    report = Report(limit=15)
     lines = [text.split() for text in path.read_text().splitlines() if text.strip()]
     header = [fields for fields in lines if fields[0] == "P"]
     ends = [fields for fields in lines if fields[0] == "END"]

@@ -8,6 +8,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+from hl_check import Report  # noqa: E402
 from hl_model import measure  # noqa: E402
 from hl_model.histogram import BusEvent  # noqa: E402
 from hl_model.records import TIME_MASK  # noqa: E402
@@ -19,27 +20,6 @@ MSR_BASE = 0x01000
 HORIZON_BACK = 6
 CONFIG_MASKS = {0x04: 0x7, 0x08: 0x10F, 0x0C: 0x10F, 0x10: 0x10F, 0x14: 0x1FFFFFF, 0x18: 0xFFFFFF,
                 0x1C: 0xFFFFFFFF, 0x20: 0xFFFF, 0x24: 0xFFFFFFFF, 0x28: 0xFFFF}
-
-
-class Report:
-    def __init__(self, limit=20):
-        self.errors = 0
-        self.limit = limit
-        self.shown = defaultdict(int)
-        self.compared = 0
-
-    def error(self, kind, text):
-        self.errors += 1
-        self.shown[kind] += 1
-        if self.shown[kind] <= self.limit:
-            print(f"ERROR {kind}: {text}")
-        elif self.shown[kind] == self.limit + 1:
-            print(f"ERROR {kind}: further errors of this kind not shown")
-
-    def expect(self, what, observed, expected):
-        self.compared += 1
-        if observed != expected:
-            self.error("register", f"{what}: read 0x{observed:08x}, model 0x{expected:08x}")
 
 
 class Context:
@@ -72,7 +52,7 @@ def main(argv=None):
     if not header or not ends:
         print("FAIL check_msr: the log has no header or did not finish")
         return 1
-    report = Report()
+    report = Report(limit=20)
     base = int(header[0][3], 16)
 
     def horizon(clock):
@@ -145,8 +125,9 @@ def main(argv=None):
             expected[0x3C] = result.overrange
         for offset, value in values.items():
             if offset in expected:
-                report.expect(f"context {context.index} ({measure.MODE_NAMES[run['settings'].mode] if context.done else 'reset'}) "
-                              f"offset 0x{offset:02x}", value, expected[offset])
+                mode = measure.MODE_NAMES[run['settings'].mode] if context.done else 'reset'
+                report.expect("register", f"context {context.index} ({mode}) offset 0x{offset:02x}", value,
+                              expected[offset])
 
     for fields in lines:
         kind = fields[0]

@@ -8,6 +8,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+from hl_check import Report  # noqa: E402
 from hl_model import wander  # noqa: E402
 
 PERIOD = wander.PERIOD
@@ -16,24 +17,6 @@ CLOSE_MARGIN = 128
 ENGINE_CLOCKS = 6724
 # Clocks from a snapshot's copy to its interrupt pulse, either way
 IRQ_SLACK = 2
-
-
-class Report:
-    def __init__(self, limit=15):
-        self.errors = 0
-        self.limit = limit
-        self.shown = defaultdict(int)
-
-    def error(self, kind, text):
-        self.errors += 1
-        self.shown[kind] += 1
-        if self.shown[kind] <= self.limit:
-            print(f"ERROR {kind}: {text}")
-        elif self.shown[kind] == self.limit + 1:
-            print(f"ERROR {kind}: further errors of this kind not shown")
-
-    def note(self, text):
-        print(f"check: {text}")
 
 
 class Run:
@@ -412,7 +395,7 @@ def main(argv=None):
     parser.add_argument("log", type=Path)
     parser.add_argument("--intended", type=Path)
     args = parser.parse_args(argv)
-    report = Report()
+    report = Report(limit=15)
     if not args.log.exists():
         print(f"FAIL compare_wnd: {args.log} is missing")
         return 1
