@@ -35,9 +35,10 @@ RESET_CHANNELS = 0
 RESET_TABLES = 2
 RESET_CALIBRATION = 3
 # A table soft reset accepted at edge n takes edges up to sample n + 1, and the next from the first sample
-# with READY set, which comes before its write response
+# with READY set: the edges in flight leave 17 clocks after sample n + 1 and the rewrite takes 96 clocks,
+# which puts that sample at n + 114, give or take the clocks either end of the rewrite
 TABLE_RESET_FIRST = 2
-TABLE_RESET_AFTER_RESPONSE = 4
+TABLE_RESET_READY = (112, 117)
 
 # An edge of sample k reaches the filter stage in cycle k + 17, held edges one later
 FILTER_LATENCY = 17
@@ -329,6 +330,7 @@ class History:
         self.offsets = defaultdict(lambda: [(-(1 << 62), 0)])
         self.resets = []
         self.table_resets = []
+        self.table_reset_responses = []
         self.swaps = defaultdict(list)
         files = [TableFile() for _ in range(channels)]
 
@@ -435,15 +437,16 @@ class History:
             self.periods[number].append([edge, 0, tables, windows, None, None])
 
     def soft_reset_tables(self, files, edge, response):
-        """The reset tables from the first sample with READY set, which is found from the ring; the
-        seventh field is the reset's write edge, after which the channel takes no edge until then."""
+        """The reset tables from the first sample with READY set, which is found from the ring within the
+        specified range; the seventh field is the reset's write edge, after which the channel takes no
+        edge until then. That sample comes before the write response."""
         self.table_resets.append(edge)
+        last = max(min(edge + TABLE_RESET_READY[1], response), edge + TABLE_RESET_READY[0])
+        self.table_reset_responses.append((edge, response))
         for number, target in enumerate(files):
             target.reset()
             tables, windows = target.snapshot(0)
-            self.periods[number].append([None, 0, tables, windows,
-                                         (edge + TABLE_RESET_FIRST, response + TABLE_RESET_AFTER_RESPONSE), None,
-                                         edge])
+            self.periods[number].append([None, 0, tables, windows, (edge + TABLE_RESET_READY[0], last), None, edge])
 
     def timeline(self, number):
         return channel.Timeline([(edge + FILTER_LATENCY, item) for edge, item in self.changes[number]])
@@ -819,6 +822,11 @@ def check(run, events, settings, expected, report, channels=16):
                  if run_item.outcome == "finished" and run_item.event is not None]
     history = History(events, settings, channels, cal_swaps)
     predicted, misses = predict(line_log, events, settings, history, Ring(ring), selects, report)
+    for edge, response in history.table_reset_responses:
+        report.note(f"table soft reset at edge {edge} answered at edge {response}")
+        if response < edge + TABLE_RESET_READY[0]:
+            report.error("table", f"table soft reset at edge {edge} answered at edge {response}, before the first "
+                         f"sample with READY set (n + {TABLE_RESET_READY[0]} at the earliest)")
 
     # Offsets that the offset runs load change the prediction from their apply on
     results, loads = offset_runs(events, registers, selects, history, predicted, channels, report)
