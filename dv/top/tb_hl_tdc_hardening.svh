@@ -133,6 +133,8 @@
       cal_wait_writing(1 << 14, clear_edge);
 
       // The write phase began after clear_edge, and it takes CAL_WRITES entries and the swap
+      // In the middle cut a host swap of the channel waits behind the calibration swap, and is dropped
+      if (step == 1) write_register(`HL_REG_TABLE_SWAP, 32'h1 << CHANNEL);
       while (edge_now() < clear_edge + aims[step]) @(negedge clk);
       note($sformatf("CAL_CUT %0d", step));
       $display("cal_reset_write: write phase seen after edge %0d, reset aimed at entry %0d", clear_edge, aims[step]);
@@ -148,10 +150,11 @@
       expect_irq(`HL_IRQ_CAL_DONE, 0, "CAL_DONE after the cut");
       if (cal_select !== '0) fail($sformatf("cal_select 0x%04h after the cut", cal_select));
 
-      // Background mode stays stopped
+      // Background mode stays stopped, and no swap follows
       wait_clocks(3000);
       read_register(CAL_STATUS, data);
       if (data[CAL_STATUS_BUSY]) fail($sformatf("CAL_STATUS 0x%08h: the unit restarted after the cut", data));
+      expect_register(channel_register(CHANNEL, `HL_CH_STATUS), 32'h2, 32'h0, "CH_STATUS.VERSION after the cut");
       if (cal_select !== '0) fail($sformatf("cal_select 0x%04h after the cut", cal_select));
 
       // Tags of the channel on the reset table
