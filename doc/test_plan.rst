@@ -103,10 +103,11 @@ reset          on every channel with host tables on version 1, on version
                0 after two swaps and the reset table: every tag of both
                tables, the version and READY after each reset
 top-cal-       Table soft resets at the first, a middle and one of the last
-reset-write    entries of a calibration write phase, one of them in
-               background mode: the status, counts and masks after each,
-               the unit stopped, the tags on the reset table, then a whole
-               run
+reset-write    entries of a calibration write phase, the middle one in
+               background mode with a host swap waiting behind the
+               calibration swap: the status, counts and masks after each,
+               the unit stopped, no swap, the tags on the reset table, then
+               a whole run
 top-offset-    An offset run on a source toggling every 0.5 to 1 period,
 close          which fails on close tags (close count, masks, interrupt, no
                load), then one on single pulses between double pulses,
