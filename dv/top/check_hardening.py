@@ -35,6 +35,10 @@ def coarse_reads(run, settings, report):
             report.error("load", f"COARSE_LO read {value} at edge {edge}, the model gives {counts[-1]} to {counts[0]}")
     if not settings.loads:
         report.error("load", "the run loads no count")
+    if not settings.refused_loads:
+        report.error("load", "the run has no refused load")
+    for edge in settings.refused_loads:
+        report.note(f"load: refused at edge {edge}")
     for edge, value in settings.loads:
         report.note(f"load: count {value} from sample {edge}")
     report.note(f"load: {compared} coarse count reads compared")

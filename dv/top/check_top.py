@@ -199,6 +199,9 @@ class Settings:
                 soft_starts = {}
         self.clears.sort()
 
+        # A load the testbench expects refused, which it checks in ERROR, is noted after its write
+        refused_notes = events.edges_of("LOAD_REFUSED")
+        self.refused_loads = []
         writes = sorted(events.writes)
         for edge, address, data, strobe in writes:
             while origins and origins[0] <= edge:
@@ -240,7 +243,13 @@ class Settings:
             elif address == REG_LOAD_HI:
                 load_value[1] = data & 0x3FFF
             elif address == REG_LOAD and data & 1:
-                self.loads.append((edge + 4, (load_value[1] << 32) | load_value[0]))
+                refusal = [note for note in refused_notes if note >= edge and not any(
+                    edge < other <= note for other, other_address, other_data, _ in writes
+                    if other_address == REG_LOAD and other_data & 1)]
+                if refusal:
+                    self.refused_loads.append(edge)
+                else:
+                    self.loads.append((edge + 4, (load_value[1] << 32) | load_value[0]))
 
         # Coarse count pieces: (first sample, count at that sample, epoch at that sample)
         self.pieces = []

@@ -310,15 +310,33 @@
     bank_wait_idle(0);
     bank_read(0, 0, 383);
     drain();
+
+    // One tag left in the stream writer, with no flush timeout: every channel is idle and the load is refused
+    write_register(`HL_REG_FLUSH_TIMEOUT, 32'h0);
+    set_channels(16'h0001);
+    u_line.add_edge(0, u_line.edge_time(edge_now() + 8), !u_line.current_level(0));
+    wait_clocks(200);
+    set_channels('0);
+    for (int channel = 0; channel < CHANNELS; channel++) wait_idle(channel);
+    expect_register(`HL_REG_STATUS, 32'h8, 32'h8, "STATUS every channel idle with a record in the stream writer");
+    load = 64'd1000 + 64'($urandom % 1000);
+    write_register(`HL_REG_LOAD_LO, load[31:0]);
+    write_register(`HL_REG_LOAD_HI, load[63:32]);
+    write_register(`HL_REG_LOAD, 32'h1);
+    note("LOAD_REFUSED");
+    expect_register(`HL_REG_ERROR, 32'h2, 32'h2, "ERROR.LOAD after a load with a record in the stream writer");
+    expect_irq(`HL_IRQ_LOAD_ERROR, 1, "LOAD_ERROR after a refused load");
+    write_register(`HL_REG_ERROR, 32'h2);
+    read_register(`HL_REG_COARSE_LO, data);
+    if (data < 32'(load) + 32'd10000) fail($sformatf("count %0d after a refused load of %0d", data, load));
+    write_register(`HL_REG_FLUSH_TIMEOUT, 32'd64);
+    drain();
     segment("before_load", first, edge_now() - 16, "exact", 0, 0);
 
     // Every channel idle and the stream empty, then a load back to the first few thousand counts
-    set_channels('0);
     for (int channel = 0; channel < CHANNELS; channel++) wait_idle(channel);
-    drain();
     expect_register(`HL_REG_STATUS, 32'h8, 32'h8, "STATUS every channel idle before the load");
     read_register(`HL_REG_COARSE_LO, data);
-    load = 64'd1000 + 64'($urandom % 1000);
     $display("load_back: count %0d, load %0d at edge %0d", data, load, edge_now());
     write_register(`HL_REG_LOAD_LO, load[31:0]);
     write_register(`HL_REG_LOAD_HI, load[63:32]);
