@@ -113,7 +113,8 @@ close          which fails on close tags (close count, masks, interrupt, no
                load), then one on single pulses between double pulses,
                whose proposals give intervals within the accuracy targets
                on the two-channel build
-top-load-back  A counter load back to a count below every earlier tag, with
+top-load-back  A load refused while the stream writer holds a record, then a
+               counter load back to a count below every earlier tag, with
                tags, a histogram bank and a context on both sides, the count
                read back, and the analysis soft reset after the load
 top-hst-close  Histogram intervals closed while stops are lost at the
