@@ -45,7 +45,7 @@ check-top:
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt top
 
 check-top-verilator:
-	MAKEFLAGS= $(MAKE) --no-print-directory build-top-verilator build-top-verilator-two
+	MAKEFLAGS= $(MAKE) --no-print-directory -j 2 build-top-verilator build-top-verilator-two
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator
 
 check-unit:
