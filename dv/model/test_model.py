@@ -442,6 +442,72 @@ def test_queue_count_fifo_full():
     assert queue.lost == 5
 
 
+def test_queue_loss_counts_saturate():
+    top = records.LOSS_COUNT_MAX
+
+    # A run that has already dropped 2^48 - 3 tags stops counting at 2^48 - 1
+    queue = channel.ChannelQueue(depth=4)
+    for cycle in range(4):
+        queue.push(tag(cycle))
+    queue.run_count = top - 2
+    for cycle in range(4, 9):
+        assert not queue.push(tag(cycle))
+    assert queue.run_count == top
+    queue.pop()
+    queue.settle()
+    assert queue.push(tag(9))
+    entries = [queue.pop() for _ in range(4)]
+    assert (entries[-1].tag.cycle, entries[-1].loss, entries[-1].count) == (9, 1, top)
+    assert records.decode(records.overflow(5, top + 5)) == {"type": "overflow", "channel": 5, "count": top}
+
+    # A run added to the newest entry of a full count FIFO saturates as well
+    queue = channel.ChannelQueue(depth=8)
+    for cycle in range(8):
+        queue.push(tag(cycle))
+    for run in range(5):
+        if run == 4:
+            queue.counts[-1] = top - 1
+        for drop in range(3):
+            assert not queue.push(tag(10 * run + 10 + drop))
+        queue.pop()
+        assert queue.push(tag(10 * run + 19))
+    assert list(queue.counts) == [3, 3, 3, top]
+
+    # The LOST counter wraps at 2^48 while the reported count saturates
+    queue = channel.ChannelQueue(depth=1)
+    queue.push(tag(0))
+    queue.lost = top
+    assert not queue.push(tag(1)) and queue.lost == 0 and queue.run_count == 1
+
+
+def test_loss_accounting_of_saturated_counts():
+    top = records.LOSS_COUNT_MAX
+
+    # 2^48 + 4 tags lost between two tags and reported as 2^48 - 1
+    lost = range(1, top + 6)
+    written = [("tag", 0), ("overflow", top), ("tag", top + 6)]
+    account = stream.account_loss(written, lost, top + 6)
+    assert account.late == [] and account.saturated == 1 and account.reported == top + 5
+    assert not account.early and not account.tail_lost
+
+    # One short of saturation the same report is late
+    account = stream.account_loss([("tag", 0), ("overflow", top - 1), ("tag", top + 6)], lost, top + 6)
+    assert account.late == [(top + 6, top + 5, top - 1)] and account.saturated == 0
+
+    # A saturated tagless entry covers every drop at the end of the stream
+    account = stream.account_loss([("tag", 0), ("overflow", top)], lost, top + 5)
+    assert account.late == [] and account.reported == top + 5 and account.tail_lost and account.tail_reported
+
+    # A report before the saturated one is still owed in full
+    lost = range(1, top + 4)
+    written = [("tag", 0), ("overflow", 3), ("tag", 4), ("overflow", top), ("tag", top + 9)]
+    account = stream.account_loss(written, lost, top + 9)
+    assert account.late == [] and account.reported == top + 3 and not account.early
+    written[1] = ("overflow", 2)
+    account = stream.account_loss(written, lost, top + 9)
+    assert account.late == [(4, 3, 2)] and account.reported == top + 3
+
+
 # Stream
 
 def test_merge_order():
@@ -829,20 +895,64 @@ def test_calibration_offsets():
     assert proposals == {1: -50 - 152} and list(completed) == [1] and pairs[2] == 0
     assert end is None and not timed_out
 
-    # M = 0 takes the first pair; two reference tags in reach take the earlier one
+    # M = 0 takes the first pair
     config = calibration.Config.from_registers(0x00080E10, 0, 0, 0x00000000)
-    tags = [Tag(0, 10, 1, 10 * 4096), Tag(0, 12, 1, 10 * 4096 + 500), Tag(1, 11, 1, 10 * 4096 + 300)]
+    tags = [Tag(0, 10, 1, 10 * 4096), Tag(1, 11, 1, 10 * 4096 + 300)]
     proposals, *_ = calibration.offset_run(config, 0, [1], tags, {0: 0, 1: 0})
     assert proposals == {1: -300}
+
+    # Two reference tags in reach lie within four periods of each other, so the pair is left out
+    tags = [Tag(0, 10, 1, 10 * 4096), Tag(0, 12, 1, 10 * 4096 + 500), Tag(1, 11, 1, 10 * 4096 + 300)]
+    run = calibration.offset_run_detail(config, 0, [1], tags, {0: 0, 1: 0})
+    assert run.proposals == {} and run.failed == {1: 11} and run.close_count == 1 and run.end == 11
 
     # Negative means round half up, and proposals saturate
     config = calibration.Config.from_registers(0x00080E10, 0, 0, 0x00000100)
     tags = [Tag(0, 10, 1, 40960), Tag(1, 10, 1, 40960 - 3), Tag(0, 20, 1, 81920), Tag(1, 20, 1, 81920 - 2)]
     proposals, *_ = calibration.offset_run(config, 0, [1], tags, {0: 0, 1: 0})
     assert proposals == {1: 2}
-    tags = [Tag(0, 10, 1, 40960 + 32000), Tag(1, 10, 1, 40960 - 1000 + 32767)] * 2
+    tags = [Tag(0, cycle, 1, 4096 * cycle + 32000) for cycle in (10, 20)]
+    tags += [Tag(1, cycle, 1, 4096 * cycle - 1000 + 32767) for cycle in (10, 20)]
     proposals, *_ = calibration.offset_run(config, 0, [1], tags, {0: 32000, 1: 32767})
     assert proposals == {1: 32767}
+
+
+def test_calibration_close_tags():
+    from hl_model import calibration
+    Tag = calibration.CalTag
+    config = calibration.Config.from_registers(0x00080E10, 0, 0, 0x00000300)
+
+    # Falling edges every ten clocks on the reference and two channels, channel 1 two LSB late
+    tags = []
+    for cycle in range(10, 200, 10):
+        tags += [Tag(0, cycle, 1, 4096 * cycle), Tag(1, cycle, 1, 4096 * cycle + 2), Tag(2, cycle, 1, 4096 * cycle)]
+    # An edge four periods less one LSB after the one at 50 makes both close on channel 1, and the
+    # rising edges in between are of the other polarity
+    tags += [Tag(1, 54, 1, 4096 * 50 + 2 + 16383), Tag(1, 52, 0, 4096 * 52), Tag(1, 51, 0, 4096 * 51)]
+    # One exactly four periods after the reference's edge at 90 leaves both alone
+    tags.append(Tag(0, 94, 1, 4096 * 94))
+    close = calibration.close_tags(tags, 0, 1)
+    assert {(tag.channel, tag.cycle) for tag in tags if id(tag) in close} == {(1, 50), (1, 54)}
+    run = calibration.offset_run_detail(config, 0, [1, 2], tags, {0: 0, 1: 0, 2: 0})
+    # Channel 1 leaves out the pair at 50 and completes at 90; the tag at 54 finds no reference tag
+    assert run.completed == {1: 90, 2: 80} and run.left_out == {1: 1, 2: 0} and run.close_count == 1
+    assert run.proposals == {1: -2, 2: 0} and run.failed == {} and run.end == 90
+
+    # A close reference tag leaves out the pairs of every channel
+    tags.append(Tag(0, 33, 1, 4096 * 33))
+    run = calibration.offset_run_detail(config, 0, [1, 2], tags, {0: 0, 1: 0, 2: 0})
+    assert run.left_out == {1: 2, 2: 1} and run.close_count == 3
+    assert run.completed == {1: 100, 2: 90} and run.end == 100
+
+    # Edges every two clocks are all close: 2^M pairs left out fail the channel, which gets no proposal,
+    # and pairs are no longer counted once their channel has failed
+    config = calibration.Config.from_registers(0x00080E10, 0, 0, 0x00000100)
+    tags = [Tag(number, cycle, 1, 4096 * cycle) for cycle in range(10, 40, 2) for number in (0, 1)]
+    tags += [Tag(number, cycle, 1, 4096 * cycle) for cycle in (50, 60) for number in (0, 2)]
+    run = calibration.offset_run_detail(config, 0, [1, 2], tags, {0: 0, 1: 0, 2: 0})
+    assert run.failed == {1: 12} and run.completed == {2: 60} and run.proposals == {2: 0}
+    assert run.close_count == 2 and run.left_out == {1: 2, 2: 0} and run.end == 60
+    assert calibration.offset_run(config, 0, [1, 2], tags, {0: 0, 1: 0, 2: 0})[0] == {2: 0}
 
 
 def test_capture_span_matches_capture():
