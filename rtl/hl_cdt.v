@@ -83,15 +83,11 @@ module hl_cdt #(
   localparam integer SETTLE_WIDTH = `HL_CDT_SETTLE_WIDTH;
   localparam integer LIMIT_WIDTH = `HL_CDT_LIMIT_WIDTH;
   localparam integer RAW_WIDTH = `HL_CDT_RAW_WIDTH;
-  localparam integer HIT_DELAY = `HL_CDT_HIT_DELAY;
-  localparam integer STABLE_WIDTH = SETTLE_WIDTH + 1;
   localparam integer DRAIN_WIDTH = 3;
   localparam integer LAST_INDEX = CHANNELS - 1;
   localparam [CHANNEL_WIDTH-1:0] LAST_CHANNEL = LAST_INDEX[CHANNEL_WIDTH-1:0];
   localparam [CHANNEL_WIDTH:0] CHANNEL_COUNT = CHANNELS[CHANNEL_WIDTH:0];
   localparam [ADDR_WIDTH-1:0] LAST_CODE = `HL_CODES - 1;
-  localparam [LIMIT_WIDTH-1:0] ELAPSED_ONE = 1;
-  localparam [BIN_WIDTH-1:0] COUNT_ONE = 1;
   localparam [DRAIN_WIDTH-1:0] DRAIN_CLOCKS = 3'd4;
 
   // The hits of sample b + LIMIT - 1 are counted by b + LIMIT + 9
@@ -147,7 +143,6 @@ module hl_cdt #(
   reg  [    CHANNEL_WIDTH-1:0] run_reference_reg;
   reg  [          M_WIDTH-1:0] run_m_reg;
   reg                          run_auto_load_reg;
-  reg  [        BIN_WIDTH-1:0] count_last_reg;
 
   // Control
   reg  [                  3:0] state_reg;
@@ -182,21 +177,11 @@ module hl_cdt #(
   wire                         stop_now;
 
   // Hit counting
-  reg  [      LIMIT_WIDTH-1:0] elapsed_reg;
-  reg  [     STABLE_WIDTH-1:0] stable_reg;
-  reg  [        HIT_DELAY-1:0] use_pipe_reg;
-  wire                         source_match;
-  wire                         use_now;
-  reg  [            LINES-1:0] hit_valid_reg;
-  reg  [LINES*CODE_WIDTH-1:0] hit_code_reg;
-  reg  [            LINES-1:0] selected_valid;
-  reg  [LINES*CODE_WIDTH-1:0] selected_code;
-  wire [            LINES-1:0] accept;
-  reg  [            LINES-1:0] count_valid_reg;
-  reg  [LINES*CODE_WIDTH-1:0] count_code_reg;
-  reg  [ LINES*BIN_WIDTH-1:0] line_count_reg;
-  reg  [            LINES-1:0] line_done_reg;
-  wire [            LINES-1:0] histogram_busy;
+  wire [      LIMIT_WIDTH-1:0] elapsed;
+  wire [ LINES*BIN_WIDTH-1:0] line_count;
+  wire [            LINES-1:0] line_done;
+  wire                         histogram_busy;
+  wire                         count_pending;
   wire [            LINES-1:0] walk_read;
   wire [       ADDR_WIDTH-1:0] walk_code;
   wire [ LINES*BIN_WIDTH-1:0] walk_data;
@@ -239,7 +224,6 @@ module hl_cdt #(
 
   integer index;
   genvar channel;
-  genvar line;
 
   // Stop at once on the calibration soft reset, and on a table soft reset
   // while busy, so that the table reset never meets a write phase
@@ -299,13 +283,13 @@ module hl_cdt #(
         read_value[`HL_CDT_STATUS_CLEARING] = clearing;
         read_value[`HL_CDT_STATUS_CLOSE] = close_flag_reg;
         read_value[`HL_CDT_STATUS_STOPPED] = stopped_reg;
-        read_value[`HL_CDT_STATUS_LINES_LSB+:LINES] = line_done_reg;
+        read_value[`HL_CDT_STATUS_LINES_LSB+:LINES] = line_done;
         read_value[`HL_CDT_STATUS_CHANNEL_LSB+:CHANNEL_WIDTH] = run_channel_reg;
       end
-      `HL_CDT_REG_LINE_COUNT0: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count_reg[0*BIN_WIDTH+:BIN_WIDTH]};
-      `HL_CDT_REG_LINE_COUNT1: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count_reg[1*BIN_WIDTH+:BIN_WIDTH]};
-      `HL_CDT_REG_LINE_COUNT2: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count_reg[2*BIN_WIDTH+:BIN_WIDTH]};
-      `HL_CDT_REG_LINE_COUNT3: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count_reg[3*BIN_WIDTH+:BIN_WIDTH]};
+      `HL_CDT_REG_LINE_COUNT0: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count[0*BIN_WIDTH+:BIN_WIDTH]};
+      `HL_CDT_REG_LINE_COUNT1: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count[1*BIN_WIDTH+:BIN_WIDTH]};
+      `HL_CDT_REG_LINE_COUNT2: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count[2*BIN_WIDTH+:BIN_WIDTH]};
+      `HL_CDT_REG_LINE_COUNT3: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count[3*BIN_WIDTH+:BIN_WIDTH]};
       `HL_CDT_REG_RUN_COUNT: read_value = run_count_reg;
       `HL_CDT_REG_DONE_MASK: read_value[CHANNELS-1:0] = done_mask_reg;
       `HL_CDT_REG_TIMEOUT_MASK: read_value[CHANNELS-1:0] = timeout_mask_reg;
@@ -370,7 +354,6 @@ module hl_cdt #(
       run_reference_reg <= {CHANNEL_WIDTH{1'b0}};
       run_m_reg <= {M_WIDTH{1'b0}};
       run_auto_load_reg <= 1'b0;
-      count_last_reg <= {BIN_WIDTH{1'b0}};
       timeout_at_reg <= {(LIMIT_WIDTH + 1) {1'b0}};
     end else if ((command_start || command_offset) && !busy_reg) begin
       run_falling_reg <= config_reg[`HL_CDT_CONFIG_FALLING];
@@ -383,7 +366,6 @@ module hl_cdt #(
       run_reference_reg <= offset_config_reg[`HL_CDT_OFFSET_REFERENCE_MSB:0];
       run_m_reg <= config_m;
       run_auto_load_reg <= offset_config_reg[`HL_CDT_OFFSET_AUTO_LOAD];
-      count_last_reg <= (COUNT_ONE << config_k) - COUNT_ONE;
       timeout_at_reg <= {1'b0, limit_reg} + TIMEOUT_MARGIN;
     end
   end
@@ -424,8 +406,8 @@ module hl_cdt #(
   assign run_mask = {{(CHANNELS - 1) {1'b0}}, 1'b1} << run_channel_reg;
 
   // Judge the counting run
-  assign run_done = &line_done_reg;
-  assign run_timeout = (run_limit_reg != {LIMIT_WIDTH{1'b0}}) && ({1'b0, elapsed_reg} == timeout_at_reg);
+  assign run_done = &line_done;
+  assign run_timeout = (run_limit_reg != {LIMIT_WIDTH{1'b0}}) && ({1'b0, elapsed} == timeout_at_reg);
   assign run_abandon = run_background_reg && !(|(channel_enabled & run_mask));
   assign host_waiting = |{host_table_write_valid, host_window_write_valid};
 
@@ -469,7 +451,7 @@ module hl_cdt #(
         end
       end
       STATE_DRAIN: begin
-        if ((drain_reg == {DRAIN_WIDTH{1'b0}}) && !(|histogram_busy)) begin
+        if ((drain_reg == {DRAIN_WIDTH{1'b0}}) && !histogram_busy) begin
           state_next = STATE_PORT;
         end
       end
@@ -511,7 +493,7 @@ module hl_cdt #(
 
   // Clear only once the increments still in flight have been written, since
   // they share the RAM write port
-  assign clear_write = clearing && !(|histogram_busy) && !(|count_valid_reg);
+  assign clear_write = clearing && !histogram_busy && !count_pending;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -583,102 +565,36 @@ module hl_cdt #(
     end
   end
 
-  // Count clocks of the run and cycles on the right source
-  assign source_match = (|(cal_select_reg & run_mask)) == run_source_reg;
-  assign use_now = (state_reg == STATE_COUNT) && source_match
-                   && (stable_reg >= {1'b0, run_settle_reg})
-                   && ((run_limit_reg == {LIMIT_WIDTH{1'b0}}) || (elapsed_reg < run_limit_reg));
-
-  always @(posedge clk) begin
-    if (!rst_n || enter_count) begin
-      elapsed_reg <= {LIMIT_WIDTH{1'b0}};
-      stable_reg <= {STABLE_WIDTH{1'b0}};
-    end else begin
-      if (elapsed_reg != {LIMIT_WIDTH{1'b1}}) begin
-        elapsed_reg <= elapsed_reg + ELAPSED_ONE;
-      end
-      if (!source_match) begin
-        stable_reg <= {STABLE_WIDTH{1'b0}};
-      end else if (!stable_reg[STABLE_WIDTH-1]) begin
-        stable_reg <= stable_reg + 1'b1;
-      end
-    end
-  end
-
-  // Delay the verdict on each sample to the clock its hits arrive
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      use_pipe_reg <= {HIT_DELAY{1'b0}};
-    end else begin
-      use_pipe_reg <= {use_pipe_reg[HIT_DELAY-2:0], use_now && !stop_now};
-    end
-  end
-
-  // Take the hits of the channel under calibration
-  always @* begin
-    selected_valid = {LINES{1'b0}};
-    selected_code = {(LINES * CODE_WIDTH) {1'b0}};
-    for (index = 0; index < CHANNELS; index = index + 1) begin
-      if (run_channel_reg == index[CHANNEL_WIDTH-1:0]) begin
-        selected_valid = cal_hit_valid[index*LINES+:LINES];
-        selected_code = cal_hit_code[index*LINES*CODE_WIDTH+:LINES*CODE_WIDTH];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hit_valid_reg <= {LINES{1'b0}};
-    end else begin
-      hit_valid_reg <= selected_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    hit_code_reg <= selected_code;
-  end
-
-  // Count each line up to N
-  assign accept = hit_valid_reg & ~line_done_reg & {LINES{use_pipe_reg[HIT_DELAY-1] && (state_reg == STATE_COUNT)}};
-
-  generate
-    for (line = 0; line < LINES; line = line + 1) begin : g_line
-      always @(posedge clk) begin
-        if (!rst_n || stop_now || enter_count) begin
-          line_count_reg[line*BIN_WIDTH+:BIN_WIDTH] <= {BIN_WIDTH{1'b0}};
-          line_done_reg[line] <= 1'b0;
-        end else if (accept[line]) begin
-          line_count_reg[line*BIN_WIDTH+:BIN_WIDTH] <= line_count_reg[line*BIN_WIDTH+:BIN_WIDTH] + COUNT_ONE;
-          line_done_reg[line] <= (line_count_reg[line*BIN_WIDTH+:BIN_WIDTH] == count_last_reg);
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n || stop_now) begin
-          count_valid_reg[line] <= 1'b0;
-        end else begin
-          count_valid_reg[line] <= accept[line];
-        end
-      end
-
-      always @(posedge clk) begin
-        count_code_reg[line*CODE_WIDTH+:CODE_WIDTH] <= hit_code_reg[line*CODE_WIDTH+:CODE_WIDTH];
-      end
-
-      hl_cdt_histogram u_histogram (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .hit_valid  (count_valid_reg[line]),
-          .hit_code   (count_code_reg[line*CODE_WIDTH+:CODE_WIDTH]),
-          .walk_read  (walk_read[line]),
-          .walk_code  (walk_code),
-          .clear_write(clear_write || walk_read[line]),
-          .clear_code (clearing ? clear_code_reg : walk_code),
-          .walk_data  (walk_data[line*BIN_WIDTH+:BIN_WIDTH]),
-          .busy       (histogram_busy[line])
-      );
-    end
-  endgenerate
+  // Count the hits of the run into the histograms
+  hl_cdt_count #(
+      .CHANNELS(CHANNELS)
+  ) u_count (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (stop_now),
+      .start         (enter_count),
+      .counting      (state_reg == STATE_COUNT),
+      .run_channel   (run_channel_reg),
+      .run_source    (run_source_reg),
+      .run_settle    (run_settle_reg),
+      .run_limit     (run_limit_reg),
+      .take_settings ((command_start || command_offset) && !busy_reg),
+      .k             (config_k),
+      .cal_select    (cal_select_reg),
+      .cal_hit_valid (cal_hit_valid),
+      .cal_hit_code  (cal_hit_code),
+      .clearing      (clearing),
+      .clear_code    (clear_code_reg),
+      .clear_write   (clear_write),
+      .walk_read     (walk_read),
+      .walk_code     (walk_code),
+      .walk_data     (walk_data),
+      .elapsed       (elapsed),
+      .line_count    (line_count),
+      .line_done     (line_done),
+      .histogram_busy(histogram_busy),
+      .count_pending (count_pending)
+  );
 
   // Build the tables and windows
   hl_cdt_build u_build (
