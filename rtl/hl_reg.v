@@ -144,7 +144,6 @@ module hl_reg #(
   localparam integer RING_SIZE_WIDTH = 5;
   localparam integer ERROR_BITS = 2;
   localparam integer RESET_BITS = `HL_RESET_ANALYSIS + 1;
-  localparam [1:0] RESET_SETTLE = 2'd2;
   localparam [ADDR_WIDTH-1:0] CHANNEL_BASE = `HL_REG_CHANNEL_BASE;
 
   // Field positions not in the common header
@@ -223,15 +222,8 @@ module hl_reg #(
   // Apply and soft reset
   reg                          apply_token_reg;
   reg  [         CHANNELS-1:0] token_seen_reg;
-  reg                          flush_reg;
-  reg                          dma_soft_reset_reg;
-  reg                          table_reset_reg;
-  reg                          dma_reset_wait_reg;
-  reg                          table_reset_wait_reg;
-  reg                          unit_reset_wait_reg;
-  reg                          cal_soft_reset_reg;
-  reg                          analysis_soft_reset_reg;
-  reg  [                  1:0] reset_settle_reg;
+  wire                         dma_reset_busy;
+  wire                         table_reset_busy;
 
   // Write decode
   reg                          write_mapped;
@@ -409,7 +401,6 @@ module hl_reg #(
                          (|write_strobe_reg[1:0]) & ~table_target_valid;
   assign table_taken = |((table_write_valid_reg | window_write_valid_reg) & table_write_ready);
   assign token_seen_next = token_seen_reg | token_out;
-  assign reset_finished = ~flush_reg & ~dma_reset_wait_reg & ~table_reset_wait_reg & ~unit_reset_wait_reg;
   assign unit_access = write_unit_hit & write_unit_built;
   assign write_unit_request = (write_state_reg == WRITE_UNIT);
 
@@ -599,53 +590,25 @@ module hl_reg #(
 
   // Soft reset
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flush_reg <= 1'b0;
-      dma_soft_reset_reg <= 1'b0;
-      table_reset_reg <= 1'b0;
-      dma_reset_wait_reg <= 1'b0;
-      table_reset_wait_reg <= 1'b0;
-      unit_reset_wait_reg <= 1'b0;
-      cal_soft_reset_reg <= 1'b0;
-      analysis_soft_reset_reg <= 1'b0;
-      reset_settle_reg <= 2'd0;
-    end else begin
-      flush_reg <= reset_request & write_bits[`HL_RESET_CHANNELS];
-      dma_soft_reset_reg <= reset_request & write_bits[`HL_RESET_DMA];
-      table_reset_reg <= reset_request & write_bits[`HL_RESET_TABLES];
-      cal_soft_reset_reg <= reset_request & write_bits[`HL_RESET_CALIBRATION];
-      analysis_soft_reset_reg <= reset_request & write_bits[`HL_RESET_ANALYSIS];
-
-      if (reset_request && write_bits[`HL_RESET_DMA]) begin
-        dma_reset_wait_reg <= 1'b1;
-      end else if (dma_soft_reset_done) begin
-        dma_reset_wait_reg <= 1'b0;
-      end
-
-      // Ignore table_ready and the unit busy flags for a few clocks, until the
-      // channels and units have seen the pulse
-      if (reset_request) begin
-        reset_settle_reg <= RESET_SETTLE;
-      end else if (reset_settle_reg != 2'd0) begin
-        reset_settle_reg <= reset_settle_reg - 2'd1;
-      end
-
-      if (reset_request && write_bits[`HL_RESET_TABLES]) begin
-        table_reset_wait_reg <= 1'b1;
-      end else if (reset_settle_reg == 2'd0 && (&table_ready)) begin
-        table_reset_wait_reg <= 1'b0;
-      end
-
-      // A table reset stops a busy calibration unit as well, so wait for it too
-      if (reset_request && (write_bits[`HL_RESET_CALIBRATION] || write_bits[`HL_RESET_TABLES]
-                            || write_bits[`HL_RESET_ANALYSIS])) begin
-        unit_reset_wait_reg <= 1'b1;
-      end else if (reset_settle_reg == 2'd0 && !(|unit_reset_busy)) begin
-        unit_reset_wait_reg <= 1'b0;
-      end
-    end
-  end
+  hl_reg_reset #(
+      .CHANNELS(CHANNELS)
+  ) u_reset (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .reset_request      (reset_request),
+      .write_bits         (write_bits[RESET_BITS-1:0]),
+      .dma_soft_reset_done(dma_soft_reset_done),
+      .table_ready        (table_ready),
+      .unit_reset_busy    (unit_reset_busy),
+      .flush              (flush),
+      .dma_soft_reset     (dma_soft_reset),
+      .table_reset        (table_reset),
+      .cal_soft_reset     (cal_soft_reset),
+      .analysis_soft_reset(analysis_soft_reset),
+      .dma_reset_busy     (dma_reset_busy),
+      .table_reset_busy   (table_reset_busy),
+      .finished           (reset_finished)
+  );
 
   // Table port
 
@@ -805,9 +768,9 @@ module hl_reg #(
       .table_channel       (table_channel_reg),
       .table_line          (table_line_reg),
       .table_code          (table_code_reg),
-      .channel_reset_busy  (flush_reg),
-      .dma_reset_busy      (dma_reset_wait_reg),
-      .table_reset_busy    (table_reset_wait_reg),
+      .channel_reset_busy  (flush),
+      .dma_reset_busy      (dma_reset_busy),
+      .table_reset_busy    (table_reset_busy),
       .coarse_count        (coarse_count),
       .epoch               (epoch),
       .ring_head           (ring_head),
@@ -880,10 +843,8 @@ module hl_reg #(
   assign irq = irq_reg;
 
   assign apply_token = apply_token_reg;
-  assign flush = flush_reg;
   assign cal_select = cal_select_reg;
 
-  assign table_reset = table_reset_reg;
   assign table_write_valid = table_write_valid_reg;
   assign window_write_valid = window_write_valid_reg;
   assign table_write_line = table_line_reg;
@@ -904,9 +865,6 @@ module hl_reg #(
   assign irq_threshold = irq_threshold_reg;
   assign irq_timer = irq_timer_reg;
   assign flush_timeout = flush_timeout_reg;
-  assign dma_soft_reset = dma_soft_reset_reg;
-  assign cal_soft_reset = cal_soft_reset_reg;
-  assign analysis_soft_reset = analysis_soft_reset_reg;
 
   wire unused_inputs = ^{s_axil_awprot, s_axil_arprot, write_address_reg[1:0]};
 

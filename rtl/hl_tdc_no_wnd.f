@@ -21,6 +21,7 @@ rtl/hl_dma_irq.v
 rtl/hl_dma.v
 rtl/hl_reg_channel.v
 rtl/hl_reg_read.v
+rtl/hl_reg_reset.v
 rtl/hl_reg_unit.v
 rtl/hl_reg.v
 -f rtl/hl_cdt.f

@@ -2,6 +2,7 @@
 +incdir+dv/unit/reg
 rtl/hl_reg_channel.v
 rtl/hl_reg_read.v
+rtl/hl_reg_reset.v
 rtl/hl_reg_unit.v
 rtl/hl_reg.v
 dv/bind/hl_reg_checker.sv
