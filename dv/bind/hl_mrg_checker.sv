@@ -159,3 +159,50 @@ bind hl_mrg hl_mrg_checker #(
     .out_record(out_record),
     .empty     (empty)
 );
+
+// Merge node compare checker
+module hl_mrg_node_checker (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         a_valid,
+    input logic [`HL_SOURCE_WIDTH-1:0]  a_source,
+    input logic [  `HL_TIME_WIDTH-1:0]  a_time,
+    input logic                         b_valid,
+    input logic [`HL_SOURCE_WIDTH-1:0]  b_source,
+    input logic [  `HL_TIME_WIDTH-1:0]  b_time,
+    input logic                         a_first,
+    input logic                         b_ahead
+);
+
+  localparam int TIME_WIDTH = `HL_TIME_WIDTH;
+
+  logic [TIME_WIDTH-1:0] difference;
+  logic                  comparable;
+  logic                  a_before;
+  logic                  b_before;
+
+  // Order of the specification, for two sources less than 2^57 LSB apart
+  assign difference = a_time - b_time;
+  assign comparable = a_source != b_source && difference != (TIME_WIDTH'(1) << (TIME_WIDTH - 1));
+  assign a_before = difference[TIME_WIDTH-1] || (a_time == b_time && a_source < b_source);
+  assign b_before = (!difference[TIME_WIDTH-1] && difference != '0) || (a_time == b_time && b_source < a_source);
+
+  a_compare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a_valid && b_valid && comparable |-> a_first == a_before && b_ahead == b_before)
+  else $error("hl_mrg_node_checker: keys %h/%0d and %h/%0d compared out of order", a_time, a_source, b_time, b_source);
+
+endmodule
+
+bind hl_mrg_node hl_mrg_node_checker u_hl_mrg_node_checker (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .a_valid (s_a_valid),
+    .a_source(s_a_source),
+    .a_time  (s_a_time),
+    .b_valid (s_b_valid),
+    .b_source(s_b_source),
+    .b_time  (s_b_time),
+    .a_first (a_first),
+    .b_ahead (b_ahead)
+);
