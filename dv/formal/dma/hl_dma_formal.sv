@@ -336,10 +336,10 @@ module hl_dma_formal #(
     end
   end
 
-  // Reach a write after the ring has wrapped, with the ring full
+  // Reach the first write after the ring wraps, and a write that fills the ring
   always @(posedge clk) begin
     if (rst_n) begin
-      cover (wvalid && wready && records_out >= RING_RECORDS + 2);
+      cover (wvalid && wready && beat_end > RING_RECORDS);
       cover (wvalid && wready && high_strobed && high_place - ring_tail == RING_RECORDS - 1);
     end
   end

@@ -22,14 +22,15 @@ test-dma-verilator:
 	mkdir -p $(DMA_BUILD)
 	$(call VERILATOR_RUN,$(DMA_TB),tb_hl_dma,$(DMA_BUILD)/verilator,--assert)
 
-# Proofs at reduced sizes: the space check by induction, record order to a bounded depth
+# Proofs at reduced sizes: the space check by induction, record order to a
+# bounded depth, and covers that show the wrapped ring within that depth
 DMA_FORMAL := dv/formal/dma
 DMA_FORMAL_BUILD := $(abspath $(BUILD))/formal/dma
 
-.PHONY: formal-dma formal-dma-space formal-dma-order
+.PHONY: formal-dma formal-dma-space formal-dma-order formal-dma-reach
 
-formal-dma: formal-dma-space formal-dma-order
+formal-dma: formal-dma-space formal-dma-order formal-dma-reach
 
-formal-dma-space formal-dma-order: formal-dma-%:
+formal-dma-space formal-dma-order formal-dma-reach: formal-dma-%:
 	@echo "formal-dma: $*"
 	cd $(DMA_FORMAL) && sby -f -d $(DMA_FORMAL_BUILD)/$* hl_dma.sby $*
