@@ -110,4 +110,39 @@ module cap_harness (
     end
   end
 
+`ifdef CAP_KEY_ORDER
+  // Sum the order key of the edge on the outputs
+  localparam int KEY_WIDTH = CODE_WIDTH + 4;
+
+  logic [KEY_WIDTH-1:0] edge_key;
+  logic [KEY_WIDTH-1:0] previous_key;
+
+  always_comb begin
+    edge_key = '0;
+    for (int line = 0; line < LINES; line++) begin
+      edge_key = edge_key + (edge_late[line] ? KEY_WIDTH'(0) : KEY_WIDTH'(256)) +
+          KEY_WIDTH'(edge_code[line*CODE_WIDTH+:CODE_WIDTH]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    previous_key <= edge_key;
+  end
+
+  // The held edge has the smaller key, or the same key and the falling edge
+  always_ff @(posedge clk) begin
+    if (!first_step && edge_valid && edge_held) begin
+      assert (previous_key > edge_key || (previous_key == edge_key && !previous_falling));
+    end
+  end
+
+  // Reach held edges behind a rising and behind a falling first edge
+  always_ff @(posedge clk) begin
+    if (!first_step) begin
+      cover (edge_valid && edge_held && edge_falling);
+      cover (edge_valid && edge_held && !edge_falling);
+    end
+  end
+`endif
+
 endmodule
