@@ -25,5 +25,7 @@ bind hl_dma hl_dma_checker u_hl_dma_checker (
   .issue_pointer      (issue_pointer_reg),
   .issue_pointer_after(issue_pointer_after),
   .stopped            (stopped),
-  .in_pair            (in_pair)
+  .in_pair            (in_pair),
+  .in_record          (in_record),
+  .ring_base          (ring_base_reg)
 );

@@ -27,7 +27,9 @@ module hl_dma_checker (
   input logic [`HL_POINTER_WIDTH-1:0]  issue_pointer,
   input logic [`HL_POINTER_WIDTH-1:0]  issue_pointer_after,
   input logic                          stopped,
-  input logic                          in_pair
+  input logic                          in_pair,
+  input logic [`HL_MREC_WIDTH-1:0]     in_record,
+  input logic [`HL_AXI_ADDR_WIDTH-1:0] ring_base
 );
 
   localparam int BEATS_PER_BLOCK = `HL_BURST_BEATS;
@@ -124,5 +126,90 @@ module hl_dma_checker (
   cover_soft_reset_busy: cover property (soft_reset && outstanding > 4);
   cover_short_beat: cover property (m_axi_wvalid && m_axi_wready && m_axi_wstrb != 16'hffff);
   cover_stopped: cover property (stopped && outstanding > 0);
+
+  // Record order: every accepted entry gives an overflow record, its tag, or
+  // both, and the records leave on W in that order, each at its ring place
+  typedef logic [63:0] record_t;
+
+  record_t                          expected_records[$];
+  logic [`HL_AXI_ADDR_WIDTH-1:0]    burst_addresses[$];
+  logic [`HL_POINTER_WIDTH-1:0]     burst_firsts[$];
+  logic [`HL_POINTER_WIDTH-1:0]     records_out;
+  logic                             w_inside;
+  logic                             record_wrong;
+  logic                             place_wrong;
+  logic                             past_tail;
+  record_t                          record_seen;
+  record_t                          record_wanted;
+
+  function automatic record_t overflow_record(logic [`HL_MREC_WIDTH-1:0] entry);
+    record_t record;
+    record = '0;
+    record[`HL_REC_SPECIAL_BIT] = 1'b1;
+    record[`HL_REC_KIND_MSB:`HL_REC_KIND_LSB] = `HL_KIND_OVERFLOW;
+    record[`HL_REC_SP_CHANNEL_MSB:`HL_REC_SP_CHANNEL_LSB] = entry[`HL_REC_CHANNEL_MSB:`HL_REC_CHANNEL_LSB];
+    record[`HL_LOSS_COUNT_WIDTH-1:0] = entry[`HL_MREC_COUNT_MSB:`HL_MREC_COUNT_LSB];
+    return record;
+  endfunction
+
+  // The count restarts at a soft reset, and an entry can be taken in the
+  // clock of its done pulse, so the entry is queued after the clear
+  always @(posedge clk) begin
+    logic [`HL_POINTER_WIDTH-1:0] number;
+    record_wrong <= 1'b0;
+    place_wrong <= 1'b0;
+    past_tail <= 1'b0;
+    number = records_out;
+    if (!rst_n || soft_reset_done) begin
+      expected_records.delete();
+      burst_addresses.delete();
+      burst_firsts.delete();
+      number = '0;
+      w_inside <= 1'b0;
+    end else if (m_axi_wvalid && m_axi_wready) begin
+      if (!w_inside) burst_firsts.push_back(number);
+      for (int half = 0; half < 2; half++) begin
+        if (m_axi_wstrb[8*half] && expected_records.size() > 0) begin
+          record_seen <= m_axi_wdata[64*half+:64];
+          record_wanted <= expected_records[0];
+          if (m_axi_wdata[64*half+:64] != expected_records[0]) record_wrong <= 1'b1;
+          if (number - ring_tail >= ring_records) past_tail <= 1'b1;
+          void'(expected_records.pop_front());
+          number = number + 1'b1;
+        end else if (m_axi_wstrb[8*half]) begin
+          record_wrong <= 1'b1;
+        end
+      end
+      w_inside <= !m_axi_wlast;
+    end
+    records_out <= number;
+
+    if (rst_n) begin
+      if (m_axi_awvalid && m_axi_awready && !soft_reset_done) burst_addresses.push_back(m_axi_awaddr);
+      if (in_valid && in_ready) begin
+        if (in_record[`HL_MREC_LOSS_BIT]) expected_records.push_back(overflow_record(in_record));
+        if (!in_record[`HL_MREC_TAGLESS_BIT]) expected_records.push_back(in_record[`HL_MREC_RECORD_MSB:0]);
+      end
+
+      // Pair each burst address with the number of the first record of its data
+      while (burst_addresses.size() > 0 && burst_firsts.size() > 0) begin
+        if (burst_addresses[0] != (ring_base | {{(`HL_AXI_ADDR_WIDTH - `HL_POINTER_WIDTH) {1'b0}},
+                                                 burst_firsts[0] & ring_mask} << 3)) begin
+          place_wrong <= 1'b1;
+        end
+        void'(burst_addresses.pop_front());
+        void'(burst_firsts.pop_front());
+      end
+    end
+  end
+
+  assert_record_order: assert property (!record_wrong)
+    else $error("hl_dma_checker: W carried %h where the record %h comes next", record_seen, record_wanted);
+
+  assert_record_place: assert property (!place_wrong)
+    else $error("hl_dma_checker: a burst address is not the ring place of its first record");
+
+  assert_record_behind_tail: assert property (!past_tail)
+    else $error("hl_dma_checker: a record written past the host tail");
 
 endmodule
