@@ -90,3 +90,27 @@ bind hl_hst_step hl_hst_step_checker #(
   .head_time (head_time),
   .horizon   (horizon)
 );
+
+bind hl_hst_pair hl_hst_near_checker #(
+  .CHANNELS  (CHANNELS),
+  .TIME_WIDTH(TIME_WIDTH),
+  .NEAR_WIDTH(NEAR_WIDTH)
+) u_hl_hst_near_checker (
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .flush           (flush),
+  .horizon         (horizon),
+  .start_push      (start_push),
+  .start_drop      (start_drop),
+  .start_pop       (start_pop),
+  .start_head_valid(start_head_valid),
+  .start_time      (start_time),
+  .start_head_time (head_time),
+  .stop_push       (take & stop_mask & ~start_lane &
+                    ((event_falling & {CHANNELS{stop_falling}}) | (~event_falling & {CHANNELS{stop_rising}}))),
+  .stop_drop       (stop_drop),
+  .stop_pop        (grant & ~start_lane),
+  .stop_empty      (stop_empty),
+  .event_time      (event_time),
+  .stop_head_time  (stop_head_time)
+);

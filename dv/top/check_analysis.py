@@ -11,7 +11,7 @@ from hl_model import histogram, measure  # noqa: E402
 from hl_model.histogram import BankCounters, BankSettings, BusEvent, CounterSettings  # noqa: E402
 from hl_model.records import TIME_MASK, time_before  # noqa: E402
 
-TESTS = ("analysis", "histogram", "stream-analysis")
+TESTS = ("analysis", "histogram", "stream-analysis", "hst-bounds")
 # Tests whose bank reads must cover every bin the model fills
 WHOLE_READ_TESTS = ("histogram", "stream-analysis")
 PERIOD = 4096

@@ -22,6 +22,7 @@ dv/bind/hl_hst_fifo_checker.sv
 dv/bind/hl_hst_bin_checker.sv
 dv/bind/hl_hst_pair_checker.sv
 dv/bind/hl_hst_step_checker.sv
+dv/bind/hl_hst_near_checker.sv
 dv/bind/hl_hst_bind.sv
 dv/bind/hl_msr_checker.sv
 dv/bind/hl_msr_context_checker.sv

@@ -10,4 +10,5 @@ dv/bind/hl_hst_bin_checker.sv
 dv/bind/hl_hst_fifo_checker.sv
 dv/bind/hl_hst_pair_checker.sv
 dv/bind/hl_hst_step_checker.sv
+dv/bind/hl_hst_near_checker.sv
 dv/bind/hl_hst_bind.sv
