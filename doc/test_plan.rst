@@ -98,6 +98,10 @@ top-wander     Wander at the minimum tau0 with windows missing a tested or a
                reference edge, and the analysis soft reset in mid-run
 top-accuracy-  Calibration, offset calibration and intervals on the
 short          two-channel build, tables and tags bit for bit
+top-hst-       Every stop channel of two banks at the capture limit, first
+bounds         with the start channel idle and then with it at the capture
+               limit too, against the model, with the pairing buffer bound
+               checked in every clock
 =============  ============================================================
 
 Every test above runs under both simulators in the list. The sixteen-channel
@@ -121,21 +125,51 @@ analysis unit loaded, 2^20 tags).
 Proofs
 ------
 
-==============  ================================================================
-Proof           Property
-==============  ================================================================
-formal-coarse   Coarse assignment is never off by a period, for every code,
-                table value, offset, count and held bit, wrap included
-formal-merge    Merge output never decreases in time, and every queued record
-                leaves exactly once (4 channels, depth-4 FIFOs, depth 24)
-formal-dma      The stream writer never passes the host tail and keeps record
-                order
-formal-swap     No tag mixes old and new tables: a table write never lands in a
-                version that an edge in the time computation latched (without
-                table soft resets)
-formal-bin      Each histogram bin count equals its hits, with forwarding and
-                saturation (eight bins of two bits)
-==============  ================================================================
+``make formal`` runs the proofs below. Each is a SymbiYosys run at a small
+size, and each property is also a concurrent assertion in a bound checker that
+runs in the simulator tests. An unbounded proof is by k-induction or PDR. A
+bounded proof holds from reset up to the depth given, and its covers show that
+the case it is written for falls within that depth.
+
+==============  ==========================================  ==============  ========================================
+Proof           Property                                    Depth           Size
+==============  ==========================================  ==============  ========================================
+formal-cap      The held edge of a sample never meets a     Unbounded       Full size
+                new edge and follows the first edge of its
+                sample, no token sits beside a held edge,
+                and nothing leaves within six clocks of
+                ``busy`` low
+formal-cap      The held edge has the smaller order key,    Unbounded,      Full size
+                or the same key with the first edge rising  covers to 14
+formal-coarse   Coarse assignment is never off by a         Unbounded       Full widths, every code, table value,
+                period, wrap included                                       offset, count and held bit
+formal-merge    Merge output never decreases in time, and   Unbounded       4 channels and the rollover source,
+                every queued record leaves exactly once                     depth-4 queues, times a fixed base
+                                                                            (below the wrap, or mid-range) plus a
+                                                                            free 6-bit offset
+formal-merge    Both key compares of a node follow the      Complete (no    Every pair of 58-bit times less than
+                order of the specification                  state)          2^57 LSB apart, every two sources
+formal-dma      No burst passes the host tail               Unbounded       Blocks of 4 records, 4 bursts in flight,
+                                                                            ring of 8 records
+formal-dma      Records leave in order, each at its ring    20, covers to   As above with a ring of 4 records, so
+                place and never past the tail               20              that the first write after the wrap
+                                                                            (step 18) is within the depth
+formal-swap     No tag mixes old and new tables             Unbounded,      Without table soft resets
+                                                            covers to 120
+formal-bin      Each histogram bin count equals its hits    Unbounded       8 bins of 2 bits, with forwarding and
+                                                                            saturation
+formal-pair     Every time in a start or stop buffer of a   32              3 channels, buffers of 2, 16-bit times,
+                bank lies within a quarter of the low-bit                   10-bit compares (one clock is 16 LSB, so
+                compare span of the horizon                                 the bound is 16 clocks)
+==============  ==========================================  ==============  ========================================
+
+The buffered compares of hl_hst use the low 24 time bits, which order two
+times exactly while they are less than 2048 clocks apart. The bound checker on
+every bank's pairing (``hl_hst_near_checker``) keeps a copy of each buffer and
+requires every buffered time to stay within 1024 clocks of the horizon. It runs
+in every test that includes hl_hst and reports the widest distance seen.
+``top-hst-bounds`` drives the worst case that the specification allows, and
+its buffered times stay within about 120 clocks of the horizon.
 
 Mutants
 -------
