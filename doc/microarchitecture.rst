@@ -347,6 +347,15 @@ fixed when the event is written, so an offset change never moves an event that
 is already waiting. The path through ``hl_lane`` takes ``4 + d`` clocks, where
 ``d`` is the lane's delay.
 
+The lane buffers are the largest flip-flop arrays of the block (16 x 59 bits in
+each of 16 lanes), and the 16-way read select of every bit accounts for most of
+their gates. Every slot and bit is needed. A lane takes one event a clock and
+holds it for up to 16 clocks at the largest delay, and each event keeps its
+full time, because the horizon jumps at a counter load and the high bits of a
+waiting time cannot be rebuilt from it. Two 32 x 46 register-file macros would
+hold a lane in about 200 um2, against about 270 um2 for its flip-flops alone,
+but they would add 32 macros to the floorplan, so the lanes stay in flip-flops.
+
 The horizon and ``HL_BUS_SETTLE = 4`` follow from the timing of one event. An
 edge of sample ``k`` is on ``lane_valid`` in cycle ``k + 19``
 (``HL_CAP_LATENCY + HL_FIN_LATENCY`` and four ``hl_chq`` stages), or ``k + 20``
@@ -478,6 +487,31 @@ Each context keeps its own multiplier, so every context takes one result per
 clock. Synthesized alone at the slow corner (``make synth SYNTH_TOP=hl_msr
 SYNTH_FILES=rtl/hl_msr.f``), the unit has 187,100 cells (42,900 registers),
 27,100 um2, and meets 480 MHz with 39 ps of slack before layout.
+
+hl_hst
+~~~~~~
+
+Each histogram bank pairs the stops of its stop channels with the latest
+start before them, one pair per clock. The events of the start channel wait in
+a start buffer of 16 entries and the stops of every other channel in a stop
+buffer of 8 entries. A start retires once the horizon has passed it and no
+waiting stop lies before it, and a round robin takes one stop a clock from
+those that lie before the first waiting start. A clock that retires a start
+also takes a stop that lies before the second start, so a start costs no clock
+of its own. Times in the buffers are compared on their low 24 bits.
+
+The buffers (``hl_hst_fifo``, also used for the step buffers of the
+coincidence unit) are built for a pop that is decided late in its clock by
+these compares and the round robin. The first three entries are registers, and
+the others wait in slots addressed by a read and a write pointer. A pop only
+updates the count and sets a pending flag, and the entries move in the next
+clock, by the pending flag. Until then the head and next outputs are taken one
+entry further on, through a multiplexer selected by the pending flag. The
+registers and slots hold one entry more than the buffer's depth, for the
+popped head that has not moved out yet, so every push is written at the write
+pointer before the pop of its clock is known. The slot there is free, or it is
+the one that moves into the registers in the same clock. A push into a full
+buffer is refused, and counted as lost, unless the same clock pops.
 
 hl_cdt
 ~~~~~~
