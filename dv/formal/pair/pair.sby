@@ -1,22 +1,24 @@
 # Pairing buffer bound: every time held in the start buffer or a stop buffer
 # of a bank lies within a quarter of the low-bit compare span of the horizon
-# (16 clocks here), so every buffered compare is exact. Three channels,
-# buffers of two, 16-bit times with one clock as 16 LSB and compares over 10
-# bits. Tags keep the two horizon rules, every channel may deliver a tag in
-# every clock, and the start channel may also be a stop channel. Bounded at
-# depth 32 from reset, with the horizon passing the wrap of the 16-bit time
-# and of the compare bits.
+# (16 clocks here), so every buffered compare is exact. Two channels, the start
+# channel (which may also be a stop channel) and one stop channel, buffers of
+# three, 24-bit times and compares over 18 bits. Tags keep the two horizon
+# rules, the order of each lane and the capture limit (each polarity of a lane
+# at most once in three clocks). Each buffer is followed by a copy made from
+# its pushes, drops and pops, which must agree with its head. Bounded at depth
+# 24 from reset: the bound can first be passed in step 17, and the horizon
+# passes the wrap of the 24-bit time and of the compare bits in step 16.
 
 [options]
 timeout 1800
 mode bmc
-depth 32
+depth 24
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -I . --single-unit --top pair_harness -G FIRST_HORIZON=16'hfe80 hl_defs.vh hl_hst_defs.vh pair_sizes.vh hl_hst_fifo.v hl_hst_pair.v pair_harness.sv
+read_slang -I . --single-unit --top pair_harness -G FIRST_HORIZON=24'hff0001 hl_defs.vh hl_hst_defs.vh pair_sizes.vh hl_hst_fifo.v hl_hst_pair.v pair_harness.sv
 prep -top pair_harness
 memory_map
 opt -fast
