@@ -74,18 +74,34 @@ def main():
     parser.add_argument("--first-id", type=int, default=1)
     args = parser.parse_args()
 
+    # Leave out lines that already have a row, so a later draw only adds new lines
+    table = pathlib.Path(args.table)
+    taken = set()
+    if table.exists():
+        for line in table.read_text().splitlines()[1:]:
+            fields = line.split("\t")
+            if len(fields) > 8:
+                taken.add((fields[5], fields[8]))
+
     pool = {"control": [], "data": []}
     faults = {}
     builds = {}
+    skipped = 0
     for spec in args.unit:
         unit, target, top, drawn, others = spec.split(":")
         builds[unit] = (top, ",".join(name for name in drawn.split(",") + others.split(",") if name))
         for name in drawn.split(","):
             path = pathlib.Path(name)
             for number, old_text, new_text, kind in candidate_lines(path):
+                if (name, old_text.strip()) in taken:
+                    skipped += 1
+                    continue
                 key = f"{unit}\t{target}\t{name}\t{number}\t{kind}"
                 pool[kind].append(key)
                 faults[key] = (old_text.strip(), new_text.strip())
+
+    if skipped:
+        print(f"left out {skipped} lines that already have a row")
 
     # Draw half in control logic, half in data path
     half = args.count // 2
@@ -95,7 +111,6 @@ def main():
         print(f"only {len(drawn)} lines could be drawn", file=sys.stderr)
         return 1
 
-    table = pathlib.Path(args.table)
     new_table = not table.exists()
     with table.open("a") as handle:
         if new_table:

@@ -21,13 +21,18 @@ MUTANT_UNITS := \
 
 MUTANT_SEED ?= handloom
 
+# Units a draw takes its lines from, all of them unless named
+MUTANT_DRAW_UNITS ?= $(foreach unit,$(MUTANT_UNITS),$(firstword $(subst :, ,$(unit))))
+MUTANT_DRAWN := $(foreach unit,$(MUTANT_UNITS),$(if $(filter $(firstword $(subst :, ,$(unit))),$(MUTANT_DRAW_UNITS)),$(unit)))
+
 .PHONY: mutants mutants-draw
 
-# Draw once; a later draw only adds rows, with MUTANT_FIRST past the last id
+# Draw once; a later draw only adds rows, with MUTANT_FIRST past the last id,
+# a new MUTANT_SEED and, if it is restricted, MUTANT_DRAW_UNITS
 mutants-draw:
 	python3 dv/mutants/draw.py --count $(or $(MUTANT_COUNT),30) --seed $(MUTANT_SEED) \
 		--first-id $(or $(MUTANT_FIRST),1) --table dv/mutants/mutants.tsv \
-		$(foreach unit,$(MUTANT_UNITS),--unit "$(unit)")
+		$(foreach unit,$(MUTANT_DRAWN),--unit "$(unit)")
 
 mutants:
 	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --units dv/mutants/units.txt
