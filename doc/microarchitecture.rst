@@ -157,7 +157,7 @@ hl_fin
 Port                    Dir  Width     Meaning
 ======================  ===  ========  ==========================================================
 ``flush``               in   1         Channel soft reset
-``table_reset``         in   1         Pulse: rewrite both versions with the linear table
+``table_reset``         in   1         Pulse: rewrite both versions once the pipeline drains
 ``edge_*``, ``token_in``  in  \-       From ``hl_cap``
 ``choice_count``        in   184       From ``hl_crs``
 ``pending_offset``      in   16        ``CH_OFFSET`` of the pending set
@@ -181,8 +181,8 @@ Port                    Dir  Width     Meaning
 ``active_version``      out  1
 ``active_window``       out  32
 ``active_guard``        out  20
-``table_ready``         out  1         Reset sequence finished
-``table_busy``          out  1         Freed version still in use, or sequence running
+``table_ready``         out  1         No table reset waiting or running
+``table_busy``          out  1         Freed version still in use, or a table reset not done
 ``busy``                out  1         An edge or a token is inside ``hl_fin``
 ======================  ===  ========  ==========================================================
 
@@ -193,6 +193,19 @@ swap in the same clock does not redirect the write. No edge looks up the written
 version in clock ``t + 1``, because an edge of a newly active version, or the
 first edge after the reset sequence, reaches ``hl_fin`` at least
 ``HL_CAP_LATENCY`` clocks later. If you drive ``hl_fin`` directly, keep that gap.
+
+A ``table_reset`` pulse in clock ``t`` lowers ``table_ready`` from ``t + 1``, so
+capture accepts no edge from the sample it takes then. The last edge of an
+earlier sample reaches ``hl_fin`` by ``t + HL_CAP_LATENCY + 1`` and leaves the time
+computation ``HL_FIN_LATENCY`` clocks later. The reset therefore waits on the
+drain counter, loaded with ``HL_CAP_LATENCY + HL_FIN_LATENCY + 1``, with the
+version, the windows and both tables unchanged, and ``hl_fin_linear`` starts in
+clock ``t + 17``, when the version and windows return to their reset values. The
+wait is fixed rather than taken from the busy flags, so every channel is ready
+again in the same clock. Every edge accepted before the pulse reads the old
+tables, and the sequence writes land while no edge is in flight, so the swap
+checker and the swap proof count them like any other write. A swap or table
+write during the wait or the sequence is not taken.
 
 hl_chq
 ~~~~~~
@@ -347,6 +360,15 @@ fixed when the event is written, so an offset change never moves an event that
 is already waiting. The path through ``hl_lane`` takes ``4 + d`` clocks, where
 ``d`` is the lane's delay.
 
+The lane buffers are the largest flip-flop arrays of the block (16 x 59 bits in
+each of 16 lanes), and the 16-way read select of every bit accounts for most of
+their gates. Every slot and bit is needed. A lane takes one event a clock and
+holds it for up to 16 clocks at the largest delay, and each event keeps its
+full time, because the horizon jumps at a counter load and the high bits of a
+waiting time cannot be rebuilt from it. Two 32 x 46 register-file macros would
+hold a lane in about 200 um2, against about 270 um2 for its flip-flops alone,
+but they would add 32 macros to the floorplan, so the lanes stay in flip-flops.
+
 The horizon and ``HL_BUS_SETTLE = 4`` follow from the timing of one event. An
 edge of sample ``k`` is on ``lane_valid`` in cycle ``k + 19``
 (``HL_CAP_LATENCY + HL_FIN_LATENCY`` and four ``hl_chq`` stages), or ``k + 20``
@@ -479,6 +501,31 @@ clock. Synthesized alone at the slow corner (``make synth SYNTH_TOP=hl_msr
 SYNTH_FILES=rtl/hl_msr.f``), the unit has 187,100 cells (42,900 registers),
 27,100 um2, and meets 480 MHz with 39 ps of slack before layout.
 
+hl_hst
+~~~~~~
+
+Each histogram bank pairs the stops of its stop channels with the latest
+start before them, one pair per clock. The events of the start channel wait in
+a start buffer of 16 entries and the stops of every other channel in a stop
+buffer of 8 entries. A start retires once the horizon has passed it and no
+waiting stop lies before it, and a round robin takes one stop a clock from
+those that lie before the first waiting start. A clock that retires a start
+also takes a stop that lies before the second start, so a start costs no clock
+of its own. Times in the buffers are compared on their low 24 bits.
+
+The buffers (``hl_hst_fifo``, also used for the step buffers of the
+coincidence unit) are built for a pop that is decided late in its clock by
+these compares and the round robin. The first three entries are registers, and
+the others wait in slots addressed by a read and a write pointer. A pop only
+updates the count and sets a pending flag, and the entries move in the next
+clock, by the pending flag. Until then the head and next outputs are taken one
+entry further on, through a multiplexer selected by the pending flag. The
+registers and slots hold one entry more than the buffer's depth, for the
+popped head that has not moved out yet, so every push is written at the write
+pointer before the pop of its clock is known. The slot there is free, or it is
+the one that moves into the registers in the same clock. A push into a full
+buffer is refused, and counted as lost, unless the same clock pops.
+
 hl_cdt
 ~~~~~~
 
@@ -489,9 +536,11 @@ selection.
 =========================  ===  ==============  ==========================================
 ``unit_*``                 \-   \-              Unit register port, own slice
 ``soft_reset``             in   1               Calibration soft reset
+``table_reset``            in   1               Table soft reset, stops a busy unit
 ``reset_busy``             out  1
 ``done_event``             out  1               ``CAL_DONE`` cause
 ``timeout_event``          out  1               ``CAL_TIMEOUT`` cause
+``error_event``            out  1               ``CAL_ERROR`` cause, a channel failed on close tags
 ``channel_enabled``        in   CHANNELS        Enable in force per channel
 ``active_offset``          in   CHANNELS x 16   Offset in force per channel, for raw times
 ``cal_enable``             out  CHANNELS        Search calibration hits (one-hot or 0)
@@ -537,3 +586,23 @@ on ``cal_tag_*`` in cycle ``j + 17``.
 ``cal_tag_time``, ``active_offset`` and ``channel_enabled`` (out). A tag of a
 channel with ``cal_source`` set leaves ``hl_chq`` on ``cal_tag_*`` after the order
 clamp and never reaches the filters, the lane or the queue.
+
+``hl_cdt`` takes ``table_reset`` as its own soft reset while it is busy, in the
+clock the channels see it, and ``hl_reg`` answers a table soft reset once the
+tables are ready and no unit reset is busy. The calibration unit drops its write
+phase at once, and a write it issued in that clock lands in the inactive version
+before the table reset sequence begins, so the sequence overwrites it.
+
+``hl_cdt_offset`` judges close tags before pairing. Each channel's tags of the
+calibrated polarity from the first capture cycle of the run pass an eight-stage
+delay with a close bit per stage, and a one-hot register marks the stage of the
+channel's previous tag. A new tag compares its 16-bit raw time with that tag's,
+sets its own close bit when they lie less than 16,384 LSB apart, and sets the
+previous tag's bit in place. Tags reach the delay in time order, and a tag eight
+or more capture cycles after another lies at least 17,409 LSB later, so the
+comparison is exact. The pairing stages then carry the close bit of the channel
+tag and of each reference slot. A pair with either bit set goes to a per-channel
+left-out counter instead of the sum, the channel fails at its ``2^M``-th left-out
+pair, and a 32-bit counter adds the left-out pairs of every channel, saturating.
+The delay adds eight clocks to the pairing, and the time-out margin grows from
+56 to 64 clocks.

@@ -50,7 +50,7 @@ module hl_fin (
   localparam integer LANES = `HL_TABLE_ENTRIES_PER_WORD;
   localparam integer WORD_WIDTH = `HL_TABLE_ADDR_WIDTH - 1;
   localparam integer OFFSET_WIDTH = `HL_OFFSET_WIDTH;
-  localparam integer DRAIN_WIDTH = 4;
+  localparam integer DRAIN_WIDTH = 5;
   localparam [CODE_WIDTH-1:0] WINDOW_MAX = `HL_CODES;
   localparam [CODE_WIDTH-1:0] WINDOW_ZERO = {CODE_WIDTH{1'b0}};
 
@@ -58,6 +58,10 @@ module hl_fin (
   // clocks after the swap (a held edge of the swap cycle's sample). Past that,
   // the flags in hl_fin_time track it.
   localparam [DRAIN_WIDTH-1:0] CAP_DRAIN = `HL_CAP_LATENCY + 1;
+
+  // A table reset waits for the same edges to leave the time computation as
+  // well, a fixed time so that the channel is ready again at a known clock
+  localparam [DRAIN_WIDTH-1:0] RESET_DRAIN = `HL_CAP_LATENCY + `HL_FIN_LATENCY + 1;
   localparam [DRAIN_WIDTH-1:0] DRAIN_ONE = {{(DRAIN_WIDTH - 1) {1'b0}}, 1'b1};
 
   reg  [     OFFSET_WIDTH-1:0] active_offset_reg;
@@ -72,6 +76,9 @@ module hl_fin (
 
   reg                          active_version_reg;
   reg  [      DRAIN_WIDTH-1:0] drain_count_reg;
+  reg                          reset_wait_reg;
+  wire                         reset_start;
+  wire                         reset_busy;
   wire [                  1:0] version_busy;
   wire                         freed_busy;
   wire                         write_ready;
@@ -112,11 +119,28 @@ module hl_fin (
     end
   end
 
+  // Hold a table reset until every edge that latched the old tables has left
+  // the time computation, so no tag mixes old and reset entries. Capture
+  // stops accepting edges from the clock after the request, and the last
+  // edge it took then has left after RESET_DRAIN clocks.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_wait_reg <= 1'b0;
+    end else if (table_reset) begin
+      reset_wait_reg <= 1'b1;
+    end else if (reset_start) begin
+      reset_wait_reg <= 1'b0;
+    end
+  end
+
+  assign reset_start = reset_wait_reg && (drain_count_reg == {DRAIN_WIDTH{1'b0}});
+  assign reset_busy = reset_wait_reg || sequence_active;
+
   // Write the linear table into both versions
   hl_fin_linear u_linear (
       .clk          (clk),
       .rst_n        (rst_n),
-      .start        (table_reset),
+      .start        (reset_start),
       .active       (sequence_active),
       .write_version(sequence_version),
       .write_word   (sequence_word),
@@ -125,10 +149,12 @@ module hl_fin (
 
   // Flip the version between two samples and hold writes to the freed one
   always @(posedge clk) begin
-    if (!rst_n || table_reset) begin
+    if (!rst_n || reset_start) begin
       active_version_reg <= 1'b0;
       drain_count_reg <= {DRAIN_WIDTH{1'b0}};
-    end else if (table_swap && !sequence_active) begin
+    end else if (table_reset) begin
+      drain_count_reg <= RESET_DRAIN;
+    end else if (table_swap && !reset_busy) begin
       active_version_reg <= !active_version_reg;
       drain_count_reg <= CAP_DRAIN;
     end else if (drain_count_reg != {DRAIN_WIDTH{1'b0}}) begin
@@ -137,7 +163,7 @@ module hl_fin (
   end
 
   assign freed_busy = (drain_count_reg != {DRAIN_WIDTH{1'b0}}) || version_busy[!active_version_reg];
-  assign write_ready = !sequence_active && !freed_busy;
+  assign write_ready = !reset_busy && !freed_busy;
   assign table_write = table_write_valid && write_ready;
   assign window_write = window_write_valid && write_ready;
 
@@ -153,7 +179,7 @@ module hl_fin (
       assign line_window_write = window_write && (table_write_line == line);
 
       always @(posedge clk) begin
-        if (!rst_n || table_reset) begin
+        if (!rst_n || reset_start) begin
           window0_reg[line*CODE_WIDTH+:CODE_WIDTH]  <= `HL_WINDOW_RESET;
           window1_reg[line*CODE_WIDTH+:CODE_WIDTH]  <= `HL_WINDOW_RESET;
           guard0_reg[line*GUARD_WIDTH+:GUARD_WIDTH] <= `HL_GUARD_DEFAULT;
@@ -249,7 +275,7 @@ module hl_fin (
   assign active_version = active_version_reg;
   assign active_window = active_version_reg ? window1_reg : window0_reg;
   assign active_guard = active_version_reg ? guard1_reg : guard0_reg;
-  assign table_ready = !sequence_active;
-  assign table_busy = sequence_active || freed_busy;
+  assign table_ready = !reset_busy;
+  assign table_busy = reset_busy || freed_busy;
 
 endmodule
