@@ -132,6 +132,54 @@
     write_register(bank_register(0, HB_CTRL), 32'h0);
   endtask
 
+  // Each _LO read loads the snapshot, whatever wide register was read before it. Run
+  // before the horizon wraps, so that time high words differ from count high words.
+  task automatic case_snapshot();
+    localparam int BANK = HST_BANKS - 1;
+    longint      first;
+    logic [31:0] masks [16];
+    note("case snapshot");
+
+    // Open the counters and one bank on a few fixed edges of channels 0 and 1
+    foreach (masks[counter]) masks[counter] = 32'h0;
+    masks[0] = 32'h0003_0003;
+    masks[1] = 32'h0001_0001;
+    open_counters(masks, 16'd200);
+    open_bank(BANK, bank_control(0, 0, 1, 1, 0, 6), 32'h0000_0002, 32'd0);
+    first = plan_start();
+    for (int step = 0; step < 8; step++) begin
+      plan_event(0, channel_level[0], first + step * 4 * BUS_PERIOD);
+      plan_event(1, channel_level[1], first + step * 4 * BUS_PERIOD + 100);
+      channel_level[0] = !channel_level[0];
+      channel_level[1] = !channel_level[1];
+    end
+    plan_sort();
+    wait_plan();
+    write_register(CO_CTRL, 32'h0);
+    close_bank(BANK);
+    wait_counters_idle();
+    wait_bank_idle(BANK);
+
+    // Alternate small counts with times near the wrap
+    read_wide(CO_COUNT);
+    read_wide(CO_CLOSE);
+    read_wide(CO_LOST);
+    read_wide(CO_OPEN);
+    read_wide(CO_COUNT + 20'h8);
+    read_wide(CO_CLOSE);
+    read_wide(CO_OPEN);
+    read_wide(bank_register(BANK, HB_HITS));
+    read_wide(bank_register(BANK, HB_CLOSE));
+    read_wide(bank_register(BANK, HB_NO_START));
+    read_wide(bank_register(BANK, HB_OPEN));
+    read_wide(bank_register(BANK, HB_HITS));
+
+    // Leave the counters and the bank empty for the cases that follow
+    write_register(CO_COMMAND, 32'h1);
+    wait_counters_idle();
+    clear_bank(BANK);
+  endtask
+
   // Start and stop on two channels with random traffic and random lags
   task automatic case_basic();
     longint first;
@@ -512,6 +560,7 @@
     reset_unit();
     case_reset_clear();
     case_registers();
+    case_snapshot();
     case_basic();
     case_reorder();
     case_equal_and_long();
