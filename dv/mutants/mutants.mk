@@ -25,7 +25,7 @@ MUTANT_SEED ?= handloom
 MUTANT_DRAW_UNITS ?= $(foreach unit,$(MUTANT_UNITS),$(firstword $(subst :, ,$(unit))))
 MUTANT_DRAWN := $(foreach unit,$(MUTANT_UNITS),$(if $(filter $(firstword $(subst :, ,$(unit))),$(MUTANT_DRAW_UNITS)),$(unit)))
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-draw mutant-prove
 
 # Draw once; a later draw only adds rows, with MUTANT_FIRST past the last id,
 # a new MUTANT_SEED and, if it is restricted, MUTANT_DRAW_UNITS
@@ -34,5 +34,13 @@ mutants-draw:
 		--first-id $(or $(MUTANT_FIRST),1) --table dv/mutants/mutants.tsv \
 		$(foreach unit,$(MUTANT_DRAWN),--unit "$(unit)")
 
+# MUTANT_JOBS sets how many mutants run at once, half the cores unless given
 mutants:
-	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --units dv/mutants/units.txt
+	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --units dv/mutants/units.txt \
+		$(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+
+# Prove one row equivalent to the design, in the module MUTANT_TOP (the row's unit
+# unless given) built from MUTANT_FILES (the row's files unless given)
+mutant-prove:
+	python3 dv/mutants/prove.py --table dv/mutants/mutants.tsv --id $(MUTANT) \
+		$(if $(MUTANT_TOP),--top $(MUTANT_TOP)) $(if $(MUTANT_FILES),--files $(MUTANT_FILES))
