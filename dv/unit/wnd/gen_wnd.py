@@ -448,6 +448,19 @@ def scenario_short(out, seed):
     program.wait_run(run, program.pass_clock(preset_tau0, len(raws)) + CLOSE_MARGIN)
     program.write(wander.CTRL, 0)
     program.snapshot()
+
+    # The largest step of the run is the first, down from the first sample, so the
+    # first sample alone sets MTIE for the shortest window
+    control = wander.Control(enable=1, tested=3, tested_falling=0, reference=12, reference_falling=1)
+    te = 1000 + 100 * np.arange(16)
+    te[0] = 50000
+    raws = raws_from_te(te, 0, span, 0)
+    run = program.start(control, tau0, 0)
+    windows_events(program, run, control, tau0, raws, {})
+    program.intended[run] = raws
+    program.wait_run(run, program.pass_clock(tau0, len(raws)) + CLOSE_MARGIN)
+    program.write(wander.CTRL, 0)
+    program.snapshot()
     program.save(out, "short")
 
 
