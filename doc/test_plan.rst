@@ -170,9 +170,23 @@ across the calibration and analysis units (``hl_lane``, ``hl_cdt``,
 ``hl_hst``, ``hl_msr`` and ``hl_wnd``). The hl_msr row M36 left the table when
 its line, a clear of a flag that nothing reads while the window is closed, was
 removed (``make formal-msr-near`` proves the module unchanged by it), and one
-hl_msr row, M41, was drawn in its place.
+hl_msr row, M41, was drawn in its place. Twenty more, M42 to M61, were drawn
+across ``hl_mrg``, ``hl_lane``, ``hl_cdt``, ``hl_hst``, ``hl_msr`` and ``hl_wnd``
+with their own seed (``make mutants-draw MUTANT_DRAW_UNITS=... MUTANT_SEED=handloom3
+MUTANT_FIRST=42 MUTANT_COUNT=20``), and a draw leaves out every line that already
+has a row. ``hl_lane`` has five of the 804 lines in that pool and drew
+none of them. Two of the twenty first survived their tests and got new checks: M52 (the
+coincidence close time's high word) is caught by the histogram test's snapshot
+case, which reads each ``_LO`` register after one whose high word differs, and
+M60 (the first sample skipping the maximum of the shortest window) by a run of
+the wander short scenario whose largest step is its first.
 The table ``dv/mutants/mutants.tsv`` keeps the old text, the new text and the
 test that must catch each fault. ``make mutants`` applies each fault to a copy
 of the tree and runs its test. A unit's rows run once its own tests pass
 (``dv/mutants/units.txt``). A mutant that does not build or whose line is gone
-is an error, not a kill, and a wall-clock time-out is never a kill.
+is an error, not a kill, and a wall-clock time-out is never a kill. Every row
+is a deliberate test bug and is only ever applied to a copy.
+A row that survives and is equivalent to the design is proved so with
+``make mutant-prove MUTANT=<id>``, which compares the mutated module with the
+design in the equivalence checker eqy and passes only if every partition is
+proved.
