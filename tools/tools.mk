@@ -8,9 +8,11 @@ EQUIV := eqcheck
 
 REQUIRED_TOOLS += $(SIM) $(SYN)
 
-# Simulation
+# Simulation. With SIM_ERROR_LIMIT set, a run ends at that error, so that a test
+# that fails on every clock stops early (the mutant runs set it).
 # $(call SIM_RUN,file list,top,seed[,more options])
-SIM_RUN = $(SIM) sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) $(4)
+SIM_RUN = $(SIM) sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) \
+	$(if $(SIM_ERROR_LIMIT),--stop-after-errors $(SIM_ERROR_LIMIT)) $(4)
 
 # Start one module from random two-state values, for SIM_RUN's fourth argument
 # $(call SIM_TWO_STATE,seed,module)
