@@ -60,7 +60,8 @@ def run_one(row, args):
     log = work / "mutant.log"
     try:
         with log.open("w") as output:
-            result = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=work,
+            result = subprocess.run(["make", "--no-print-directory", row["test"], f"SIM_ERROR_LIMIT={args.error_limit}"],
+                                    cwd=work,
                                     stdout=output, stderr=subprocess.STDOUT, timeout=args.timeout)
     except subprocess.TimeoutExpired:
         return identifier, "error", f"ERROR {identifier}: wall-clock time-out, which is not a kill"
@@ -79,6 +80,9 @@ def main():
     parser.add_argument("--units", default="dv/mutants/units.txt")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=900)
+    # Errors after which the simulator ends a test: a test that fails every clock
+    # would otherwise run to its end and write a log of many gigabytes
+    parser.add_argument("--error-limit", type=int, default=100)
     parser.add_argument("--only", nargs="*", default=None)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
