@@ -8,6 +8,7 @@ module hl_chq_checker #(
   input logic                                clk,
   input logic                                rst_n,
   input logic                                flush,
+  input logic                                count_load,
   input logic                                queue_valid,
   input logic                                queue_ready,
   input logic [`HL_MREC_WIDTH-1:0]           queue_record,
@@ -62,9 +63,11 @@ module hl_chq_checker #(
     else $error("hl_chq: queue depth %0d is not a power of two", QUEUE_DEPTH);
   end
 
-  // Remember the last time popped and the last time on the lane
+  // Remember the last time popped and the last time on the lane. An accepted
+  // counter load finds the channel idle and restarts time, so both are
+  // forgotten.
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || flush || count_load) begin
       popped_reg <= 1'b0;
       laned_reg  <= 1'b0;
     end else begin
@@ -187,6 +190,7 @@ bind hl_chq hl_chq_checker #(
   .clk         (clk),
   .rst_n       (rst_n),
   .flush       (flush),
+  .count_load  (count_load),
   .queue_valid (queue_valid),
   .queue_ready (queue_ready),
   .queue_record(queue_record),

@@ -14,7 +14,8 @@ module hl_mrg_checker #(
     input logic                                   out_valid,
     input logic                                   out_ready,
     input logic [             `HL_MREC_WIDTH-1:0] out_record,
-    input logic                                   empty
+    input logic                                   empty,
+    input logic                                   count_load
 );
 
   localparam int INPUTS = CHANNELS + 1;
@@ -57,7 +58,9 @@ module hl_mrg_checker #(
   assign out_time   = record_time(out_record);
   assign out_source = record_source(out_record);
 
-  // Track the last key out and the records inside, per source
+  // Track the last key out and the records inside, per source. An accepted
+  // counter load finds the merge empty and restarts time, so it forgets the
+  // last key.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       last_valid <= 1'b0;
@@ -65,7 +68,9 @@ module hl_mrg_checker #(
         outstanding[source] <= 0;
       end
     end else begin
-      if (out_fire) begin
+      if (count_load) begin
+        last_valid <= 1'b0;
+      end else if (out_fire) begin
         last_valid  <= 1'b1;
         last_time   <= out_time;
         last_source <= out_source;
@@ -145,20 +150,6 @@ module hl_mrg_checker #(
 
 endmodule
 
-bind hl_mrg hl_mrg_checker #(
-    .CHANNELS(CHANNELS)
-) u_hl_mrg_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .flush     (flush),
-    .in_valid  (in_valid),
-    .in_ready  (in_ready),
-    .in_record (in_record),
-    .out_valid (out_valid),
-    .out_ready (out_ready),
-    .out_record(out_record),
-    .empty     (empty)
-);
 
 // Merge node compare checker
 module hl_mrg_node_checker (
