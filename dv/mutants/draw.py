@@ -72,6 +72,8 @@ def main():
     parser.add_argument("--seed", required=True)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--first-id", type=int, default=1)
+    parser.add_argument("--control", type=int,
+                        help="rows to draw in control logic, half of the count unless given")
     args = parser.parse_args()
 
     # Leave out lines that already have a row, so a later draw only adds new lines
@@ -103,10 +105,10 @@ def main():
     if skipped:
         print(f"left out {skipped} lines that already have a row")
 
-    # Draw half in control logic, half in data path
-    half = args.count // 2
-    drawn = shuf(pool["control"], args.count - half, args.seed + "c")
-    drawn += shuf(pool["data"], half, args.seed + "d")
+    # Draw half in control logic, half in data path, unless told otherwise
+    control = args.count - args.count // 2 if args.control is None else args.control
+    drawn = shuf(pool["control"], control, args.seed + "c") if control > 0 else []
+    drawn += shuf(pool["data"], args.count - control, args.seed + "d")
     if len(drawn) < args.count:
         print(f"only {len(drawn)} lines could be drawn", file=sys.stderr)
         return 1

@@ -31,6 +31,7 @@ MUTANT_DRAWN := $(foreach unit,$(MUTANT_UNITS),$(if $(filter $(firstword $(subst
 # a new MUTANT_SEED and, if it is restricted, MUTANT_DRAW_UNITS
 mutants-draw:
 	python3 dv/mutants/draw.py --count $(or $(MUTANT_COUNT),30) --seed $(MUTANT_SEED) \
+		$(if $(MUTANT_CONTROL),--control $(MUTANT_CONTROL)) \
 		--first-id $(or $(MUTANT_FIRST),1) --table dv/mutants/mutants.tsv \
 		$(foreach unit,$(MUTANT_DRAWN),--unit "$(unit)")
 
