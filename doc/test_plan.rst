@@ -98,6 +98,29 @@ top-wander     Wander at the minimum tau0 with windows missing a tested or a
                reference edge, and the analysis soft reset in mid-run
 top-accuracy-  Calibration, offset calibration and intervals on the
 short          two-channel build, tables and tags bit for bit
+top-errors-    Every unmapped range, absent block and unit offset answers
+reg            SLVERR with no effect, a sweep of 300 reads checked against
+               the register map, read-only writes, byte strobes in the
+               register block and every unit, a read and a write meeting on
+               the unit register port, and reads waiting on the calibration
+               and analysis soft resets
+top-errors-    SLVERR in mid-traffic (no new burst, ``RING_HEAD`` at the
+dma            failed burst, a flush while stopped, loss in the queues), a
+               DMA soft reset with the queues full, and DECERR answered
+               during a DMA soft reset, each with an access in the first
+               clock after the reset
+top-errors-    Time limits on an idle and a live channel, starts while
+cal            busy, an abort with and without byte strobe 0, a channel
+               disabled in background mode, and calibration soft resets while
+               counting and while clearing, with reads waiting on them
+top-errors-    Measurement runs stopped by the host in every mode (STOP
+analysis       before the start time, START and STOP together, STOP after the
+               limit), coincidence buffers overflowing with ``CO_LOST``
+               equal to the edges the counters miss, and an analysis soft
+               reset with a read waiting on it
+top-errors-    Wander runs whose first window is missing, with three missing
+wander         windows in a row, empty windows, and a missing window just
+               before a snapshot and a stop
 =============  ============================================================
 
 Every test above runs under both simulators in the list. The sixteen-channel

@@ -11,7 +11,7 @@ from hl_model import histogram, measure  # noqa: E402
 from hl_model.histogram import BankCounters, BankSettings, BusEvent, CounterSettings  # noqa: E402
 from hl_model.records import TIME_MASK, time_before  # noqa: E402
 
-TESTS = ("analysis", "histogram", "stream-analysis")
+TESTS = ("analysis", "histogram", "stream-analysis", "errors-analysis")
 # Tests whose bank reads must cover every bin the model fills
 WHOLE_READ_TESTS = ("histogram", "stream-analysis")
 PERIOD = 4096
@@ -99,6 +99,8 @@ class Checker:
         self.overrange = 0
         self.full_coincidences = 0
         self.lost_stops = 0
+        self.co_lossy = False
+        self.co_lost = 0
         self.bank_results = defaultdict(int)
         self.single_bin_stops = 0
 
@@ -382,10 +384,55 @@ class Checker:
         self.bank_done[bank] = run
         self.lossy.discard(bank)
 
+    def co_lossy_block(self, run, values):
+        """An interval beyond the counters' rate, every counter on one channel of its own: an edge is either
+        counted by its channel's counter or lost, so the counts and CO_LOST add up to the edges of the interval."""
+        opened = values.get(0x02810, 0) | (values.get(0x02814, 0) << 32)
+        closed = values.get(0x02818, 0) | (values.get(0x0281C, 0) << 32)
+        self.in_range("coincidence OPEN", opened, run["open_edge"] + FORWARD_MIN, run["open_edge"] + FORWARD_MAX,
+                      histogram.INTERVAL_LEAD)
+        self.in_range("coincidence CLOSE", closed, run["close_edge"] + FORWARD_MIN, run["close_edge"] + FORWARD_MAX,
+                      histogram.INTERVAL_LEAD)
+        events = self.window(opened, closed)
+        lost = values.get(0x02820, 0) | (values.get(0x02824, 0) << 32)
+        missing = 0
+        edges = 0
+        for counter in range(16):
+            mask = run["masks"][counter]
+            if mask.mask != 1 << counter or not (mask.rising and mask.falling):
+                self.report.error("analysis", f"lossy coincidence run: counter {counter} does not count both edges "
+                                  "of its own channel alone")
+                continue
+            found = histogram.count_coincidences(events, mask, run["window"], opened, closed)
+            observed = values.get(0x02900 + 8 * counter, 0) | (values.get(0x02904 + 8 * counter, 0) << 32)
+            edges += found
+            missing += found - observed
+            self.compared += 1
+            if observed > found:
+                self.report.error("analysis", f"coincidence counter {counter}: {observed} counted, the interval "
+                                  f"holds {found} edges of its channel")
+            self.co_counts[counter] = observed
+        self.compared += 1
+        self.report.note(f"analysis: coincidences beyond their rate: {edges} edges in the interval, "
+                         f"{edges - missing} counted, CO_LOST {lost}")
+        if lost != missing:
+            self.report.error("analysis", f"CO_LOST reads {lost}, the counters miss {missing} edges of the interval")
+        if lost == 0:
+            self.report.error("analysis", "no coincidence edge lost beyond the counters' rate")
+        self.co_lost += lost
+        run["opened"], run["closed"] = opened, closed
+        self.co_run = None
+        self.co_done = run
+        self.co_lossy = False
+        return lost
+
     def co_block(self, reads):
         values = {address: data for _, _, address, data, _ in reads}
         run = self.co_run
-        if run is not None and "close_edge" in run:
+        lost = 0
+        if run is not None and "close_edge" in run and self.co_lossy:
+            lost = self.co_lossy_block(run, values)
+        elif run is not None and "close_edge" in run:
             opened = values.get(0x02810, 0) | (values.get(0x02814, 0) << 32)
             closed = values.get(0x02818, 0) | (values.get(0x0281C, 0) << 32)
             self.in_range("coincidence OPEN", opened, run["open_edge"] + FORWARD_MIN, run["open_edge"] + FORWARD_MAX,
@@ -403,7 +450,7 @@ class Checker:
             self.co_run = None
             self.co_done = run
             self.report.note(f"analysis: coincidences {self.co_counts} with window {run['window']}")
-        expected = {0x02820: 0, 0x02824: 0}
+        expected = {0x02820: lost & 0xFFFFFFFF, 0x02824: lost >> 32}
         done = self.co_done
         if done is not None:
             expected.update({0x02810: done["opened"] & 0xFFFFFFFF, 0x02814: done["opened"] >> 32,
@@ -431,6 +478,9 @@ def check(run, events, settings, expected, report):
             continue
         if item[0] == "X" and item[2] == "HST_LOSSY":
             checker.lossy.add(int(item[3][0]))
+            continue
+        if item[0] == "X" and item[2] == "CO_LOSSY":
+            checker.co_lossy = True
             continue
         if item[0] != "X" or item[2] not in ("MSR_READ", "HST_READ", "CO_READ"):
             continue
@@ -527,5 +577,14 @@ def coverage(checker, test, report):
             missing.append(f"hit in bank {bank}")
         if not all(checker.co_counts):
             missing.append("count on every coincidence counter")
+    if test == "errors-analysis":
+        if checker.host_runs < 8:
+            missing.append("eight runs ended by the host")
+        if not checker.early_stops:
+            missing.append("a STOP before the run's start time")
+        if not checker.co_lost:
+            missing.append("a coincidence edge lost at a full buffer")
+        report.note(f"analysis: {checker.host_runs} runs ended by the host, {checker.early_stops} before their "
+                    f"start time, {checker.co_lost} coincidence edges lost")
     for case in missing:
         report.error("coverage", f"{test}: the run has no {case}")

@@ -210,7 +210,8 @@ class Settings:
                 for channel in range(channels):
                     self.control[channel].append((start, CTRL_RESET))
                     self.offset[channel].append((start, 0))
-            if strobe != 0xF:
+            if strobe != 0xF and (address in (REG_APPLY, REG_SOFT_RESET, REG_LOAD_LO, REG_LOAD_HI, REG_LOAD)
+                                  or REG_CHANNEL_BASE <= address < REG_CHANNEL_BASE + REG_CHANNEL_STRIDE * channels):
                 report.error("settings", f"partial strobe write at edge {edge} is not modelled")
             if REG_CHANNEL_BASE <= address < REG_CHANNEL_BASE + REG_CHANNEL_STRIDE * channels:
                 channel = (address - REG_CHANNEL_BASE) // REG_CHANNEL_STRIDE
@@ -674,7 +675,10 @@ def check_segment(index, segment, predicted, observed, overflows, ring_order, ev
 
         # Drops after the channel's last tag can only be reported by a tagless entry
         if account.tail_lost:
-            if not account.tail_reported:
+            if not account.tail_reported and account.early and reported == len(missing):
+                # A full count FIFO takes the last run into its newest entry, which an earlier tag reports
+                report.note(f"{name}: channel {channel} dropped its last tags, counted in an earlier report")
+            elif not account.tail_reported:
                 report.error("loss", f"{name}: channel {channel} dropped its last tags and no overflow record follows "
                              "its last tag")
             else:

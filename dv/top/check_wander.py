@@ -7,7 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from hl_model import wander  # noqa: E402
 
-TESTS = ("wander", "wander-absent")
+TESTS = ("wander", "wander-absent", "errors-wander")
 BASE = wander.BASE
 SPAN = 0x100
 REG_BUILD_ID = 0x00000

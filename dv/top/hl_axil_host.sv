@@ -235,6 +235,13 @@ module hl_axil_host (
     last_accept_clocks = waited;
   endtask
 
+  // Read outside the request server, while the server waits on a write. The caller makes sure
+  // that no other read is under way.
+  task automatic read_beside(input logic [19:0] address, output logic [31:0] data, output logic [1:0] response);
+    read_bus(address, data, response);
+    reads++;
+  endtask
+
   // Read a 48-bit counter, low word first
   task automatic read_wide(input logic [19:0] address, output logic [47:0] value);
     logic [31:0] low;

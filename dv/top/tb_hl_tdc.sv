@@ -836,6 +836,7 @@ module tb_hl_tdc;
   `include "tb_hl_tdc_cal.svh"
   `include "tb_hl_tdc_analysis.svh"
   `include "tb_hl_tdc_wander.svh"
+  `include "tb_hl_tdc_errors.svh"
 
   // Run
   longint wall_clocks = 0;
@@ -876,6 +877,7 @@ module tb_hl_tdc;
         run_cal_test(test_name, found);
         if (!found) run_analysis_test(test_name, found);
         if (!found) run_wander_test(test_name, found);
+        if (!found) run_errors_test(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase

@@ -14,6 +14,7 @@
   localparam int          WND_VALID = 0;
   localparam int          WND_NO_TESTED = 1;
   localparam int          WND_NO_REFERENCE = 2;
+  localparam int          WND_EMPTY = 3;
 
   `ifdef HL_TB_NO_WND
   defparam u_dut.HAS_WND = 0;
@@ -68,6 +69,7 @@
     real te = PERIOD * random_real(150.0, 6000.0 - a / PERIOD);
     bit  early = ($urandom % 2) == 1;
     bit  extra = ($urandom % 3) == 0;
+    if (kind == WND_EMPTY) return;
     if (kind == WND_NO_REFERENCE) begin
       wnd_toggle(wnd_tested, base + PERIOD * 1000.0);
       wnd_toggle(wnd_tested, base + PERIOD * 1200.5);
