@@ -132,6 +132,11 @@ the top-corners log (two records swapped, a record moved in the ring, a tag
 dropped, an overflow count raised by one) and requires the top-level checker to
 fail on each.
 
+A saturated histogram bin is not reached in simulation. It needs 2^32 hits on
+one bin, about nine seconds of traffic at one hit per clock, and the
+specification gives no way to preset a bin, because every write to the bin
+range answers SLVERR. The bin proof covers saturation at two-bit bins.
+
 Longer top-level runs have their own make targets and are not in the list:
 ``test-top-cal-reset-075`` and ``test-top-cal-reset-150`` (calibration from
 reset), ``test-top-cal-drift`` (a scale change between background runs),
