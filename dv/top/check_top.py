@@ -47,6 +47,8 @@ SETTLE = 64
 COUNTER_MARGIN = 32
 # Bubble window of the delay line and rounding of the average, in ps
 BUBBLE_PS = 2.0
+# Samples around a calibration-source selection whose taps may show source transitions
+SOURCE_MARGIN = 8
 
 
 # Input files
@@ -71,6 +73,7 @@ class LineLog:
         self.delays = defaultdict(list)
         self.edges = defaultdict(list)
         self.taps = defaultdict(dict)
+        self.selects = [(-(1 << 62), 0)]
         with open(path) as stream:
             for text in stream:
                 fields = text.split()
@@ -92,6 +95,8 @@ class LineLog:
                     self.scales.append((int(fields[1]), float(fields[2])))
                 elif kind == "P":
                     self.period_ps = float(fields[1])
+                elif kind == "L":
+                    self.selects.append((int(fields[1]), int(fields[2], 16)))
         for key in self.edges:
             self.edges[key].sort()
 
@@ -101,6 +106,19 @@ class LineLog:
             if start <= sample:
                 value = scale
         return value
+
+    def near_source(self, channel, sample, margin=SOURCE_MARGIN):
+        """True when the channel's macro was on the calibration source within margin samples."""
+        position = bisect.bisect_right(self.selects, (sample + margin, 1 << 62)) - 1
+        while position >= 0:
+            start, select = self.selects[position]
+            following = self.selects[position + 1][0] if position + 1 < len(self.selects) else 1 << 62
+            if following < sample - margin:
+                return False
+            if select >> channel & 1:
+                return True
+            position -= 1
+        return False
 
     def line_at(self, channel, line, sample):
         chosen = self.delays[(channel, line)][0]
@@ -777,8 +795,13 @@ def accuracy(line_log, settings, expected, report):
     errors_by_scale = defaultdict(list)
     worst = defaultdict(float)
     checked = 0
+    sourced = 0
     for entry in expected:
         if entry.clamped:
+            continue
+        if line_log.near_source(entry.channel, entry.sample):
+            # Tags of a line on the calibration source belong to no input edge
+            sourced += 1
             continue
         edge = entry.edge
         sample = entry.sample
@@ -819,7 +842,7 @@ def accuracy(line_log, settings, expected, report):
         report.note(f"accuracy at PVT scale {scale}: {len(values)} tags, error mean {values.mean():+.2f} ps, "
                     f"sigma {values.std():.2f} ps, largest {np.abs(values).max():.2f} ps, "
                     f"widest bound {worst[scale]:.2f} ps")
-    report.note(f"{checked} tags checked against their true edges")
+    report.note(f"{checked} tags checked against their true edges, {sourced} near the calibration source not checked")
 
 
 def unit_checkers():

@@ -191,6 +191,7 @@
 
     // A write and a read meet on the unit port, on different and on the same registers
     $display("errors-reg: unit accesses at once at edge %0d", edge_now());
+    for (int channel = 4; channel < CHANNELS; channel++) traffic[channel] = TRAFFIC_OFF;
     consumer_pause();
     u_host.random_delays = 0;
     write_register(CAL_SETTLE, 32'd40);
@@ -260,34 +261,48 @@
     expect_irq(`HL_IRQ_RESET_DONE, 1, "RESET_DONE after the calibration reset");
 
     write_register(`HL_REG_WND_BASE + 20'h08, 32'h0BAD_F00D);
-    // The wander and measurement units end their own resets within 4 and 32 clocks, the banks after BINS / 2
-    errors_reset_with_read(`HL_RESET_ANALYSIS, `HL_REG_WND_BASE + 20'h08, 0, data, response, read_answered,
-                           reset_answered, reset_taken);
-    $display("errors-reg: analysis reset from edge %0d to %0d, wander read answered at %0d", reset_taken,
-             reset_answered, read_answered);
-    if (response != `HL_RESP_OKAY || data != 32'h0BAD_F00D)
-      fail($sformatf("WND_PERIOD read during the analysis reset: 0x%08h (%0d)", data, response));
+    // The wander and measurement units end their own resets within 4 and 32 clocks, the banks after BINS / 2,
+    // so reads of each unit go in during one analysis reset
+    write_register(msr_register(4, CTX_PERIODS), 32'h0000_1234);
+    u_host.random_delays = 0;
+    note($sformatf("SOFT %0d", `HL_RESET_ANALYSIS));
+    fork
+      begin
+        write_register(`HL_REG_SOFT_RESET, 32'h1 << `HL_RESET_ANALYSIS);
+        reset_answered = errors_write_response_edge;
+      end
+      begin
+        logic [31:0] values [3];
+        logic [1:0]  responses [3];
+        longint      answers [3];
+        while (!(s_axil_wvalid && s_axil_wready)) @(posedge clk);
+        reset_taken = edge_now();
+        errors_read_beside(`HL_REG_WND_BASE + 20'h08, values[0], responses[0], answers[0]);
+        errors_read_beside(msr_register(4, CTX_PERIODS), values[1], responses[1], answers[1]);
+        wait_clocks(40);
+        errors_read_beside(hst_register(1, 8'h10), values[2], responses[2], answers[2]);
+        $display("errors-reg: analysis reset from edge %0d, reads answered at %0d, %0d and %0d", reset_taken,
+                 answers[0], answers[1], answers[2]);
+        if (responses[0] != `HL_RESP_OKAY || values[0] != 32'h0BAD_F00D)
+          fail($sformatf("WND_PERIOD read during the analysis reset: 0x%08h (%0d)", values[0], responses[0]));
+        if (responses[1] != `HL_RESP_OKAY || values[1] != 32'h0000_1234)
+          fail($sformatf("CTX_PERIODS read during the analysis reset: 0x%08h (%0d)", values[1], responses[1]));
+        if (responses[2] != `HL_RESP_OKAY || values[2][2:0] != 0)
+          fail($sformatf("HB_STATUS read during the analysis reset: 0x%08h (%0d)", values[2], responses[2]));
+        read_answered = answers[2];
+      end
+    join
+    note("SOFT_END");
+    $display("errors-reg: analysis reset answered at edge %0d", reset_answered);
     if (reset_answered < reset_taken + FULL_BINS / 2)
       fail($sformatf("analysis reset answered at edge %0d, %0d clocks after its write", reset_answered,
                      reset_answered - reset_taken));
-    read_register(hst_register(0, 8'h10), data);
-    if (data[2:0] != 0) fail($sformatf("HB_STATUS 0x%08h in the first clock after the analysis reset", data));
-    expect_irq(`HL_IRQ_RESET_DONE, 1, "RESET_DONE after the analysis reset");
-
-    errors_reset_with_read(`HL_RESET_ANALYSIS, hst_register(1, 8'h10), 40, data, response, read_answered,
-                           reset_answered, reset_taken);
-    if (response != `HL_RESP_OKAY || data[2:0] != 0)
-      fail($sformatf("HB_STATUS read during the analysis reset: 0x%08h (%0d)", data, response));
     if (read_answered + 2 < reset_answered)
       fail($sformatf("histogram read answered at edge %0d, before the reset ended at %0d", read_answered,
                      reset_answered));
-    write_register(msr_register(4, CTX_PERIODS), 32'h0000_1234);
-    errors_reset_with_read(`HL_RESET_ANALYSIS, msr_register(4, CTX_PERIODS), 0, data, response, read_answered,
-                           reset_answered, reset_taken);
-    $display("errors-reg: measurement read answered at edge %0d, analysis reset from %0d to %0d", read_answered,
-             reset_taken, reset_answered);
-    if (response != `HL_RESP_OKAY || data != 32'h0000_1234)
-      fail($sformatf("CTX_PERIODS read during the analysis reset: 0x%08h (%0d)", data, response));
+    read_register(hst_register(0, 8'h10), data);
+    if (data[2:0] != 0) fail($sformatf("HB_STATUS 0x%08h in the first clock after the analysis reset", data));
+    expect_irq(`HL_IRQ_RESET_DONE, 1, "RESET_DONE after the analysis reset");
 
     // A register-block read beside a unit reset is not held by it
     errors_reset_with_read(`HL_RESET_CALIBRATION, `HL_REG_SCRATCH, 1, data, response, read_answered, reset_answered,
@@ -296,6 +311,7 @@
     u_host.random_delays = 1;
     clear_irq();
     consumer_resume();
+    traffic_all(TRAFFIC_RANDOM);
 
     wait_clocks(500);
     traffic_stop();
@@ -336,6 +352,9 @@
     u_memory.error_burst = failed_burst;
     traffic_all(TRAFFIC_RANDOM);
     while (errors_memory_error_edge < 0) @(negedge clk);
+
+    // Four channels keep their rate to fill their queues, the others slow down to keep the drain short
+    for (int channel = 4; channel < CHANNELS; channel++) traffic[channel] = TRAFFIC_OFF;
     $display("errors-dma: SLVERR on burst %0d at edge %0d", failed_burst, errors_memory_error_edge);
     note("DMA_ERROR");
     wait_clocks(1500);
@@ -380,7 +399,8 @@
     consumed = 0;
     write_register(`HL_REG_DMA_CTRL, 32'h1);
     consumer_resume();
-    wait_clocks(3000);
+    traffic_all(TRAFFIC_RANDOM);
+    wait_clocks(1500);
     traffic_stop();
     drain();
     segment("dma_slverr", first, edge_now(), "gap", ring_epoch - 1, ring_epoch);
@@ -447,6 +467,139 @@
     if ((causes & CAL_IRQS) != 0) fail($sformatf("%s: calibration interrupt causes 0x%03h", what, causes & CAL_IRQS));
   endtask
 
+  // Change a channel's control while its input is quiet, so the model knows the sample it takes effect
+  task automatic errors_quiet_apply(int channel, logic [31:0] control);
+    traffic_t kind = traffic[channel];
+    traffic[channel] = TRAFFIC_OFF;
+    wait_clocks(60);
+    write_register(channel_register(channel, `HL_CH_CTRL), control);
+    write_register(`HL_REG_APPLY, 32'h1);
+    wait_clocks(60);
+    traffic[channel] = kind;
+  endtask
+
+  task automatic errors_quiet_stream(logic [CHANNELS-1:0] enable, bit stream);
+    traffic_t kinds [CHANNELS];
+    foreach (kinds[channel]) kinds[channel] = traffic[channel];
+    traffic_all(TRAFFIC_OFF);
+    wait_clocks(60);
+    for (int channel = 0; channel < CHANNELS; channel++)
+      if (enable[channel]) write_register(channel_register(channel, `HL_CH_CTRL), stream ? 32'h0F : 32'h0D);
+    write_register(`HL_REG_APPLY, 32'h1);
+    wait_clocks(60);
+    foreach (kinds[channel]) traffic[channel] = kinds[channel];
+  endtask
+
+  // Poll until the unit writes the tables of a finished run
+  task automatic errors_cal_wait_writing(longint limit);
+    logic [31:0] status;
+    longint      start = edge_now();
+    do begin
+      wait_clocks(100);
+      read_register(CAL_STATUS, status);
+    end while (!status[1] && status[ERRORS_CAL_BUSY] && edge_now() - start < limit);
+    if (!status[1]) fail($sformatf("CAL_STATUS 0x%08h: no write phase within %0d clocks", status, limit));
+  endtask
+
+  // Source runs on disabled channel 7: a soft reset and an abort in the write phase
+  task automatic errors_cal_source(inout logic [31:0] runs);
+    logic [31:0] data;
+    logic [31:0] causes;
+    logic [1:0]  response;
+    longint      read_answered;
+    longint      reset_answered;
+    longint      reset_taken;
+    $display("errors-cal: source run on disabled channel 7, soft reset in its write phase at edge %0d", edge_now());
+    cal_configure(7, 0, 1, 0, 14);
+    write_register(CAL_CTRL, 32'h1);
+    errors_cal_wait_writing(200000);
+    consumer_pause();
+    errors_reset_with_read(`HL_RESET_CALIBRATION, CAL_STATUS, 1, data, response, read_answered, reset_answered,
+                           reset_taken);
+    if (data != 0) fail($sformatf("CAL_STATUS read during a reset in the write phase: 0x%08h", data));
+    expect_register(CAL_STATUS, '1, 32'h0, "CAL_STATUS in the first clock after a reset in the write phase");
+    u_host.random_delays = 1;
+    consumer_resume();
+    if (cal_select != 0) fail($sformatf("cal_select 0x%h after a reset in the write phase", cal_select));
+    wait_clocks(1000);
+    errors_cal_no_interrupt("calibration reset in the write phase");
+    errors_cal_masks(32'h001A, 32'h0, runs, "after a reset in the write phase");
+    expect_register(channel_register(7, `HL_CH_STATUS), 32'h2, 32'h0, "CH_STATUS.VERSION after a cut write phase");
+    expect_irq(`HL_IRQ_RESET_DONE, 1, "RESET_DONE after the calibration reset");
+
+    $display("errors-cal: source run on channel 7, abort in its write phase at edge %0d", edge_now());
+    write_register(CAL_CTRL, 32'h1);
+    errors_cal_wait_writing(200000);
+    write_register(CAL_CTRL, 32'h2);
+    cal_wait(causes);
+    if (causes != (32'h1 << `HL_IRQ_CAL_DONE)) fail($sformatf("abort in the write phase: causes 0x%03h", causes));
+    cal_wait_idle();
+    runs++;
+    errors_cal_masks(32'h001A, 32'h0080, runs, "after an abort in the write phase");
+    expect_register(CAL_STATUS, 32'h000F_0F0F, 32'h0007_0F00, "CAL_STATUS after an abort in the write phase");
+    expect_register(channel_register(7, `HL_CH_STATUS), 32'h2, 32'h2, "CH_STATUS.VERSION after a finished run");
+  endtask
+
+  // Offset runs with the stream off: a time-out, a soft reset and an abort
+  task automatic errors_cal_offset();
+    logic [31:0] data;
+    logic [1:0]  response;
+    longint      read_answered;
+    longint      reset_answered;
+    longint      reset_taken;
+    logic [31:0] participants = 32'hFF7E;
+    errors_quiet_stream(16'hFF7F, 0);
+    write_register(CAL_TIMEOUT_MASK, 32'hFFFF);
+
+    $display("errors-cal: offset run to its time limit at edge %0d", edge_now());
+    cal_configure(0, 0, 0, 0, 14, 8, 16, 3000);
+    write_register(CAL_OFFSET_CONFIG, 32'h0001_1400);
+    write_register(CAL_CTRL, 32'h4);
+    read_register(CAL_STATUS, data);
+    if (!data[ERRORS_CAL_BUSY] || !data[ERRORS_CAL_OFFSET]) fail($sformatf("CAL_STATUS 0x%08h in an offset run", data));
+    cal_expect(32'h1 << `HL_IRQ_CAL_TIMEOUT, "offset run");
+    cal_wait_idle();
+    read_register(CAL_STATUS, data);
+    if (data[ERRORS_CAL_OFFSET] || !data[ERRORS_CAL_TIMEOUT])
+      fail($sformatf("CAL_STATUS 0x%08h after an offset run timed out", data));
+    expect_register(CAL_TIMEOUT_MASK, 32'hFFFF, participants, "CAL_TIMEOUT_MASK after an offset run timed out");
+    expect_register(CAL_OFFSET_MASK, 32'hFFFF, 32'h0, "CAL_OFFSET_MASK after an offset run timed out");
+    expect_register(channel_register(5, `HL_CH_OFFSET), '1, 32'h0, "CH_OFFSET after a timed-out offset run");
+    if (cal_select != 0) fail($sformatf("cal_select 0x%h after an offset run", cal_select));
+
+    $display("errors-cal: calibration soft reset in an offset run at edge %0d", edge_now());
+    write_register(CAL_TIMEOUT_MASK, 32'hFFFF);
+    cal_configure(0, 0, 0, 0, 14, 8, 16, 0);
+    write_register(CAL_CTRL, 32'h4);
+    wait_clocks(1000);
+    if (cal_select !== '1) fail($sformatf("cal_select 0x%h in an offset run, expected every channel", cal_select));
+    consumer_pause();
+    errors_reset_with_read(`HL_RESET_CALIBRATION, CAL_OFFSET_MASK, 0, data, response, read_answered, reset_answered,
+                           reset_taken);
+    if (cal_select != 0) fail($sformatf("cal_select 0x%h after a reset in an offset run", cal_select));
+    expect_register(CAL_STATUS, '1, 32'h0, "CAL_STATUS in the first clock after a reset in an offset run");
+    u_host.random_delays = 1;
+    consumer_resume();
+    expect_register(CAL_OFFSET_CONFIG, '1, 32'h0001_1400, "CAL_OFFSET_CONFIG after the calibration reset");
+    expect_register(CAL_TIMEOUT_MASK, 32'hFFFF, 32'h0, "CAL_TIMEOUT_MASK after a reset in an offset run");
+    expect_irq(`HL_IRQ_RESET_DONE, 1, "RESET_DONE after the calibration reset");
+
+    $display("errors-cal: abort of an offset run at edge %0d", edge_now());
+    write_register(CAL_CTRL, 32'h4);
+    wait_clocks(1000);
+    write_register(CAL_CTRL, 32'h2);
+    cal_wait_idle();
+    if (cal_select != 0) fail($sformatf("cal_select 0x%h after an aborted offset run", cal_select));
+    expect_register(CAL_TIMEOUT_MASK, 32'hFFFF, 32'h0, "CAL_TIMEOUT_MASK after an aborted offset run");
+    expect_register(CAL_OFFSET_MASK, 32'hFFFF, 32'h0, "CAL_OFFSET_MASK after an aborted offset run");
+    wait_clocks(200);
+    clear_irq();
+
+    // Back to the stream, once the source has left every channel
+    wait_clocks(64);
+    errors_quiet_stream(16'hFF7F, 1);
+  endtask
+
   task automatic test_errors_cal();
     int          offsets [CHANNELS];
     longint      first;
@@ -459,7 +612,8 @@
     longint      reset_answered;
     longint      reset_taken;
     foreach (offsets[channel]) offsets[channel] = 0;
-    bring_up(16, '1, offsets);
+    u_line.set_cal_rate(0.3, 0.8);
+    bring_up(16, 16'hFF7F, offsets);
     write_register(`HL_REG_IRQ_ENABLE, CAL_IRQS);
     interval_min = 6.0;
     interval_max = 40.0;
@@ -467,6 +621,7 @@
     traffic_all(TRAFFIC_RANDOM);
     traffic[1] = TRAFFIC_OFF;
     traffic[3] = TRAFFIC_OFF;
+    traffic[7] = TRAFFIC_OFF;
     write_register(CAL_TIMEOUT_MASK, 32'hFFFF);
     write_register(CAL_DONE_MASK, 32'hFFFF);
     read_register(CAL_RUN_COUNT, runs);
@@ -538,8 +693,7 @@
     write_register(CAL_CTRL, 32'h1);
     wait_clocks(1500);
     expect_register(CAL_STATUS, 32'h000F_0001, 32'h0004_0001, "CAL_STATUS of background mode on channel 4");
-    write_register(channel_register(4, `HL_CH_CTRL), 32'h0C);
-    write_register(`HL_REG_APPLY, 32'h1);
+    errors_quiet_apply(4, 32'h0C);
     wait_clocks(1500);
     expect_register(CAL_STATUS, 32'h000F_0009, 32'h0005_0001, "CAL_STATUS after channel 4 was disabled");
     errors_cal_no_interrupt("a disabled channel in background mode");
@@ -565,8 +719,7 @@
     errors_cal_no_interrupt("calibration reset in mid-run");
     if (cal_select != 0) fail($sformatf("cal_select 0x%h after the calibration reset", cal_select));
     consumer_resume();
-    write_register(channel_register(4, `HL_CH_CTRL), 32'h0F);
-    write_register(`HL_REG_APPLY, 32'h1);
+    errors_quiet_apply(4, 32'h0F);
 
     // Calibration soft reset while the histograms clear after a time-out
     $display("errors-cal: calibration soft reset while clearing at edge %0d", edge_now());
@@ -599,6 +752,8 @@
     errors_cal_masks(32'h001A, 32'h0, runs, "after the last time-out");
     for (int channel = 0; channel < CHANNELS; channel++)
       expect_register(channel_register(channel, `HL_CH_STATUS), 32'h2, 32'h0, "CH_STATUS.VERSION after the runs");
+    errors_cal_source(runs);
+    errors_cal_offset();
 
     wait_clocks(500);
     traffic_stop();
@@ -714,7 +869,7 @@
     segment("errors_analysis", first, edge_now(), "exact", 0, 0);
   endtask
 
-  // Wander runs whose missing windows come first, in a row, empty, and last before a snapshot
+  // A wander run whose missing windows come first, in a row, empty, and last before a snapshot
   task automatic test_errors_wander();
     int          offsets [CHANNELS];
     longint      first;
@@ -730,44 +885,29 @@
     write_register(wnd_register(WND_TAU0), 32'h0);
     write_register(wnd_register(WND_PERIOD), 32'(2500 * 4096 + 311));
 
-    // First window without a reference, then three missing windows in a row
+    // First window without a reference, three missing windows in a row, and missing windows just before
+    // a snapshot and before the stop
     foreach (wnd_kind[window]) wnd_kind[window] = WND_VALID;
     wnd_kind[0] = WND_NO_REFERENCE;
-    wnd_kind[3] = WND_NO_TESTED;
-    wnd_kind[4] = WND_EMPTY;
-    wnd_kind[5] = WND_NO_REFERENCE;
-    wnd_kind[8] = WND_EMPTY;
-    wnd_kind[11] = WND_NO_TESTED;
-    wnd_run(13, start);
+    wnd_kind[2] = WND_NO_TESTED;
+    wnd_kind[3] = WND_EMPTY;
+    wnd_kind[4] = WND_NO_REFERENCE;
+    wnd_kind[6] = WND_EMPTY;
+    wnd_kind[8] = WND_NO_TESTED;
+    wnd_run(9, start);
     wnd_wait_until(wnd_tick(1) + 400);
     $display("errors-wander: snapshot after a missing first window at edge %0d", edge_now());
     wnd_snapshot();
-    wnd_wait_until(wnd_tick(6) + 400);
-    wnd_snapshot();
-    wnd_wait_until(wnd_tick(9) + 400);
-    wnd_snapshot();
-    wnd_wait_until(wnd_tick(12) + 400);
-    wnd_snapshot();
-    write_register(wnd_register(WND_CTRL), 32'(wnd_tested) << 4 | 32'h100 | 32'(wnd_reference) << 12);
-    wnd_drive_on = 0;
-    wnd_snapshot();
-
-    // A run of missing windows only, then valid ones
-    wnd_wait_until(wnd_tick(13) + 200);
-    foreach (wnd_kind[window]) wnd_kind[window] = WND_VALID;
-    wnd_kind[0] = WND_EMPTY;
-    wnd_kind[1] = WND_NO_TESTED;
-    wnd_kind[2] = WND_NO_REFERENCE;
-    wnd_run(6, start);
-    wnd_wait_until(wnd_tick(3) + 400);
+    wnd_wait_until(wnd_tick(5) + 400);
     wnd_snapshot();
     read_register(wnd_register(WND_STATUS), data);
-    wnd_wait_until(wnd_tick(6) + 400);
+    wnd_wait_until(wnd_tick(7) + 400);
     wnd_snapshot();
+    wnd_wait_until(wnd_tick(9) + 400);
     write_register(wnd_register(WND_CTRL), 32'(wnd_tested) << 4 | 32'h100 | 32'(wnd_reference) << 12);
     wnd_drive_on = 0;
     wnd_snapshot();
-    wait_clocks(2000);
+    wait_clocks(500);
     traffic_stop();
     drain();
     log_counters("errors_wander");
