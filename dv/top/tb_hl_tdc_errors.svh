@@ -94,8 +94,8 @@
     foreach (offsets[channel]) offsets[channel] = int'($urandom % 2001) - 1000;
     bring_up(14, '1, offsets);
     first = edge_now();
-    interval_min = 4.0;
-    interval_max = 20.0;
+    interval_min = 10.0;
+    interval_max = 40.0;
     traffic_all(TRAFFIC_RANDOM);
     for (int bank = 0; bank < ANALYSIS_BANKS; bank++) bank_wait_idle(bank);
 
@@ -133,6 +133,29 @@
     end
     note("SWEEP_END");
 
+    // Every word of the register block, a channel, each unit block and the first bins, read once; every
+    // read-write global and channel register written back with its own value
+    $display("errors-reg: every register word at edge %0d", edge_now());
+    for (int address = 'h000; address < 'h100; address += 4) begin
+      u_host.read_raw(20'(address), data, response);
+      if (response == `HL_RESP_OKAY && address inside {'h004, 'h018, 'h028, 'h02C, 'h038, 'h040, 'h048, 'h04C, 'h050,
+                                                       'h05C, 'h060, 'h064, 'h080})
+        write_register(20'(address), address == 'h040 ? (data & 32'h1) : data);
+    end
+    for (int address = 0; address < 'h40; address += 4) begin
+      u_host.read_raw(channel_register(CHANNELS - 1, 6'(address)), data, response);
+      if (address < 'h10) write_register(channel_register(CHANNELS - 1, 6'(address)), data);
+    end
+    for (int address = 'h00800; address < 'h00900; address += 4) u_host.read_raw(20'(address), data, response);
+    for (int address = 0; address < 'h100; address += 4) begin
+      u_host.read_raw(msr_register(6, 8'(address)), data, response);
+      u_host.read_raw(hst_register(3, 8'(address)), data, response);
+      u_host.read_raw(`HL_REG_WND_BASE + 20'(address), data, response);
+    end
+    for (int address = 'h02800; address < 'h02A00; address += 4) u_host.read_raw(20'(address), data, response);
+    for (int bank = 0; bank < ANALYSIS_BANKS; bank++)
+      for (int index = 0; index < 4; index++) u_host.read_raw(bin_register(bank, index), data, response);
+
     // Writes to read-only registers are ignored with OKAY
     $display("errors-reg: read-only registers at edge %0d", edge_now());
     read_only = '{`HL_REG_BUILD_ID, `HL_REG_EPOCH, `HL_REG_DMA_ERROR_LO, `HL_REG_DMA_ERROR_HI, `HL_REG_TABLE_STATUS,
@@ -151,10 +174,11 @@
     for (int channel = 0; channel < CHANNELS; channel += 5) begin
       write_register(channel_register(channel, `HL_CH_STATUS), 32'hFFFF_FFFF);
       write_register(channel_register(channel, `HL_CH_ACCEPTED_LO), 32'h0);
-      write_register(channel_register(channel, `HL_CH_LOST_HI), 32'hFFFF_FFFF);
+      write_register(channel_register(channel, `HL_CH_MISS_LO), 32'hFFFF_FFFF);
+      write_register(channel_register(channel, `HL_CH_MISS_HI), 32'hFFFF_FFFF);
     end
-    expect_register(channel_register(5, `HL_CH_LOST_LO), '1, 32'h0, "CH_LOST_LO after writes to it");
-    expect_register(channel_register(5, `HL_CH_LOST_HI), '1, 32'h0, "CH_LOST_HI after writes to it");
+    expect_register(channel_register(5, `HL_CH_MISS_LO), '1, 32'h0, "CH_MISS_LO after writes to it");
+    expect_register(channel_register(5, `HL_CH_MISS_HI), '1, 32'h0, "CH_MISS_HI after writes to it");
 
     // Byte strobes, in the register block and in every unit
     $display("errors-reg: byte strobes at edge %0d", edge_now());
@@ -772,8 +796,10 @@
         int stop = (2 * index + 1 + round) % CHANNELS;
         int ready = (2 * index + 3 * round + 5) % CHANNELS;
         int limit = (index == 7) ? 2 + round : 0;
+        // The window of context 6 is above 2^20 LSB, so it joins the event order only when near the horizon
+        longint window = (index == 6) ? 4096 * (260 + 90 * round) + 77 : 4096 * (30 + 17 * index);
         context_setup(index, modes[index], start | (((index + round) % 2) << 8), stop | ((round % 2) << 8),
-                      ready | ((index % 2) << 8), limit, 3 + index + round, 4096 * (30 + 17 * index), 0);
+                      ready | ((index % 2) << 8), limit, 3 + index + round, window, 0);
       end
 
       // START and START with STOP both start an idle context
