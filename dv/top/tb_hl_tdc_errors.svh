@@ -551,17 +551,55 @@
     expect_register(channel_register(7, `HL_CH_STATUS), 32'h2, 32'h0, "CH_STATUS.VERSION after a cut write phase");
     expect_irq(`HL_IRQ_RESET_DONE, 1, "RESET_DONE after the calibration reset");
 
-    $display("errors-cal: source run on channel 7, abort in its write phase at edge %0d", edge_now());
+    // The guard of 31 takes the window of the short taps to the end of the line
+    $display("errors-cal: source run on channel 7, abort, host swap and table write in its write phase at edge %0d",
+             edge_now());
+    cal_configure(7, 0, 1, 0, 14, 31);
+    write_register(`HL_REG_TABLE_SELECT, 32'h9 | (32'h2 << 4) | (32'd190 << 8));
     write_register(CAL_CTRL, 32'h1);
     errors_cal_wait_writing(200000);
+    consumer_pause();
+    u_host.random_delays = 0;
     write_register(CAL_CTRL, 32'h2);
+    write_register(`HL_REG_TABLE_SWAP, 32'h1 << 7);
+    fork
+      write_register(`HL_REG_TABLE_DATA, 32'd4095);
+      begin
+        wait_clocks(2);
+        errors_read_beside(CAL_STATUS, data, response, read_answered);
+      end
+    join
+    $display("errors-cal: CAL_STATUS 0x%08h at edge %0d while a host table write waited, answered at %0d", data,
+             read_answered, errors_write_response_edge);
+    if (data[1] && errors_write_response_edge <= read_answered)
+      fail("a host table write was answered while the calibration unit wrote its tables");
+    u_host.random_delays = 1;
+    consumer_resume();
     cal_wait(causes);
     if (causes != (32'h1 << `HL_IRQ_CAL_DONE)) fail($sformatf("abort in the write phase: causes 0x%03h", causes));
     cal_wait_idle();
     runs++;
     errors_cal_masks(32'h001A, 32'h0080, runs, "after an abort in the write phase");
     expect_register(CAL_STATUS, 32'h000F_0F0F, 32'h0007_0F00, "CAL_STATUS after an abort in the write phase");
-    expect_register(channel_register(7, `HL_CH_STATUS), 32'h2, 32'h2, "CH_STATUS.VERSION after a finished run");
+    expect_register(channel_register(7, `HL_CH_STATUS), 32'h2, 32'h0,
+                    "CH_STATUS.VERSION after the calibration swap and a host swap in its write phase");
+    expect_register(`HL_REG_TABLE_SELECT, 32'hFF3F, 32'h9 | (32'h2 << 4) | (32'd191 << 8),
+                    "TABLE_SELECT after a host table write");
+  endtask
+
+  // Background mode from a disabled last channel wraps to channel 0
+  task automatic errors_cal_wrap();
+    $display("errors-cal: background mode from disabled channel 15 at edge %0d", edge_now());
+    errors_quiet_apply(15, 32'h0C);
+    cal_configure(15, 0, 0, 1, 20);
+    write_register(CAL_CTRL, 32'h1);
+    wait_clocks(400);
+    expect_register(CAL_STATUS, 32'h000F_0003, 32'h0000_0001, "CAL_STATUS of background mode from channel 15");
+    write_register(`HL_REG_SOFT_RESET, 32'h1 << `HL_RESET_CALIBRATION);
+    expect_register(CAL_STATUS, '1, 32'h0, "CAL_STATUS after the calibration reset");
+    errors_cal_no_interrupt("background mode from channel 15");
+    expect_irq(`HL_IRQ_RESET_DONE, 1, "RESET_DONE after the calibration reset");
+    errors_quiet_apply(15, 32'h0F);
   endtask
 
   // Offset runs with the stream off: a time-out, a soft reset and an abort
@@ -619,6 +657,22 @@
     wait_clocks(200);
     clear_irq();
 
+    // With M = 0 every channel completes with its first pair, whose difference is within 2047 LSB
+    $display("errors-cal: offset run with M = 0 at edge %0d", edge_now());
+    write_register(CAL_OFFSET_CONFIG, 32'h0);
+    write_register(CAL_CTRL, 32'h4);
+    cal_expect(32'h1 << `HL_IRQ_CAL_DONE, "offset run with M = 0");
+    cal_wait_idle();
+    expect_register(CAL_OFFSET_MASK, 32'hFFFF, participants, "CAL_OFFSET_MASK after an offset run with M = 0");
+    expect_register(CAL_STATUS, 32'h0000_000D, 32'h0, "CAL_STATUS after an offset run with M = 0");
+    for (int channel = 1; channel < CHANNELS; channel++) begin
+      read_register(CAL_PROPOSED + 20'(4 * channel), data);
+      if (participants[channel] && (signed'(data[15:0]) > 2047 || signed'(data[15:0]) < -2047))
+        fail($sformatf("CAL_PROPOSED of channel %0d is %0d, beyond one pair's difference", channel,
+                       signed'(data[15:0])));
+    end
+    expect_register(channel_register(5, `HL_CH_OFFSET), '1, 32'h0, "CH_OFFSET after an offset run without load");
+
     // Back to the stream, once the source has left every channel
     wait_clocks(64);
     errors_quiet_stream(16'hFF7F, 1);
@@ -637,6 +691,7 @@
     longint      reset_taken;
     foreach (offsets[channel]) offsets[channel] = 0;
     u_line.set_cal_rate(0.3, 0.8);
+    u_line.set_scale(0.78);
     bring_up(16, 16'hFF7F, offsets);
     write_register(`HL_REG_IRQ_ENABLE, CAL_IRQS);
     interval_min = 6.0;
@@ -776,6 +831,7 @@
     errors_cal_masks(32'h001A, 32'h0, runs, "after the last time-out");
     for (int channel = 0; channel < CHANNELS; channel++)
       expect_register(channel_register(channel, `HL_CH_STATUS), 32'h2, 32'h0, "CH_STATUS.VERSION after the runs");
+    errors_cal_wrap();
     errors_cal_source(runs);
     errors_cal_offset();
 
@@ -835,6 +891,17 @@
     $display("errors-analysis: coincidence buffers beyond their rate at edge %0d", edge_now());
     foreach (masks[counter]) masks[counter] = 32'h0003_0000 | (32'h1 << counter);
     coincidence_open(masks, 16'd2000);
+
+    // Window, mask and clear are ignored while the counters run
+    write_register(20'h02804, 32'd7);
+    write_register(20'h02880 + 20'h0C, 32'h0001_FFFF);
+    write_register(20'h02808, 32'h1);
+
+    // Bank 2 takes the same traffic: every stop channel at the capture limit, far beyond its rate
+    bank_clear(4'h4);
+    bank_open(2, 0, 0, 16'hFFFE, 1, 1, 10, 0);
+    write_register(hst_register(2, 8'h00), 32'h0000_0F3F);
+    write_register(hst_register(2, 8'h04), 32'h0000_0002);
     wait_clocks(20);
     note("CO_LOSSY");
 
@@ -851,6 +918,10 @@
     end
     wait_clocks(200);
     coincidence_close_read();
+    bank_close(2);
+    bank_wait_idle(2);
+    note("HST_LOSSY 2");
+    bank_read(2, 0, 63);
   endtask
 
   task automatic test_errors_analysis();
@@ -908,8 +979,19 @@
     wnd_reference = 8 + $urandom % 3;
     bring_up(16, '1, offsets);
     first = edge_now();
-    write_register(wnd_register(WND_TAU0), 32'h0);
     write_register(wnd_register(WND_PERIOD), 32'(2500 * 4096 + 311));
+
+    // Runs on every tau0 preset, each stopped before its first tick
+    for (int preset = 1; preset < 8; preset++) begin
+      logic [31:0] control = 32'(wnd_tested) << 4 | 32'h100 | 32'(wnd_reference) << 12;
+      write_register(wnd_register(WND_TAU0), (32'(preset) << 24) | 32'h0000_2345);
+      write_register(wnd_register(WND_CTRL), control | 32'h1);
+      read_register(wnd_register(WND_START_LO), data);
+      read_register(wnd_register(WND_START_HI), data);
+      read_register(wnd_register(WND_TAU0), data);
+      write_register(wnd_register(WND_CTRL), control);
+    end
+    write_register(wnd_register(WND_TAU0), 32'h0);
 
     // First window without a reference, three missing windows in a row, and missing windows just before
     // a snapshot and before the stop
@@ -921,6 +1003,12 @@
     wnd_kind[6] = WND_EMPTY;
     wnd_kind[8] = WND_NO_TESTED;
     wnd_run(9, start);
+
+    // Edges of both roles after the start but before the first tick belong to no window
+    wnd_toggle(wnd_reference, u_line.edge_time(start - 30));
+    wnd_toggle(wnd_tested, u_line.edge_time(start - 28));
+    wnd_toggle(wnd_reference, u_line.edge_time(start - 25));
+    wnd_toggle(wnd_tested, u_line.edge_time(start - 22));
     wnd_wait_until(wnd_tick(1) + 400);
     $display("errors-wander: snapshot after a missing first window at edge %0d", edge_now());
     wnd_snapshot();
@@ -933,6 +1021,32 @@
     write_register(wnd_register(WND_CTRL), 32'(wnd_tested) << 4 | 32'h100 | 32'(wnd_reference) << 12);
     wnd_drive_on = 0;
     wnd_snapshot();
+
+    // Both roles on the reference channel's rising edges: each edge is the reference and the tested edge
+    wnd_wait_until(wnd_tick(9) + 200);
+    begin
+      int          tested = wnd_tested;
+      logic [31:0] low;
+      logic [31:0] high;
+      logic [31:0] control = 32'(wnd_reference) << 4 | 32'(wnd_reference) << 12;
+      foreach (wnd_kind[window]) wnd_kind[window] = WND_VALID;
+      wnd_kind[1] = WND_EMPTY;
+      wnd_tested = (wnd_reference + 3) % CHANNELS;
+      write_register(wnd_register(WND_CTRL), control | 32'h1);
+      read_register(wnd_register(WND_START_LO), low);
+      read_register(wnd_register(WND_START_HI), high);
+      start = longint'({high[13:0], low});
+      $display("errors-wander: both roles on channel %0d from START %0d", wnd_reference, start);
+      wnd_start = start;
+      wnd_next = 0;
+      wnd_windows = 3;
+      wnd_drive_on = 1;
+      wnd_wait_until(wnd_tick(3) + 400);
+      wnd_snapshot();
+      write_register(wnd_register(WND_CTRL), control);
+      wnd_drive_on = 0;
+      wnd_tested = tested;
+    end
     wait_clocks(500);
     traffic_stop();
     drain();
