@@ -99,28 +99,36 @@ top-wander     Wander at the minimum tau0 with windows missing a tested or a
 top-accuracy-  Calibration, offset calibration and intervals on the
 short          two-channel build, tables and tags bit for bit
 top-errors-    Every unmapped range, absent block and unit offset answers
-reg            SLVERR with no effect, a sweep of 300 reads checked against
-               the register map, read-only writes, byte strobes in the
-               register block and every unit, a read and a write meeting on
-               the unit register port, and reads waiting on the calibration
-               and analysis soft resets
+reg            SLVERR with no effect, every register word read once and a
+               sweep of 300 reads checked against the register map,
+               read-only writes, byte strobes in the register block and
+               every unit, bins written and read while running, a read and
+               a write meeting on the unit register port, and reads waiting
+               on the calibration and analysis soft resets
 top-errors-    SLVERR in mid-traffic (no new burst, ``RING_HEAD`` at the
 dma            failed burst, a flush while stopped, loss in the queues), a
                DMA soft reset with the queues full, and DECERR answered
                during a DMA soft reset, each with an access in the first
                clock after the reset
 top-errors-    Time limits on an idle and a live channel, starts while
-cal            busy, an abort with and without byte strobe 0, a channel
-               disabled in background mode, and calibration soft resets while
-               counting and while clearing, with reads waiting on them
+cal            busy, aborts with and without byte strobe 0, a channel
+               disabled in background mode, background mode wrapping to
+               channel 0, calibration soft resets while counting, while
+               clearing, in a write phase and in an offset run, an abort in a
+               write phase with a host swap and a held host table write, and
+               offset runs to a time-out, an abort and completion at M = 0
 top-errors-    Measurement runs stopped by the host in every mode (STOP
 analysis       before the start time, START and STOP together, STOP after the
-               limit), coincidence buffers overflowing with ``CO_LOST``
-               equal to the edges the counters miss, and an analysis soft
-               reset with a read waiting on it
-top-errors-    Wander runs whose first window is missing, with three missing
-wander         windows in a row, empty windows, and a missing window just
-               before a snapshot and a stop
+               limit, a window above 2^20 LSB), coincidence buffers and a
+               bank beyond their rates with ``CO_LOST`` equal to the edges
+               the counters miss and the bank counters adding up, writes
+               ignored while running, and an analysis soft reset with a read
+               waiting on it
+top-errors-    Runs on every tau0 preset stopped before their first tick,
+wander         edges before the first tick, a run whose first window is
+               missing with three missing windows in a row, empty windows and
+               missing windows before a snapshot and the stop, and a run with
+               both roles on one channel and edge
 =============  ============================================================
 
 Every test above runs under both simulators in the list. The sixteen-channel
