@@ -201,6 +201,18 @@
     write_register(`HL_REG_WND_BASE + 20'h08, 32'h0102_0304);
     u_host.write(`HL_REG_WND_BASE + 20'h08, 32'hF0E0_D0C0, `HL_RESP_OKAY, 4'h3);
     expect_register(`HL_REG_WND_BASE + 20'h08, '1, 32'h0102_D0C0, "WND_PERIOD after strobes 0011");
+    u_host.write(`HL_REG_WND_BASE + 20'h00, 32'hFFFF_FFFF, `HL_RESP_OKAY, 4'hE);
+    expect_register(`HL_REG_WND_BASE + 20'h00, 32'h0001_F1F1, 32'h0001_F100, "WND_CTRL after strobes 1110");
+    write_register(`HL_REG_WND_BASE + 20'h00, 32'h0);
+    write_register(`HL_REG_WND_BASE + 20'h04, 32'h0001_2345);
+    u_host.write(`HL_REG_WND_BASE + 20'h04, 32'h0600_0000, `HL_RESP_OKAY, 4'h8);
+    expect_register(`HL_REG_WND_BASE + 20'h04, 32'h07FF_FFFF, 32'h0601_2345, "WND_TAU0 after strobes 1000");
+    u_host.write(`HL_REG_WND_BASE + 20'h04, 32'h0000_0000, `HL_RESP_OKAY, 4'h7);
+    expect_register(`HL_REG_WND_BASE + 20'h04, 32'h07FF_FFFF, 32'h0600_2000, "WND_TAU0 after a COUNT of 0");
+    u_host.write(`HL_REG_WND_BASE + 20'h1C, 32'hFFFF_FF0B, `HL_RESP_OKAY, 4'h1);
+    expect_register(`HL_REG_WND_BASE + 20'h1C, 32'h0000_000F, 32'h0000_000B, "WND_SELECT after strobes 0001");
+    expect_register(`HL_REG_WND_BASE + 20'h50, '1, 32'h0, "WND_N with WND_SELECT at 11");
+    write_register(`HL_REG_WND_BASE + 20'h1C, 32'h0);
 
     // Bins: writes and reads of a running bank answer SLVERR with data 0
     write_register(bin_register(0, 5), 32'h1234, `HL_RESP_SLVERR);
@@ -610,6 +622,7 @@
     longint      reset_answered;
     longint      reset_taken;
     logic [31:0] participants = 32'hFF7E;
+    int          saturated = 0;
     errors_quiet_stream(16'hFF7F, 0);
     write_register(CAL_TIMEOUT_MASK, 32'hFFFF);
 
@@ -657,8 +670,14 @@
     wait_clocks(200);
     clear_irq();
 
-    // With M = 0 every channel completes with its first pair, whose difference is within 2047 LSB
-    $display("errors-cal: offset run with M = 0 at edge %0d", edge_now());
+    // With M = 0 every channel completes with its first pair. The reference sits at the lowest offset, so a
+    // proposal is -32768 minus a raw difference of at most 2047 LSB, saturated at -32768.
+    $display("errors-cal: offset run with M = 0 and the reference at offset -32768 at edge %0d", edge_now());
+    errors_quiet_apply(0, 32'h0C);
+    wait_idle(0);
+    write_register(channel_register(0, `HL_CH_OFFSET), 32'h0000_8000);
+    write_register(`HL_REG_APPLY, 32'h1);
+    errors_quiet_apply(0, 32'h0D);
     write_register(CAL_OFFSET_CONFIG, 32'h0);
     write_register(CAL_CTRL, 32'h4);
     cal_expect(32'h1 << `HL_IRQ_CAL_DONE, "offset run with M = 0");
@@ -667,10 +686,12 @@
     expect_register(CAL_STATUS, 32'h0000_000D, 32'h0, "CAL_STATUS after an offset run with M = 0");
     for (int channel = 1; channel < CHANNELS; channel++) begin
       read_register(CAL_PROPOSED + 20'(4 * channel), data);
-      if (participants[channel] && (signed'(data[15:0]) > 2047 || signed'(data[15:0]) < -2047))
-        fail($sformatf("CAL_PROPOSED of channel %0d is %0d, beyond one pair's difference", channel,
+      if (participants[channel] && signed'(data[15:0]) > -32768 + 2047)
+        fail($sformatf("CAL_PROPOSED of channel %0d is %0d with the reference at -32768", channel,
                        signed'(data[15:0])));
+      if (participants[channel] && data[15:0] == 16'h8000) saturated++;
     end
+    $display("errors-cal: %0d proposals saturated at -32768", saturated);
     expect_register(channel_register(5, `HL_CH_OFFSET), '1, 32'h0, "CH_OFFSET after an offset run without load");
 
     // Back to the stream, once the source has left every channel
