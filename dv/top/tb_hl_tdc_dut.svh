@@ -47,14 +47,19 @@
   logic [1:0]   m_axi_bresp;
 
   // Leave HAS_WND to the defparam of the wander tests in the build without
-  // hl_wnd, because Verilator refuses a second override of one parameter.
-  hl_tdc #(
+  // hl_wnd, because Verilator refuses a second override of one parameter. A
+  // synthesized netlist has its parameters built in and takes none.
+  hl_tdc
+`ifndef HL_TB_NETLIST
+  #(
 `ifndef HL_TB_NO_WND
     .HAS_WND (HAS_WND),
 `endif
     .CHANNELS(CHANNELS),
     .HAS_HST (HAS_HST)
-  ) u_dut (
+  )
+`endif
+  u_dut (
     .clk           (clk),
     .rst_n         (rst_n),
     .tap_data      (tap_data),
