@@ -77,8 +77,14 @@ read_sdc [env_or SYNTH_SDC syn/hl_tdc.sdc]
 # Aim every path at 95% of the period, so the layout keeps a margin past the estimate
 set_layout_estimate -figures {aim 0.95}
 
-# Build and report
-synthesize
+# Build and report, with the inner stages kept for the equivalence checker where asked
+set stages [env_or SYNTH_STAGES {}]
+if {$stages ne ""} {
+  file mkdir $stages
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 report_results > $out/results.txt
 report_cell_usage > $out/area.txt
 report_design_area >> $out/area.txt
