@@ -130,6 +130,66 @@ SYNTH_PARAMS ?=
 synth:
 	$(call SYNTH,$(SYNTH_FILES),$(SYNTH_TOP),syn/hl_tdc.sdc,$(BUILD)/synth,$(SYNTH_PARAMS))
 
+# Layout at the reduced size: two channels and one histogram bank, with every
+# unit. Each stage is a file target on the sources before it, so the checks of
+# the routed netlist reuse a layout that is up to date.
+LAYOUT_PARAMS := CHANNELS=2 HST_BANKS=1
+LAYOUT_BUILD := $(BUILD)/layout
+LAYOUT_SYNTH := $(LAYOUT_BUILD)/synth
+LAYOUT_NETLIST := $(LAYOUT_SYNTH)/hl_tdc.v
+LAYOUT_FLOW := $(LAYOUT_BUILD)/flow
+LAYOUT_RESULTS := $(LAYOUT_FLOW)/results/asap7/hl_tdc/base
+LAYOUT_REPORTS := $(LAYOUT_FLOW)/reports/asap7/hl_tdc/base
+LAYOUT_ROUTED := $(LAYOUT_RESULTS)/6_final.v
+LAYOUT_RTL := $(wildcard rtl/*.v rtl/*.f rtl/include/*) dv/models/fakeregfile_128x64.v syn/hl_tdc.sdc tools/synth.tcl
+
+.PHONY: pnr layout-synth eqcheck test-gate
+
+layout-synth: $(LAYOUT_NETLIST)
+
+$(LAYOUT_NETLIST): $(LAYOUT_RTL)
+	rm -rf $(LAYOUT_SYNTH)
+	$(call SYNTH,rtl/hl_tdc.f,hl_tdc,syn/hl_tdc.sdc,$(LAYOUT_SYNTH),$(LAYOUT_PARAMS),$(LAYOUT_SYNTH)/stages)
+
+$(LAYOUT_ROUTED): $(LAYOUT_NETLIST) $(wildcard syn/layout/*.mk syn/layout/*.tcl)
+	rm -rf $(LAYOUT_FLOW)
+	$(call PNR_FLOW,syn/layout/config.mk,$(LAYOUT_FLOW),$(LAYOUT_NETLIST),finish) 2>&1 \
+		| tee $(LAYOUT_BUILD)/flow.log | grep -E '^(Elapsed|Log|\[ERROR)|^make' || true
+	test -f $@
+
+pnr: $(LAYOUT_ROUTED)
+	python3 syn/layout/figures.py $(LAYOUT_REPORTS)
+
+# Equivalence of the routed netlist and its RTL, macros compared at their pins
+LAYOUT_EQUIV := $(LAYOUT_BUILD)/eqcheck
+
+eqcheck: $(LAYOUT_ROUTED)
+	rm -rf $(LAYOUT_EQUIV)
+	mkdir -p $(LAYOUT_EQUIV)/in
+	cp $(LAYOUT_ROUTED) $(LAYOUT_EQUIV)/in/net.v
+	cp -r $(LAYOUT_SYNTH)/stages $(LAYOUT_EQUIV)/in/stages
+	$(call EQUIV_REF,rtl/hl_tdc.f,hl_tdc,$(LAYOUT_EQUIV)/in/ref.v,$(LAYOUT_PARAMS))
+	$(call EQUIV_RUN,$(LAYOUT_EQUIV),hl_tdc,$(LAYOUT_CELL_LIBS))
+	@echo "eqcheck: routed netlist equal to the RTL"
+
+LAYOUT_CELL_LIBS = $(SYNTH_CELL_LIBS)
+
+# One top-level test of the synthesized layout build, from unknown values, with
+# the cell models of the platform and no checkers bound inside the block
+GATE_TEST ?= main
+GATE_BUILD := $(BUILD)/test/gate
+GATE_CELL_MODELS := $(sort $(wildcard $(PLATFORM)/verilog/stdcell/*RVT*.v)) $(PLATFORM)/verilog/stdcell/empty.v
+
+test-gate: $(LAYOUT_NETLIST)
+	@echo "test-gate: $(GATE_TEST) on the synthesized netlist, 2 channels, seed $(SEED)"
+	rm -rf $(GATE_BUILD)/$(GATE_TEST)-$(SEED)
+	mkdir -p $(GATE_BUILD)/$(GATE_TEST)-$(SEED)
+	$(call SIM_RUN,dv/top/tb_hl_tdc_gate.f,tb_hl_tdc,$(SEED),$(LAYOUT_NETLIST) $(GATE_CELL_MODELS) $(SIM_GATE_OPTIONS) \
+		-G CHANNELS=2 +TEST=$(GATE_TEST) +SEED=$(SEED) +OUT=$(GATE_BUILD)/$(GATE_TEST)-$(SEED) +TARGET=test-gate) \
+		| tee $(GATE_BUILD)/$(GATE_TEST)-$(SEED)/sim.log
+	grep -q '^known outputs: every control output known' $(GATE_BUILD)/$(GATE_TEST)-$(SEED)/sim.log
+	python3 dv/top/check_top.py --channels 2 --simulator simulator $(GATE_BUILD)/$(GATE_TEST)-$(SEED)
+
 # Tools
 check-tools:
 	@missing=0; \
