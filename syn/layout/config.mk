@@ -34,5 +34,11 @@ export PLACE_DENSITY    = 0.60
 export PRE_FLOORPLAN_TCL  = $(LAYOUT_HOME)/reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(LAYOUT_HOME)/reset_timed.tcl
 
+# Stop the router after five passes. The pins of the register-file macros lie
+# end to end with the macros' own M4 power straps, closer than the end-of-line
+# rule allows, so every pin wired there is a violation that no further pass
+# removes. The figures script still fails the layout on every violation.
+export DETAILED_ROUTE_END_ITERATION = 5
+
 # Figures of each corner for the report script
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/figures.tcl
