@@ -69,7 +69,10 @@ EQUIV_REF = $(SYN) ref --top $(2) \
 # The checker refuses inputs in its working folder, so they lie in in/ below
 # it. Reads past the end of a vector are x in the reference (the reference's
 # findings list them), so an x there may take any value in the netlist.
-# $(call EQUIV_RUN,work folder,top,libraries)
+# Both designs are compared from the end of a reset held for the given clocks,
+# because synthesis copies some registers without a reset, and the copies of
+# one register may power up unlike until their first clock.
+# $(call EQUIV_RUN,work folder,top,libraries,reset input,reset clocks)
 EQUIV_RUN = cd $(1) && printf '%s\n' \
 	"input_paths:" \
 	"  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -78,6 +81,8 @@ EQUIV_RUN = cd $(1) && printf '%s\n' \
 	"verilog_design2_top: '$(2)'" \
 	"liberty_files: [$(subst $(space),$(comma) ,$(foreach library,$(3),'$(library)'))]" \
 	"mode: replace" \
+	"reset: {$(4): 0}" \
+	"reset_cycles: $(5)" \
 	"golden_x: dont_care" \
 	"coarse_cells: true" \
 	"clock: ['clk']" \
