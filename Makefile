@@ -169,7 +169,7 @@ eqcheck: $(LAYOUT_ROUTED)
 	cp $(LAYOUT_ROUTED) $(LAYOUT_EQUIV)/in/net.v
 	cp -r $(LAYOUT_SYNTH)/stages $(LAYOUT_EQUIV)/in/stages
 	$(call EQUIV_REF,rtl/hl_tdc.f,hl_tdc,$(LAYOUT_EQUIV)/in/ref.v,$(LAYOUT_PARAMS))
-	$(call EQUIV_RUN,$(LAYOUT_EQUIV),hl_tdc,$(LAYOUT_CELL_LIBS))
+	$(call EQUIV_RUN,$(LAYOUT_EQUIV),hl_tdc,$(LAYOUT_CELL_LIBS),rst_n,2)
 	@echo "eqcheck: routed netlist equal to the RTL"
 
 LAYOUT_CELL_LIBS = $(SYNTH_CELL_LIBS)
