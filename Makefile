@@ -154,8 +154,8 @@ $(LAYOUT_NETLIST): $(LAYOUT_RTL)
 $(LAYOUT_ROUTED): $(LAYOUT_NETLIST) $(wildcard syn/layout/*.mk syn/layout/*.tcl)
 	rm -rf $(LAYOUT_FLOW)
 	$(call PNR_FLOW,syn/layout/config.mk,$(LAYOUT_FLOW),$(LAYOUT_NETLIST),finish) 2>&1 \
-		| tee $(LAYOUT_BUILD)/flow.log | grep -E '^(Elapsed|Log|\[ERROR)|^make' || true
-	test -f $@
+		| tee $(LAYOUT_BUILD)/flow.log | grep -E '^(Elapsed|Log|Error|\[ERROR)|^make' || true
+	test -f $@ || { echo "pnr: the flow stopped, see $(LAYOUT_BUILD)/flow.log"; exit 1; }
 
 pnr: $(LAYOUT_ROUTED)
 	python3 syn/layout/figures.py $(LAYOUT_REPORTS)
