@@ -143,7 +143,7 @@ LAYOUT_REPORTS := $(LAYOUT_FLOW)/reports/asap7/hl_tdc/base
 LAYOUT_ROUTED := $(LAYOUT_RESULTS)/6_final.v
 LAYOUT_RTL := $(wildcard rtl/*.v rtl/*.f rtl/include/*) dv/models/fakeregfile_128x64.v syn/hl_tdc.sdc tools/synth.tcl
 
-.PHONY: pnr layout-synth eqcheck test-gate
+.PHONY: pnr layout-synth equiv test-gate
 
 layout-synth: $(LAYOUT_NETLIST)
 
@@ -161,16 +161,16 @@ pnr: $(LAYOUT_ROUTED)
 	python3 syn/layout/figures.py $(LAYOUT_REPORTS)
 
 # Equivalence of the routed netlist and its RTL, macros compared at their pins
-LAYOUT_EQUIV := $(LAYOUT_BUILD)/eqcheck
+LAYOUT_EQUIV := $(LAYOUT_BUILD)/equiv
 
-eqcheck: $(LAYOUT_ROUTED)
+equiv: $(LAYOUT_ROUTED)
 	rm -rf $(LAYOUT_EQUIV)
 	mkdir -p $(LAYOUT_EQUIV)/in
 	cp $(LAYOUT_ROUTED) $(LAYOUT_EQUIV)/in/net.v
 	cp -r $(LAYOUT_SYNTH)/stages $(LAYOUT_EQUIV)/in/stages
 	$(call EQUIV_REF,rtl/hl_tdc.f,hl_tdc,$(LAYOUT_EQUIV)/in/ref.v,$(LAYOUT_PARAMS))
 	$(call EQUIV_RUN,$(LAYOUT_EQUIV),hl_tdc,$(LAYOUT_CELL_LIBS),rst_n,2)
-	@echo "eqcheck: routed netlist equal to the RTL"
+	@echo "equiv: routed netlist equal to the RTL"
 
 LAYOUT_CELL_LIBS = $(SYNTH_CELL_LIBS)
 
