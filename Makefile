@@ -30,16 +30,25 @@ include $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk)
 all: lint test elab
 
 # Everything CI runs: the top-level tests under each simulator, the unit tests
-# and the static checks with the proofs and mutants run side by side
+# and the static checks with the proofs and mutants run side by side, then the
+# coverage report on the counts that the Verilator runs left. The report runs
+# even when a group failed, so its figures are never lost.
 check:
-	$(MAKE) --no-print-directory -j 4 check-top check-top-verilator check-unit check-static
+	rm -rf $(COVERAGE_DATA)
+	status=0; \
+	$(MAKE) --no-print-directory -j 4 check-top check-top-verilator check-unit check-static || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	exit $$status
 
 # Each group starts its own makes without the job server of this one, so the
-# Verilator builds inside the tests keep their own parallel jobs. The test
-# groups run two tests at a time, and the Verilator group, which runs longest,
-# three.
-CHECK_TEST_JOBS ?= 2
-CHECK_VERILATOR_JOBS ?= 3
+# Verilator builds inside the tests keep their own parallel jobs. The job
+# counts follow the cores: on eight, the test groups run two tests at a time,
+# the Verilator group, which runs longest, three, and the proofs four.
+NPROC := $(shell nproc)
+at_least_one = $(if $(filter-out 0,$(1)),$(1),1)
+CHECK_TEST_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) / 4 ))))
+CHECK_VERILATOR_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) * 3 / 8 ))))
+CHECK_FORMAL_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) / 2 ))))
 
 check-top:
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt top
@@ -53,7 +62,7 @@ check-unit:
 
 check-static:
 	MAKEFLAGS= $(MAKE) --no-print-directory lint elab
-	MAKEFLAGS= $(MAKE) --no-print-directory -j 4 formal
+	MAKEFLAGS= $(MAKE) --no-print-directory -j $(CHECK_FORMAL_JOBS) formal
 	MAKEFLAGS= $(MAKE) --no-print-directory mutants
 
 # Lint
@@ -84,14 +93,23 @@ test:
 
 # Verilator build of a testbench, for the second simulator and for coverage
 # $(call VERILATOR_BUILD,file list,top,build folder[,more options])
-VERILATOR_JOBS ?= $(shell nproc)
+VERILATOR_JOBS ?= $(NPROC)
 VERILATOR_BUILD = verilator --binary --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
-	-Wno-fatal -j $(VERILATOR_JOBS) --top-module $(2) -f $(1) -Mdir $(3) -o $(2) $(4) > $(3).build.log 2>&1 \
-	|| { tail -n 40 $(3).build.log; exit 1; }
+	$(VERILATOR_COVERAGE) -Wno-fatal -j $(VERILATOR_JOBS) --top-module $(2) -f $(1) $(VERILATOR_COVER_POINTS) \
+	-Mdir $(3) -o $(2) $(4) > $(3).build.log 2>&1 || { tail -n 40 $(3).build.log; exit 1; }
+
+# Every Verilator build counts lines, branches and the test plan's cover
+# points, so the tests that CI runs also give the coverage. A cover point
+# bound to a unit that the build lacks is left out. Each run leaves its counts
+# in files of its own, named after the make target and the shell's process.
+VERILATOR_COVERAGE ?= --coverage-line --coverage-user
+VERILATOR_COVER_POINTS := +incdir+rtl/include dv/bind/hl_cover.sv dv/bind/hl_hst_cover.sv dv/bind/hl_wnd_cover.sv
+COVERAGE_DATA := $(abspath $(BUILD))/coverage/data
+VERILATOR_COVERAGE_FILES = +verilator+coverage+file+$(COVERAGE_DATA)/$@.$$$$.dat +COVER_POINTS=$(COVERAGE_DATA)/$@.$$$$.points
 
 # Run a Verilator build with its seed and a random start state
 # $(call VERILATOR_EXEC,build folder,top)
-VERILATOR_EXEC = $(1)/$(2) +verilator+seed+$(SEED) +verilator+rand+reset+2
+VERILATOR_EXEC = mkdir -p $(COVERAGE_DATA) && $(1)/$(2) +verilator+seed+$(SEED) +verilator+rand+reset+2 $(VERILATOR_COVERAGE_FILES)
 
 # Build and run in one step
 # $(call VERILATOR_RUN,file list,top,build folder[,more options])

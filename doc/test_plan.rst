@@ -118,6 +118,104 @@ channels), ``test-top-histogram`` (the histogram target), and the targets
 ``test-top-accuracy`` and ``test-top-stream-long`` (the stream target with every
 analysis unit loaded, 2^20 tags).
 
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of ``rtl/`` and counts
+the cover points below. Every Verilator build of a unit or top-level
+testbench is made with line and user coverage, so the Verilator halves of the
+tests in the list give the counts as they run, and no test is run twice for
+them. The counts of all runs are merged, over the three shipped builds (the
+full build, the build without hl_hst and the build without hl_wnd), and a
+point of a source line counts as hit if any instance in any run hit it. A
+line is hit when every coverage point whose lines include it was hit. The
+target is 90% of lines and 90% of branches, where each arm of an ``if`` (an
+``if`` without ``else`` included) and each ``case`` item is a branch.
+
+Exclusions stand in ``dv/coverage/exclusions.txt``, a file pattern and line
+range and a reason on each line. The simulation models of the register-file
+macros are outside ``rtl/`` and are not measured. The report,
+``build/coverage/report.txt``, gives the figures per file, the exclusions,
+every cover point with its count and the lines and branches never hit.
+``make check`` runs the report once its test groups have ended, and it fails
+below either target or when a cover point was never hit.
+
+Cover points
+------------
+
+Each cover point is a ``cover property`` in a checker bound to its unit
+(``dv/bind/hl_cover.sv``, ``dv/bind/hl_hst_cover.sv`` and
+``dv/bind/hl_wnd_cover.sv``), which the Verilator builds add to every
+testbench. The property's action counts the hits, and at the end of a run every
+instance appends its counts to the file named by ``+COVER_POINTS``, because a
+covergroup's coverage cannot be read back under Verilator. The report adds
+the counts of all instances and runs. Every point in the table must be hit.
+
+============================  ================================================
+Cover point                   Hit when
+============================  ================================================
+top-sixteen-at-once           All sixteen channels pass a tag to their analysis
+                              lanes in the same clock
+cap-two-edges                 A sample holds a rising and a falling edge
+cap-missing-line              An edge is reported with a line missing
+cap-calibration-hit           A line gives a calibration hit
+crs-rollover-marker           A rollover marker is taken by the merge
+crs-marker-held               A rollover marker waits for the merge
+crs-counter-load              The coarse counter is loaded
+fin-rollover-edge             An edge is placed in a period before the sample's
+                              own, while the sample's count has just entered a
+                              new rollover epoch
+fin-previous-period           An edge is placed in a period before the
+                              sample's own
+fin-offset-carry              The channel offset carries into or borrows from
+                              the top bits of the time
+fin-swap-in-flight            A table swap takes effect with edges in the time
+                              computation
+chq-queue-full                A channel queue holds 1,024 entries
+chq-loss                      A channel loses a tag to a full queue
+chq-gate-drop                 The gate filter drops a tag
+chq-dead-time-drop            The dead-time filter drops a tag
+chq-divider-drop              The event divider drops a tag
+mrg-tie                       Both inputs of a merge node hold the same time
+mrg-backpressure              A merge node holds its output for its consumer
+dma-sixteen-bursts            Sixteen bursts are outstanding
+dma-held-full-10000           The stream writer accepts a record after refusing
+                              records for 10,000 clocks in a row
+dma-half-beat                 A beat is written with one record of two
+dma-reset-outstanding         A DMA soft reset starts with bursts outstanding
+dma-error-stop                An error response stops the stream writer
+dma-threshold-interrupt       The ring level reaches the interrupt threshold
+dma-timer-interrupt           The interrupt timer expires
+reg-write-slverr              A register write is answered with SLVERR
+reg-read-slverr               A register read is answered with SLVERR
+reg-apply                     An apply token is sent to the channels
+cdt-timeout                   A calibration run reaches its time limit
+cdt-offset-load               Offset calibration loads proposed offsets
+cdt-reset-running             The calibration soft reset arrives during a run
+cdt-host-meets-calibration    A host table write meets a calibration write
+msr-interval                  A time interval result is accumulated
+msr-armed-interval            An armed time interval result is accumulated
+msr-pulse-width               A pulse width result is accumulated
+msr-period                    A period result is accumulated
+msr-frequency                 A frequency result is accumulated
+msr-total-level               A totalize-by-level result is accumulated
+msr-total-window              A totalize-by-window result is accumulated
+msr-host-stop                 The host stops a running context
+msr-count-limit               A context ends at its result count
+hst-every-bank                All four histogram banks count a hit in one clock
+hst-reset-running             The analysis soft reset reaches a running bank
+hst-same-bin-repeat           A bank counts the same bin in two clocks in a row
+hst-below-range               A stop falls before the first bin
+hst-above-range               A stop falls after the last bin
+hst-coincidence               A coincidence counter finds a coincidence
+hst-coincidence-lost          An event is counted as lost by the coincidence
+                              counters
+wnd-missing-sample            A tau0 window has no tested or reference edge
+wnd-ring-wrap                 A sample is written to the last slot of the ring
+wnd-reset-running             The analysis soft reset reaches the wander unit
+                              while its engine is busy
+============================  ================================================
+
 Proofs
 ------
 

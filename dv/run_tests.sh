@@ -26,29 +26,31 @@ run_test() {
   local name=$1 kind=$2 target=$3 expect=$4
   local log=$log_dir/$name.log
   local start=$SECONDS
-  local command status time outcome
+  local command status time outcome cpu
   if [[ $target == */* ]]; then
     command=("$target")
   else
     command=(make --no-print-directory "$target")
   fi
   echo "RUN  $name ($kind)"
-  "${command[@]}" < /dev/null > "$log" 2>&1
+  /usr/bin/time -f '%e %U %S' -o "$result_dir/$name.time" "${command[@]}" < /dev/null > "$log" 2>&1
   status=$?
   time=$((SECONDS - start))
+  cpu=$(awk 'END { printf "%.0f", $2 + $3 }' "$result_dir/$name.time" 2> /dev/null)
+  time="$time s, ${cpu:-?} CPU-s"
 
   if [[ $status -eq 0 && $expect == pass ]]; then
     outcome=pass
-    echo "PASS $name (${time} s)"
+    echo "PASS $name (${time})"
   elif [[ $status -eq 0 ]]; then
     outcome=xpass
-    echo "XPASS $name (${time} s): listed as known-fail"
+    echo "XPASS $name (${time}): listed as known-fail"
   elif [[ $expect == known-fail ]]; then
     outcome=known-fail
-    echo "KNOWN-FAIL $name (${time} s), log in $log"
+    echo "KNOWN-FAIL $name (${time}), log in $log"
   else
     outcome=fail
-    { echo "FAIL $name (${time} s), last lines of $log:"; tail -n 20 "$log" | sed 's/^/    /'; } | cat
+    { echo "FAIL $name (${time}), last lines of $log:"; tail -n 20 "$log" | sed 's/^/    /'; } | cat
   fi
   echo "$outcome" > "$result_dir/$name"
 }
@@ -94,7 +96,16 @@ for name in "${names[@]}"; do
   esac
 done
 
+# Add up the time of every test
+cpu_total=0
+for name in "${names[@]}"; do
+  if [[ -r $result_dir/$name.time ]]; then
+    cpu_total=$(awk -v total="$cpu_total" 'END { printf "%.1f", total + $2 + $3 }' "$result_dir/$name.time")
+  fi
+done
+
 echo
+echo "CPU time of the tests: $(awk -v total="$cpu_total" 'BEGIN { printf "%.1f", total / 60 }') min"
 [[ ${#xpasses[@]} -gt 0 ]] && echo "xpass: ${xpasses[*]}"
 [[ ${#failures[@]} -gt 0 ]] && echo "failed: ${failures[*]}"
 echo "known-fail: $known_failed${known_failures[*]:+ (${known_failures[*]})}"

@@ -51,7 +51,7 @@ test-wnd-verilator: wnd-stimulus
 		|| { echo "test-wnd: Verilator failed on short"; echo FAIL; exit 1; }
 	$(call WND_COMPARE,$(WND_BUILD)/verilator-logs,short)
 	@echo "test-wnd: Verilator, main, seed $(SEED)"
-	$(WND_BUILD)/verilator/tb_hl_wnd +verilator+seed+$(SEED) +verilator+rand+reset+2 +verilator+error+limit+1000 +scenario=main \
+	$(call VERILATOR_EXEC,$(WND_BUILD)/verilator,tb_hl_wnd) +verilator+error+limit+1000 +scenario=main \
 		+stimulus=$(WND_STIMULUS) +out=$(WND_BUILD)/verilator-logs +timeout=$(WND_TIMEOUT) \
 		|| { echo "test-wnd: Verilator failed on main"; echo FAIL; exit 1; }
 	$(call WND_COMPARE,$(WND_BUILD)/verilator-logs,main)

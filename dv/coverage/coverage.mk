@@ -1,0 +1,28 @@
+# Line, branch and cover point coverage
+
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_REPORT := $(COVERAGE_BUILD)/report.txt
+COVERAGE_HOLES := $(COVERAGE_BUILD)/holes.txt
+# A run of each shipped build must have left its counts
+COVERAGE_BUILDS := test-top-main-verilator test-top-no-hst-verilator test-top-wander-absent-verilator
+
+.PHONY: coverage coverage-clean coverage-report
+
+# Run every test that has a Verilator half, then report
+coverage: coverage-clean
+	MAKEFLAGS= $(MAKE) --no-print-directory build-top-verilator
+	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator; \
+	  status=$$?; \
+	  MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt unit || status=1; \
+	  $(MAKE) --no-print-directory coverage-report || status=1; \
+	  exit $$status
+
+coverage-clean:
+	rm -rf $(COVERAGE_DATA)
+
+# Judge the counts left by the Verilator runs so far
+coverage-report:
+	@echo "coverage: lines and branches of rtl/, cover points of the test plan"
+	python3 dv/coverage/report.py --data $(COVERAGE_DATA) --exclusions dv/coverage/exclusions.txt \
+		--plan doc/test_plan.rst --report $(COVERAGE_REPORT) --holes $(COVERAGE_HOLES) \
+		$(foreach target,$(COVERAGE_BUILDS),--require $(target))
