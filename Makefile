@@ -54,7 +54,8 @@ check-top:
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt top
 
 check-top-verilator:
-	MAKEFLAGS= $(MAKE) --no-print-directory build-top-verilator
+	MAKEFLAGS= /usr/bin/time -f 'build-top-verilator: %e s, %U s user, %S s system' \
+		$(MAKE) --no-print-directory build-top-verilator
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator
 
 check-unit:
@@ -94,16 +95,17 @@ test:
 # Verilator build of a testbench, for the second simulator and for coverage
 # $(call VERILATOR_BUILD,file list,top,build folder[,more options])
 VERILATOR_JOBS ?= $(NPROC)
-VERILATOR_BUILD = verilator --binary --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
-	$(VERILATOR_COVERAGE) -Wno-fatal -j $(VERILATOR_JOBS) --top-module $(2) -f $(1) $(VERILATOR_COVER_POINTS) \
+VERILATOR_BUILD = cover_points=$$(dv/coverage/cover_files.sh $(1)) && \
+	verilator --binary --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
+	$(VERILATOR_COVERAGE) -Wno-fatal -j $(VERILATOR_JOBS) --top-module $(2) -f $(1) $$cover_points \
 	-Mdir $(3) -o $(2) $(4) > $(3).build.log 2>&1 || { tail -n 40 $(3).build.log; exit 1; }
 
 # Every Verilator build counts lines, branches and the test plan's cover
-# points, so the tests that CI runs also give the coverage. A cover point
-# bound to a unit that the build lacks is left out. Each run leaves its counts
-# in files of its own, named after the make target and the shell's process.
+# points, so the tests that CI runs also give the coverage. The cover points
+# of the units in the build's file list are added to it, because a bind to a
+# module that the build lacks fails. Each run leaves its counts in files of its
+# own, named after the make target and the shell's process.
 VERILATOR_COVERAGE ?= --coverage-line --coverage-user
-VERILATOR_COVER_POINTS := +incdir+rtl/include dv/bind/hl_cover.sv dv/bind/hl_hst_cover.sv dv/bind/hl_wnd_cover.sv
 COVERAGE_DATA := $(abspath $(BUILD))/coverage/data
 VERILATOR_COVERAGE_FILES = +verilator+coverage+file+$(COVERAGE_DATA)/$@.$$$$.dat +COVER_POINTS=$(COVERAGE_DATA)/$@.$$$$.points
 

@@ -144,12 +144,12 @@ Cover points
 ------------
 
 Each cover point is a ``cover property`` in a checker bound to its unit
-(``dv/bind/hl_cover.sv``, ``dv/bind/hl_hst_cover.sv`` and
-``dv/bind/hl_wnd_cover.sv``), which the Verilator builds add to every
-testbench. The property's action counts the hits, and at the end of a run every
-instance appends its counts to the file named by ``+COVER_POINTS``, because a
-covergroup's coverage cannot be read back under Verilator. The report adds
-the counts of all instances and runs. Every point in the table must be hit.
+(``dv/bind/hl_<unit>_cover.sv``). The Verilator builds add the checkers of
+the units in their file list to every testbench. The property's action counts
+the hits, and at the end of a run every instance appends its counts to the
+file named by ``+COVER_POINTS``, because a covergroup's coverage cannot be read
+back under Verilator. The report adds the counts of all instances and runs.
+Every point in the table must be hit.
 
 ============================  ================================================
 Cover point                   Hit when
@@ -163,8 +163,8 @@ crs-rollover-marker           A rollover marker is taken by the merge
 crs-marker-held               A rollover marker waits for the merge
 crs-counter-load              The coarse counter is loaded
 fin-rollover-edge             An edge is placed in a period before the sample's
-                              own, while the sample's count has just entered a
-                              new rollover epoch
+                              own, where the sample's own count is the first
+                              after the coarse counter wrapped to zero
 fin-previous-period           An edge is placed in a period before the
                               sample's own
 fin-offset-carry              The channel offset carries into or borrows from

@@ -10,12 +10,13 @@ COVERAGE_BUILDS := test-top-main-verilator test-top-no-hst-verilator test-top-wa
 
 # Run every test that has a Verilator half, then report
 coverage: coverage-clean
-	MAKEFLAGS= $(MAKE) --no-print-directory build-top-verilator
-	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator; \
-	  status=$$?; \
-	  MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt unit || status=1; \
-	  $(MAKE) --no-print-directory coverage-report || status=1; \
-	  exit $$status
+	MAKEFLAGS= /usr/bin/time -f 'build-top-verilator: %e s, %U s user, %S s system' \
+		$(MAKE) --no-print-directory build-top-verilator
+	status=0; \
+	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator || status=1; \
+	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt unit || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	exit $$status
 
 coverage-clean:
 	rm -rf $(COVERAGE_DATA)
