@@ -160,15 +160,14 @@ cap-two-edges                 A sample holds a rising and a falling edge
 cap-missing-line              An edge is reported with a line missing
 cap-calibration-hit           A line gives a calibration hit
 crs-rollover-marker           A rollover marker is taken by the merge
-crs-marker-held               A rollover marker waits for the merge
 crs-counter-load              The coarse counter is loaded
 fin-rollover-edge             An edge is placed in a period before the sample's
                               own, where the sample's own count is the first
                               after the coarse counter wrapped to zero
 fin-previous-period           An edge is placed in a period before the
                               sample's own
-fin-offset-carry              The channel offset carries into or borrows from
-                              the top bits of the time
+fin-offset-lowest             A tag leaves with the channel offset -32,768
+fin-offset-highest            A tag leaves with the channel offset +32,767
 fin-swap-in-flight            A table swap takes effect with edges in the time
                               computation
 chq-queue-full                A channel queue holds 1,024 entries

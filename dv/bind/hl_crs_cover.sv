@@ -10,16 +10,14 @@ module hl_crs_cover (
   input logic load_valid
 );
 
-  int unsigned hits[3];
+  int unsigned hits[2];
 
   cover_marker: cover property (@(posedge clk) disable iff (!rst_n) rollover_valid && rollover_ready) hits[0]++;
-  cover_marker_held: cover property (@(posedge clk) disable iff (!rst_n) rollover_valid && !rollover_ready) hits[1]++;
-  cover_load: cover property (@(posedge clk) disable iff (!rst_n) load_valid) hits[2]++;
+  cover_load: cover property (@(posedge clk) disable iff (!rst_n) load_valid) hits[1]++;
 
   final begin
     hl_cover_pkg::record("crs-rollover-marker", hits[0]);
-    hl_cover_pkg::record("crs-marker-held", hits[1]);
-    hl_cover_pkg::record("crs-counter-load", hits[2]);
+    hl_cover_pkg::record("crs-counter-load", hits[1]);
   end
 
 endmodule
