@@ -27,12 +27,14 @@ test-top-axi:
 	mkdir -p $(TOP_LEVEL_BUILD)
 	$(call VERILATOR_RUN,dv/top/tb_hl_axi_env.f,tb_hl_axi_env,$(TOP_LEVEL_BUILD)/axi) +SEED=$(SEED)
 
-# One top-level test under either simulator, its run checked against the model
+# One top-level test under either simulator, its run checked against the model.
+# A run that passed leaves a stamp, so a later target can use it.
 # $(call TOP_SIM,test,output name,extra plusargs)
-TOP_SIM = mkdir -p $(TOP_LEVEL_BUILD)/$(2)-sim-$(SEED) && \
+TOP_SIM = mkdir -p $(TOP_LEVEL_BUILD)/$(2)-sim-$(SEED) && rm -f $(TOP_LEVEL_BUILD)/$(2)-sim-$(SEED)/passed && \
 	$(call SIM_RUN,$(TOP_TB),tb_hl_tdc,$(SEED),+TEST=$(1) +SEED=$(SEED) +OUT=$(TOP_LEVEL_BUILD)/$(2)-sim-$(SEED) $(3) \
 		$(call SIM_TWO_STATE,$(SEED),hl_tdc)) && \
-	python3 dv/top/check_top.py --simulator simulator $(TOP_LEVEL_BUILD)/$(2)-sim-$(SEED)
+	python3 dv/top/check_top.py --simulator simulator $(TOP_LEVEL_BUILD)/$(2)-sim-$(SEED) && \
+	touch $(TOP_LEVEL_BUILD)/$(2)-sim-$(SEED)/passed
 
 # One Verilator build of the sixteen-channel testbench serves every top-level
 # test. It is a file target, so tests that run side by side never rebuild it.
