@@ -25,7 +25,7 @@ REQUIRED_TOOLS := verilator slang sby yosys-abc python3 gcc shuf
 include tools/tools.mk
 include $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk)
 
-.PHONY: all check check-top check-top-verilator check-unit check-static lint lint-full lint-no-hst lint-no-wnd test elab synth check-tools versions clean
+.PHONY: all check check-top check-top-verilator check-top-verilator-long check-unit check-static lint lint-full lint-no-hst lint-no-wnd test elab synth check-tools versions clean
 
 all: lint test elab
 
@@ -57,6 +57,11 @@ check-top-verilator:
 	MAKEFLAGS= /usr/bin/time -f 'build-top-verilator: %e s, %U s user, %S s system' \
 		$(MAKE) --no-print-directory build-top-verilator
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator
+
+# The Verilator halves that make check leaves out, with the build they share
+check-top-verilator-long:
+	MAKEFLAGS= $(MAKE) --no-print-directory build-top-verilator
+	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator-long
 
 check-unit:
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt unit

@@ -101,7 +101,13 @@ short          two-channel build, tables and tags bit for bit
 =============  ============================================================
 
 Every test above runs under both simulators in the list. The sixteen-channel
-Verilator build is made once and shared by the Verilator halves. The list also
+Verilator build is made once and shared by the Verilator halves. The Verilator
+halves of top-analysis, top-cal-live, top-cal-idle, top-accuracy-short and
+top-stream-analysis are listed apart (kind ``top-verilator-long``), so
+``make test`` and ``make check-top-verilator-long`` run them and ``make check``
+does not. Their simulator halves run the same tests in less time, and the
+coverage measured without them has the same lines, branches and cover points
+hit. The list also
 runs ``top-stream-analysis`` (the stream with every analysis unit loaded, at
 2^16 tags), ``top-no-hst`` and ``top-wander-absent`` (the builds without hl_hst
 and without hl_wnd), and ``top-check-faults``, which plants faults in a copy of
