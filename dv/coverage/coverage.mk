@@ -8,13 +8,15 @@ COVERAGE_BUILDS := test-top-main-verilator test-top-no-hst-verilator test-top-wa
 
 .PHONY: coverage coverage-clean coverage-report
 
-# Run every test that has a Verilator half, then report
+# Run the Verilator halves that make check runs, then report. The smoke test's
+# Verilator half is the only one in the simulator group.
 coverage: coverage-clean
 	MAKEFLAGS= /usr/bin/time -f 'build-top-verilator: %e s, %U s user, %S s system' \
 		$(MAKE) --no-print-directory build-top-verilator
 	status=0; \
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator || status=1; \
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt unit || status=1; \
+	MAKEFLAGS= $(MAKE) --no-print-directory test-top-smoke-verilator || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
