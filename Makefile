@@ -61,7 +61,7 @@ check-top-verilator:
 
 # The Verilator halves that make check leaves out, with the build they share
 check-top-verilator-long:
-	MAKEFLAGS= $(MAKE) --no-print-directory build-top-verilator
+	MAKEFLAGS= $(MAKE) --no-print-directory -j 2 build-top-verilator build-top-verilator-two
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator-long
 
 check-unit:
