@@ -17,9 +17,11 @@ SYNTH_CELL_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nl
 SYNTH_MACRO_LIBS := $(foreach cell,$(MACRO_CELLS),$(PLATFORM)/lib/NLDM/$(cell).lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # Registers that drive the write pins of a whole bank of RAM macros, the
-# measurement horizon that every context reads, and the pending pops that pick
-# the outputs of the histogram event buffers get copies
-SYNTH_COPIES := *u_rmw.write_* *u_msr.horizon_4_reg* *fifo.pending_reg*
+# horizons that every measurement context and histogram bank reads, and the
+# pending pops and start counts that pick the outputs of the histogram event
+# buffers get copies
+SYNTH_COPIES := *u_rmw.write_* *u_msr.horizon_4_reg* *u_hst.horizon_2_reg* *fifo.pending_reg* \
+	*u_start_fifo.valid_reg*
 
 REQUIRED_TOOLS := verilator slang sby yosys-abc python3 gcc shuf
 

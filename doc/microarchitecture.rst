@@ -513,6 +513,12 @@ pointer before the pop of its clock is known. The slot there is free, or it is
 the one that moves into the registers in the same clock. A push into a full
 buffer is refused, and counted as lost, unless the same clock pops.
 
+A popped head stays in the first register until the clock after its pop, so
+the bank selects only the low half of the granted stop's time in the clock of
+the grant. The high half, which the bin only registers in its first clock, is
+selected in the next clock from the registered grant and the first registers
+of the buffers.
+
 hl_cdt
 ~~~~~~
 

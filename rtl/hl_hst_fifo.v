@@ -14,6 +14,7 @@ module hl_hst_fifo #(
     output [WIDTH-1:0] head_data,
     output             next_valid,
     output [WIDTH-1:0] next_data,
+    output [WIDTH-1:0] last_head_data,
     output             full,
     output             drop,
     output             empty
@@ -133,6 +134,9 @@ module hl_hst_fifo #(
   assign head_data  = pending_reg ? second_reg : first_reg;
   assign next_valid = valid_reg[1];
   assign next_data  = pending_reg ? third_reg : second_reg;
+
+  // The head of the clock before, popped or not, is still in first_reg
+  assign last_head_data = first_reg;
   assign full       = valid_reg[DEPTH-1];
   assign empty      = !valid_reg[0];
 

@@ -36,6 +36,7 @@ module hl_hst_pair #(
   localparam integer ENTRY_DROPPED = TIME_WIDTH + 2;
   localparam integer ENTRY_START = TIME_WIDTH + 1;
   localparam integer ENTRY_STOP = TIME_WIDTH;
+  localparam integer STOP_LOW_WIDTH = TIME_WIDTH / 2;
   localparam integer PART_WIDTH = 8;
   localparam integer MIDDLE_LSB = PART_WIDTH;
   localparam integer HIGH_LSB = 2 * PART_WIDTH;
@@ -72,6 +73,7 @@ module hl_hst_pair #(
   wire                         start_empty;
   wire                         start_next_valid;
   wire [START_ENTRY_WIDTH-1:0] start_next;
+  wire [START_ENTRY_WIDTH-1:0] start_last_head;
   wire [       TIME_WIDTH-1:0] head_time;
   wire                         head_start;
   wire                         head_stop;
@@ -98,6 +100,7 @@ module hl_hst_pair #(
   wire [         CHANNELS-1:0] stop_request;
   wire [         CHANNELS-1:0] stop_head_valid;
   wire [ CHANNELS*TIME_WIDTH-1:0] stop_head_time;
+  wire [ CHANNELS*TIME_WIDTH-1:0] stop_last_head;
   wire [         CHANNELS-1:0] stop_drop;
   wire [         CHANNELS-1:0] stop_empty;
   reg  [         CHANNELS-1:0] above_reg;
@@ -111,13 +114,16 @@ module hl_hst_pair #(
   wire [         CHANNELS-1:0] below_start;
   wire                         start_wins;
   wire                         start_granted;
-  reg  [       TIME_WIDTH-1:0] grant_time;
+  reg  [   STOP_LOW_WIDTH-1:0] grant_time;
+  reg  [         CHANNELS-1:0] stop_grant_reg;
+  reg                          start_grant_reg;
+  reg  [TIME_WIDTH-STOP_LOW_WIDTH-1:0] granted_high;
   wire [         CHANNELS-1:0] start_lane;
   integer                      lane;
 
   // Output
   reg                          pair_valid_reg;
-  reg  [       TIME_WIDTH-1:0] pair_stop_reg;
+  reg  [   STOP_LOW_WIDTH-1:0] pair_stop_reg;
   reg  [       TIME_WIDTH-1:0] pair_start_reg;
   reg                          pair_no_start_reg;
   reg                          pair_tainted_reg;
@@ -161,6 +167,7 @@ module hl_hst_pair #(
       .head_data (start_head),
       .next_valid(start_next_valid),
       .next_data (start_next),
+      .last_head_data(start_last_head),
       .full      (start_full),
       .drop      (start_drop),
       .empty     (start_empty)
@@ -180,6 +187,7 @@ module hl_hst_pair #(
       wire [TIME_WIDTH-1:0] head_data;
       wire                  unused_next_valid;
       wire [TIME_WIDTH-1:0] unused_next_data;
+      wire [TIME_WIDTH-1:0] last_head_data;
       wire                  unused_full;
       wire                  before_limit;
       wire                  before_later_limit;
@@ -201,6 +209,7 @@ module hl_hst_pair #(
           .head_data (head_data),
           .next_valid(unused_next_valid),
           .next_data (unused_next_data),
+          .last_head_data(last_head_data),
           .full      (unused_full),
           .drop      (stop_drop[channel]),
           .empty     (stop_empty[channel])
@@ -212,6 +221,7 @@ module hl_hst_pair #(
       assign before_later_limit = negative(head_data[NEAR_WIDTH-1:0], later_limit_near);
       assign stop_head_valid[channel] = head_valid;
       assign stop_head_time[channel*TIME_WIDTH+:TIME_WIDTH] = head_data;
+      assign stop_last_head[channel*TIME_WIDTH+:TIME_WIDTH] = last_head_data;
       assign stop_request[channel] = head_valid && before_limit && !start_lane[channel];
       assign later_request[channel] = head_valid && before_later_limit && !start_lane[channel];
 
@@ -252,11 +262,31 @@ module hl_hst_pair #(
     end
   end
 
+  // Select the low half of the granted stop in the clock of its grant. The
+  // high half is selected in the next clock from the registered grant, when
+  // the granted stop is still the last head of its buffer, because the bin
+  // only registers that half in its first clock.
   always @(*) begin
-    grant_time = {TIME_WIDTH{1'b0}};
+    grant_time = {STOP_LOW_WIDTH{1'b0}};
     for (lane = 0; lane < CHANNELS; lane = lane + 1) begin
       if (grant[lane]) begin
-        grant_time = grant_time | (start_lane[lane] ? head_time : stop_head_time[lane*TIME_WIDTH+:TIME_WIDTH]);
+        grant_time = grant_time | (start_lane[lane] ? head_time[STOP_LOW_WIDTH-1:0] :
+                                                      stop_head_time[lane*TIME_WIDTH+:STOP_LOW_WIDTH]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    stop_grant_reg  <= grant & ~start_lane;
+    start_grant_reg <= |(grant & start_lane);
+  end
+
+  always @(*) begin
+    granted_high = start_grant_reg ? start_last_head[TIME_WIDTH-1:STOP_LOW_WIDTH] :
+                                     {(TIME_WIDTH - STOP_LOW_WIDTH) {1'b0}};
+    for (lane = 0; lane < CHANNELS; lane = lane + 1) begin
+      if (stop_grant_reg[lane]) begin
+        granted_high = granted_high | stop_last_head[lane*TIME_WIDTH+STOP_LOW_WIDTH+:TIME_WIDTH-STOP_LOW_WIDTH];
       end
     end
   end
@@ -351,7 +381,7 @@ module hl_hst_pair #(
   end
 
   assign pair_valid    = pair_valid_reg;
-  assign pair_stop     = pair_stop_reg;
+  assign pair_stop     = {granted_high, pair_stop_reg};
   assign pair_start    = pair_start_reg;
   assign pair_no_start = pair_no_start_reg;
   assign pair_tainted  = pair_tainted_reg;
@@ -359,6 +389,8 @@ module hl_hst_pair #(
   assign empty         = start_empty && (&stop_empty) && !pair_valid_reg && !(|drop_reg);
 
   wire unused_pair = ^{start_next[ENTRY_START:NEAR_WIDTH], start_full, stop_head_valid,
+                       start_last_head[ENTRY_DROPPED:TIME_WIDTH], start_last_head[STOP_LOW_WIDTH-1:0],
+                       stop_last_head,
                        horizon[TIME_WIDTH-1:NEAR_WIDTH]};
 
 endmodule

@@ -48,6 +48,7 @@ module hl_hst_step #(
       wire [ENTRY_WIDTH-1:0] head_entry;
       wire [ENTRY_WIDTH-1:0] next_entry;
       wire                   unused_full;
+      wire [ENTRY_WIDTH-1:0] unused_last_head;
       wire                   unused_next_falling;
       wire [ NEAR_WIDTH-1:0] from_horizon;
       wire [   CHANNELS-1:0] before_next;
@@ -67,6 +68,7 @@ module hl_hst_step #(
           .head_data (head_entry),
           .next_valid(next_valid[channel]),
           .next_data (next_entry),
+          .last_head_data(unused_last_head),
           .full      (unused_full),
           .drop      (drop[channel]),
           .empty     (lane_empty[channel])

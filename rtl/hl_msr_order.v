@@ -45,6 +45,7 @@ module hl_msr_order (
   localparam integer HIGH_PART = TIME_WIDTH - LOW_PART - MIDDLE_PART;
   localparam integer MIDDLE_LSB = LOW_PART;
   localparam integer HIGH_LSB = LOW_PART + MIDDLE_PART;
+  localparam [TIME_WIDTH-NEAR-1:0] HIGH_ONE = 1;
 
   // Host markers
   reg                   running_reg;
@@ -97,6 +98,10 @@ module hl_msr_order (
   wire                  pick_any;
   wire                  opens;
   wire [TIME_WIDTH-1:0] open_time;
+  wire [        NEAR:0] open_low;
+  wire [TIME_WIDTH-NEAR-1:0] open_high;
+  wire [TIME_WIDTH-NEAR-1:0] open_high_up;
+  wire [TIME_WIDTH-NEAR-1:0] open_high_down;
   wire [TIME_WIDTH-1:0] far_end_next;
   wire [TIME_WIDTH-1:0] far_distance_next;
   wire [    LOW_PART:0] far_low_difference;
@@ -245,8 +250,16 @@ module hl_msr_order (
     end
   end
 
-  // Rebuild the full open time of a long window and follow its end against the horizon
-  assign open_time = far_horizon_reg + {{(TIME_WIDTH - NEAR) {far_diff_reg[NEAR-1]}}, far_diff_reg};
+  // Rebuild the full open time of a long window and follow its end against
+  // the horizon. The signed difference is added to the low bits, and the
+  // carry and the sign then pick the high bits of the horizon, one up or one
+  // down, so no carry runs the full width.
+  assign open_low = {1'b0, far_horizon_reg[NEAR-1:0]} + {1'b0, far_diff_reg};
+  assign open_high_up = far_horizon_reg[TIME_WIDTH-1:NEAR] + HIGH_ONE;
+  assign open_high_down = far_horizon_reg[TIME_WIDTH-1:NEAR] - HIGH_ONE;
+  assign open_high = far_diff_reg[NEAR-1] ? (open_low[NEAR] ? far_horizon_reg[TIME_WIDTH-1:NEAR] : open_high_down) :
+                                            (open_low[NEAR] ? open_high_up : far_horizon_reg[TIME_WIDTH-1:NEAR]);
+  assign open_time = {open_high, open_low[NEAR-1:0]};
   assign far_end_next = far_open_reg + {{(TIME_WIDTH - WINDOW) {1'b0}}, window_length};
 
   // Subtract the horizon in three parts side by side, each upper part both
