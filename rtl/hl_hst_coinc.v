@@ -37,34 +37,11 @@ module hl_hst_coinc #(
   localparam integer PAIRS = CHANNELS * CHANNELS;
   localparam [AGE_WIDTH-1:0] AGE_STALE = {AGE_WIDTH{1'b1}};
   localparam [AGE_WIDTH-1:0] AGE_ONE = 1;
-  localparam integer PART_WIDTH = 8;
-  localparam integer LOW_PARTS = 2;
-  localparam integer LOW_WIDTH = LOW_PARTS * PART_WIDTH;
-  localparam integer TOP_WIDTH = NEAR_WIDTH - LOW_WIDTH;
+  localparam integer SIGN_WIDTH = NEAR_WIDTH;
+  localparam integer SIGN_PART_WIDTH = 8;
+  localparam integer SIGN_LOW_PARTS = 2;
 
-  // Sign of a - b - borrow over the compare width. The low bits are compared
-  // in parts whose results are chained into the low carry, and the carry then
-  // picks one of two top differences. Synthesis builds a plain compare as one
-  // ripple chain, which is too slow here.
-  function negative;
-    input [NEAR_WIDTH-1:0] a;
-    input [NEAR_WIDTH-1:0] b;
-    input borrow;
-    reg   [ TOP_WIDTH-1:0] top_difference;
-    reg   [ TOP_WIDTH-1:0] top_difference_borrowed;
-    reg                    carry;
-    integer                part;
-    begin
-      carry = !borrow;
-      for (part = 0; part < LOW_PARTS; part = part + 1) begin
-        carry = (a[part*PART_WIDTH+:PART_WIDTH] > b[part*PART_WIDTH+:PART_WIDTH]) ||
-                ((a[part*PART_WIDTH+:PART_WIDTH] == b[part*PART_WIDTH+:PART_WIDTH]) && carry);
-      end
-      top_difference = a[NEAR_WIDTH-1:LOW_WIDTH] - b[NEAR_WIDTH-1:LOW_WIDTH];
-      top_difference_borrowed = a[NEAR_WIDTH-1:LOW_WIDTH] + ~b[NEAR_WIDTH-1:LOW_WIDTH];
-      negative = carry ? top_difference[TOP_WIDTH-1] : top_difference_borrowed[TOP_WIDTH-1];
-    end
-  endfunction
+  `include "hl_sign.vh"
 
   // Intake
   wire [                 CHANNELS-1:0] take;
@@ -190,20 +167,21 @@ module hl_hst_coinc #(
           assign order[CHANNELS*edge_i+edge_j] = step_valid[edge_j];
         end else begin : g_other
           assign order[CHANNELS*edge_i+edge_j] =
-              step_valid[edge_j] && negative(step_time[edge_j*NEAR_WIDTH+:NEAR_WIDTH],
-                                             step_time[edge_i*NEAR_WIDTH+:NEAR_WIDTH], (edge_j < edge_i));
+              step_valid[edge_j] && sign_negative(step_time[edge_j*NEAR_WIDTH+:NEAR_WIDTH],
+                                                  step_time[edge_i*NEAR_WIDTH+:NEAR_WIDTH], (edge_j < edge_i));
         end
 
         assign near[CHANNELS*edge_i+edge_j] =
-            negative(step_floor[edge_i*NEAR_WIDTH+:NEAR_WIDTH], step_time[edge_j*NEAR_WIDTH+:NEAR_WIDTH], 1'b0);
+            sign_negative(step_floor[edge_i*NEAR_WIDTH+:NEAR_WIDTH],
+                          step_time[edge_j*NEAR_WIDTH+:NEAR_WIDTH], 1'b0);
         assign near_last[2*(CHANNELS*edge_i+edge_j)] =
             last_seen_reg[2*edge_j] && (last_age_reg[(2*edge_j)*AGE_WIDTH+:AGE_WIDTH] != AGE_STALE) &&
-            negative(step_floor[edge_i*NEAR_WIDTH+:NEAR_WIDTH],
-                     last_time_reg[(2*edge_j)*NEAR_WIDTH+:NEAR_WIDTH], 1'b0);
+            sign_negative(step_floor[edge_i*NEAR_WIDTH+:NEAR_WIDTH],
+                          last_time_reg[(2*edge_j)*NEAR_WIDTH+:NEAR_WIDTH], 1'b0);
         assign near_last[2*(CHANNELS*edge_i+edge_j)+1] =
             last_seen_reg[2*edge_j+1] && (last_age_reg[(2*edge_j+1)*AGE_WIDTH+:AGE_WIDTH] != AGE_STALE) &&
-            negative(step_floor[edge_i*NEAR_WIDTH+:NEAR_WIDTH],
-                     last_time_reg[(2*edge_j+1)*NEAR_WIDTH+:NEAR_WIDTH], 1'b0);
+            sign_negative(step_floor[edge_i*NEAR_WIDTH+:NEAR_WIDTH],
+                          last_time_reg[(2*edge_j+1)*NEAR_WIDTH+:NEAR_WIDTH], 1'b0);
       end
     end
   endgenerate

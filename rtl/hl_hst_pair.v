@@ -37,28 +37,12 @@ module hl_hst_pair #(
   localparam integer ENTRY_START = TIME_WIDTH + 1;
   localparam integer ENTRY_STOP = TIME_WIDTH;
   localparam integer STOP_LOW_WIDTH = TIME_WIDTH / 2;
-  localparam integer PART_WIDTH = 8;
-  localparam integer MIDDLE_LSB = PART_WIDTH;
-  localparam integer HIGH_LSB = 2 * PART_WIDTH;
-  localparam integer TOP_BIT = NEAR_WIDTH - 1;
+  localparam integer SIGN_WIDTH = NEAR_WIDTH;
+  localparam integer SIGN_PART_WIDTH = 8;
+  localparam integer SIGN_LOW_PARTS = 2;
   localparam [CHANNELS-1:0] LANE_ONE = 1;
 
-  // Sign of a - b over the compare width: the top bits of a and b and the
-  // borrow out of the bits below. The borrow is chained from compares of
-  // three parts, because synthesis builds a plain compare as one ripple chain.
-  function negative;
-    input [NEAR_WIDTH-1:0] a;
-    input [NEAR_WIDTH-1:0] b;
-    reg                    less;
-    begin
-      less = a[MIDDLE_LSB-1:0] < b[MIDDLE_LSB-1:0];
-      less = (a[HIGH_LSB-1:MIDDLE_LSB] < b[HIGH_LSB-1:MIDDLE_LSB]) ||
-             ((a[HIGH_LSB-1:MIDDLE_LSB] == b[HIGH_LSB-1:MIDDLE_LSB]) && less);
-      less = (a[TOP_BIT-1:HIGH_LSB] < b[TOP_BIT-1:HIGH_LSB]) ||
-             ((a[TOP_BIT-1:HIGH_LSB] == b[TOP_BIT-1:HIGH_LSB]) && less);
-      negative = a[TOP_BIT] ^ b[TOP_BIT] ^ less;
-    end
-  endfunction
+  `include "hl_sign.vh"
 
   // Start channel buffer
   wire                         start_lane_start;
@@ -217,8 +201,8 @@ module hl_hst_pair #(
 
       // A stop before the first unretired start, or before the horizon when
       // no start waits, has every start it needs already retired
-      assign before_limit = negative(head_data[NEAR_WIDTH-1:0], limit_near);
-      assign before_later_limit = negative(head_data[NEAR_WIDTH-1:0], later_limit_near);
+      assign before_limit = sign_negative(head_data[NEAR_WIDTH-1:0], limit_near, 1'b0);
+      assign before_later_limit = sign_negative(head_data[NEAR_WIDTH-1:0], later_limit_near, 1'b0);
       assign stop_head_valid[channel] = head_valid;
       assign stop_head_time[channel*TIME_WIDTH+:TIME_WIDTH] = head_data;
       assign stop_last_head[channel*TIME_WIDTH+:TIME_WIDTH] = last_head_data;
@@ -292,7 +276,7 @@ module hl_hst_pair #(
   end
 
   // Retire the first start once settled and no waiting stop comes before it
-  assign head_settled = negative(head_time[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0]);
+  assign head_settled = sign_negative(head_time[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0], 1'b0);
   assign retire = start_head_valid && head_start && !head_stop && head_settled && !other_request;
 
   // Find the grant of a start channel stop from the stop requests alone. A

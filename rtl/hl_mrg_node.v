@@ -27,13 +27,14 @@ module hl_mrg_node (
   localparam integer SOURCE_WIDTH = `HL_SOURCE_WIDTH;
   localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
   localparam integer KEY_WIDTH = TIME_WIDTH + SOURCE_WIDTH;
-  localparam integer PART_WIDTH = 16;
-  localparam integer LOW_PARTS = 3;
-  localparam integer LOW_KEY_WIDTH = LOW_PARTS * PART_WIDTH;
-  localparam integer TOP_WIDTH = KEY_WIDTH - LOW_KEY_WIDTH;
+  localparam integer SIGN_WIDTH = KEY_WIDTH;
+  localparam integer SIGN_PART_WIDTH = 16;
+  localparam integer SIGN_LOW_PARTS = 3;
   localparam [1:0] COUNT_EMPTY = 2'd0;
   localparam [1:0] COUNT_ONE = 2'd1;
   localparam [1:0] COUNT_FULL = 2'd2;
+
+  `include "hl_sign.vh"
 
   // Output FIFO: the head is always in head_record_reg, and the key registers
   // hold the head's key, or the watermark while the FIFO is empty.
@@ -47,18 +48,7 @@ module hl_mrg_node (
 
   wire [   KEY_WIDTH-1:0] a_key;
   wire [   KEY_WIDTH-1:0] b_key;
-  wire [   LOW_PARTS-1:0] part_greater;
-  wire [   LOW_PARTS-1:0] part_equal;
-  wire [     LOW_PARTS:0] part_carry;
-  wire                    low_carry;
-  wire [   TOP_WIDTH-1:0] top_difference;
-  wire [   TOP_WIDTH-1:0] top_difference_borrowed;
   wire                    a_first;
-  wire [   LOW_PARTS-1:0] part_less;
-  wire [     LOW_PARTS:0] part_reverse_carry;
-  wire                    low_reverse_carry;
-  wire [   TOP_WIDTH-1:0] top_reverse_difference;
-  wire [   TOP_WIDTH-1:0] top_reverse_difference_borrowed;
   wire                    b_ahead;
 
   wire                    space;
@@ -73,55 +63,22 @@ module hl_mrg_node (
   wire [  TIME_WIDTH-1:0] select_time;
   wire [  TIME_WIDTH-1:0] tail_time;
 
-  genvar part;
-
   // Take a first when {a_time, a_source} - {b_time, b_source} - 1 is negative.
   // The source sits below the time, so equal times fall to the source compare
   // with no equality test. Keys exactly 2^57 apart have no defined order and
-  // may go either way.
+  // may go either way. The low 48 key bits are compared in 16-bit parts,
+  // because synthesis builds a compare as a ripple chain where it sees time to
+  // spare, and the parts keep every such chain short.
   assign a_key = {s_a_time, s_a_source};
   assign b_key = {s_b_time, s_b_source};
-
-  // Compare the low 48 key bits in 16-bit parts and chain the part results
-  // into the carry out of a + ~b. Synthesis builds a compare as a ripple chain
-  // where it sees time to spare, and the parts keep every such chain short.
-  assign part_carry[0] = 1'b0;
-
-  generate
-    for (part = 0; part < LOW_PARTS; part = part + 1) begin : g_part
-      assign part_greater[part] = (a_key[part*PART_WIDTH+:PART_WIDTH] > b_key[part*PART_WIDTH+:PART_WIDTH]);
-      assign part_equal[part] = (a_key[part*PART_WIDTH+:PART_WIDTH] == b_key[part*PART_WIDTH+:PART_WIDTH]);
-      assign part_carry[part+1] = part_greater[part] || (part_equal[part] && part_carry[part]);
-    end
-  endgenerate
-
-  assign low_carry = part_carry[LOW_PARTS];
-
-  // Form the top difference with and without the low borrow, and let the
-  // carry pick one
-  assign top_difference = a_key[KEY_WIDTH-1:LOW_KEY_WIDTH] - b_key[KEY_WIDTH-1:LOW_KEY_WIDTH];
-  assign top_difference_borrowed = a_key[KEY_WIDTH-1:LOW_KEY_WIDTH] + ~b_key[KEY_WIDTH-1:LOW_KEY_WIDTH];
-  assign a_first = low_carry ? top_difference[TOP_WIDTH-1] : top_difference_borrowed[TOP_WIDTH-1];
+  assign a_first = sign_negative(a_key, b_key, 1'b1);
 
   // Decide the pops from a second compare. b_ahead is the sign of {b} - {a},
   // which equals !a_first for every key pair, but with the operands swapped
   // synthesis keeps it as its own logic. The pops, and behind them the head
   // loads of both inputs, then do not wait for the buffering of the 177-bit
   // select.
-  assign part_reverse_carry[0] = 1'b1;
-
-  generate
-    for (part = 0; part < LOW_PARTS; part = part + 1) begin : g_reverse_part
-      assign part_less[part] = (a_key[part*PART_WIDTH+:PART_WIDTH] < b_key[part*PART_WIDTH+:PART_WIDTH]);
-      assign part_reverse_carry[part+1] = part_less[part] || (part_equal[part] && part_reverse_carry[part]);
-    end
-  endgenerate
-
-  assign low_reverse_carry = part_reverse_carry[LOW_PARTS];
-  assign top_reverse_difference = b_key[KEY_WIDTH-1:LOW_KEY_WIDTH] - a_key[KEY_WIDTH-1:LOW_KEY_WIDTH];
-  assign top_reverse_difference_borrowed = b_key[KEY_WIDTH-1:LOW_KEY_WIDTH] + ~a_key[KEY_WIDTH-1:LOW_KEY_WIDTH];
-  assign b_ahead = low_reverse_carry ? top_reverse_difference[TOP_WIDTH-1] :
-      top_reverse_difference_borrowed[TOP_WIDTH-1];
+  assign b_ahead = sign_negative(b_key, a_key, 1'b0);
 
   // Pop the first input when its head is valid and the FIFO has room
   assign space = (count_reg != COUNT_FULL);

@@ -46,6 +46,11 @@ module hl_msr_order (
   localparam integer MIDDLE_LSB = LOW_PART;
   localparam integer HIGH_LSB = LOW_PART + MIDDLE_PART;
   localparam [TIME_WIDTH-NEAR-1:0] HIGH_ONE = 1;
+  localparam integer SIGN_WIDTH = NEAR;
+  localparam integer SIGN_PART_WIDTH = 8;
+  localparam integer SIGN_LOW_PARTS = 2;
+
+  `include "hl_sign.vh"
 
   // Host markers
   reg                   running_reg;
@@ -124,22 +129,21 @@ module hl_msr_order (
   genvar source;
   generate
     for (source = 0; source < SOURCES; source = source + 1) begin : g_release
-      wire [NEAR-1:0] distance = source_time[source*NEAR+:NEAR] - horizon[NEAR-1:0];
-      assign released[source] = source_valid[source] && distance[NEAR-1];
+      assign released[source] = source_valid[source] &&
+                                sign_negative(source_time[source*NEAR+:NEAR], horizon[NEAR-1:0], 1'b0);
     end
   endgenerate
 
   // Take the earliest released source, the lower index first on equal times
   integer first;
   integer second;
-  reg [NEAR-1:0] difference;
   always @* begin
     pick = released;
     for (first = 0; first < SOURCES; first = first + 1) begin
       for (second = first + 1; second < SOURCES; second = second + 1) begin
-        difference = source_time[first*NEAR+:NEAR] - source_time[second*NEAR+:NEAR];
         if (released[first] && released[second]) begin
-          if (difference[NEAR-1] || (difference == {NEAR{1'b0}})) begin
+          if (sign_negative(source_time[first*NEAR+:NEAR], source_time[second*NEAR+:NEAR], 1'b0) ||
+              (source_time[first*NEAR+:NEAR] == source_time[second*NEAR+:NEAR])) begin
             pick[second] = 1'b0;
           end else begin
             pick[first] = 1'b0;

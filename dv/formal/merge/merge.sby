@@ -30,6 +30,7 @@ opt -fast
 
 [files]
 rtl/include/hl_defs.vh
+rtl/include/hl_sign.vh
 rtl/hl_mrg_node.v
 rtl/hl_mrg.v
 dv/formal/merge/merge_harness.sv
