@@ -36,28 +36,13 @@ module hl_hst_pair #(
   localparam integer ENTRY_DROPPED = TIME_WIDTH + 2;
   localparam integer ENTRY_START = TIME_WIDTH + 1;
   localparam integer ENTRY_STOP = TIME_WIDTH;
-  localparam integer PART_WIDTH = 8;
-  localparam integer MIDDLE_LSB = PART_WIDTH;
-  localparam integer HIGH_LSB = 2 * PART_WIDTH;
-  localparam integer TOP_BIT = NEAR_WIDTH - 1;
+  localparam integer STOP_LOW_WIDTH = TIME_WIDTH / 2;
+  localparam integer SIGN_WIDTH = NEAR_WIDTH;
+  localparam integer SIGN_PART_WIDTH = 8;
+  localparam integer SIGN_LOW_PARTS = 2;
   localparam [CHANNELS-1:0] LANE_ONE = 1;
 
-  // Sign of a - b over the compare width: the top bits of a and b and the
-  // borrow out of the bits below. The borrow is chained from compares of
-  // three parts, because synthesis builds a plain compare as one ripple chain.
-  function negative;
-    input [NEAR_WIDTH-1:0] a;
-    input [NEAR_WIDTH-1:0] b;
-    reg                    less;
-    begin
-      less = a[MIDDLE_LSB-1:0] < b[MIDDLE_LSB-1:0];
-      less = (a[HIGH_LSB-1:MIDDLE_LSB] < b[HIGH_LSB-1:MIDDLE_LSB]) ||
-             ((a[HIGH_LSB-1:MIDDLE_LSB] == b[HIGH_LSB-1:MIDDLE_LSB]) && less);
-      less = (a[TOP_BIT-1:HIGH_LSB] < b[TOP_BIT-1:HIGH_LSB]) ||
-             ((a[TOP_BIT-1:HIGH_LSB] == b[TOP_BIT-1:HIGH_LSB]) && less);
-      negative = a[TOP_BIT] ^ b[TOP_BIT] ^ less;
-    end
-  endfunction
+  `include "hl_sign.vh"
 
   // Start channel buffer
   wire                         start_lane_start;
@@ -72,6 +57,7 @@ module hl_hst_pair #(
   wire                         start_empty;
   wire                         start_next_valid;
   wire [START_ENTRY_WIDTH-1:0] start_next;
+  wire [START_ENTRY_WIDTH-1:0] start_last_head;
   wire [       TIME_WIDTH-1:0] head_time;
   wire                         head_start;
   wire                         head_stop;
@@ -98,6 +84,7 @@ module hl_hst_pair #(
   wire [         CHANNELS-1:0] stop_request;
   wire [         CHANNELS-1:0] stop_head_valid;
   wire [ CHANNELS*TIME_WIDTH-1:0] stop_head_time;
+  wire [ CHANNELS*TIME_WIDTH-1:0] stop_last_head;
   wire [         CHANNELS-1:0] stop_drop;
   wire [         CHANNELS-1:0] stop_empty;
   reg  [         CHANNELS-1:0] above_reg;
@@ -111,13 +98,16 @@ module hl_hst_pair #(
   wire [         CHANNELS-1:0] below_start;
   wire                         start_wins;
   wire                         start_granted;
-  reg  [       TIME_WIDTH-1:0] grant_time;
+  reg  [   STOP_LOW_WIDTH-1:0] grant_time;
+  reg  [         CHANNELS-1:0] stop_grant_reg;
+  reg                          start_grant_reg;
+  reg  [TIME_WIDTH-STOP_LOW_WIDTH-1:0] granted_high;
   wire [         CHANNELS-1:0] start_lane;
   integer                      lane;
 
   // Output
   reg                          pair_valid_reg;
-  reg  [       TIME_WIDTH-1:0] pair_stop_reg;
+  reg  [   STOP_LOW_WIDTH-1:0] pair_stop_reg;
   reg  [       TIME_WIDTH-1:0] pair_start_reg;
   reg                          pair_no_start_reg;
   reg                          pair_tainted_reg;
@@ -161,6 +151,7 @@ module hl_hst_pair #(
       .head_data (start_head),
       .next_valid(start_next_valid),
       .next_data (start_next),
+      .last_head_data(start_last_head),
       .full      (start_full),
       .drop      (start_drop),
       .empty     (start_empty)
@@ -180,6 +171,7 @@ module hl_hst_pair #(
       wire [TIME_WIDTH-1:0] head_data;
       wire                  unused_next_valid;
       wire [TIME_WIDTH-1:0] unused_next_data;
+      wire [TIME_WIDTH-1:0] last_head_data;
       wire                  unused_full;
       wire                  before_limit;
       wire                  before_later_limit;
@@ -201,6 +193,7 @@ module hl_hst_pair #(
           .head_data (head_data),
           .next_valid(unused_next_valid),
           .next_data (unused_next_data),
+          .last_head_data(last_head_data),
           .full      (unused_full),
           .drop      (stop_drop[channel]),
           .empty     (stop_empty[channel])
@@ -208,10 +201,11 @@ module hl_hst_pair #(
 
       // A stop before the first unretired start, or before the horizon when
       // no start waits, has every start it needs already retired
-      assign before_limit = negative(head_data[NEAR_WIDTH-1:0], limit_near);
-      assign before_later_limit = negative(head_data[NEAR_WIDTH-1:0], later_limit_near);
+      assign before_limit = sign_negative(head_data[NEAR_WIDTH-1:0], limit_near, 1'b0);
+      assign before_later_limit = sign_negative(head_data[NEAR_WIDTH-1:0], later_limit_near, 1'b0);
       assign stop_head_valid[channel] = head_valid;
       assign stop_head_time[channel*TIME_WIDTH+:TIME_WIDTH] = head_data;
+      assign stop_last_head[channel*TIME_WIDTH+:TIME_WIDTH] = last_head_data;
       assign stop_request[channel] = head_valid && before_limit && !start_lane[channel];
       assign later_request[channel] = head_valid && before_later_limit && !start_lane[channel];
 
@@ -252,17 +246,37 @@ module hl_hst_pair #(
     end
   end
 
+  // Select the low half of the granted stop in the clock of its grant. The
+  // high half is selected in the next clock from the registered grant, when
+  // the granted stop is still the last head of its buffer, because the bin
+  // only registers that half in its first clock.
   always @(*) begin
-    grant_time = {TIME_WIDTH{1'b0}};
+    grant_time = {STOP_LOW_WIDTH{1'b0}};
     for (lane = 0; lane < CHANNELS; lane = lane + 1) begin
       if (grant[lane]) begin
-        grant_time = grant_time | (start_lane[lane] ? head_time : stop_head_time[lane*TIME_WIDTH+:TIME_WIDTH]);
+        grant_time = grant_time | (start_lane[lane] ? head_time[STOP_LOW_WIDTH-1:0] :
+                                                      stop_head_time[lane*TIME_WIDTH+:STOP_LOW_WIDTH]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    stop_grant_reg  <= grant & ~start_lane;
+    start_grant_reg <= |(grant & start_lane);
+  end
+
+  always @(*) begin
+    granted_high = start_grant_reg ? start_last_head[TIME_WIDTH-1:STOP_LOW_WIDTH] :
+                                     {(TIME_WIDTH - STOP_LOW_WIDTH) {1'b0}};
+    for (lane = 0; lane < CHANNELS; lane = lane + 1) begin
+      if (stop_grant_reg[lane]) begin
+        granted_high = granted_high | stop_last_head[lane*TIME_WIDTH+STOP_LOW_WIDTH+:TIME_WIDTH-STOP_LOW_WIDTH];
       end
     end
   end
 
   // Retire the first start once settled and no waiting stop comes before it
-  assign head_settled = negative(head_time[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0]);
+  assign head_settled = sign_negative(head_time[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0], 1'b0);
   assign retire = start_head_valid && head_start && !head_stop && head_settled && !other_request;
 
   // Find the grant of a start channel stop from the stop requests alone. A
@@ -351,7 +365,7 @@ module hl_hst_pair #(
   end
 
   assign pair_valid    = pair_valid_reg;
-  assign pair_stop     = pair_stop_reg;
+  assign pair_stop     = {granted_high, pair_stop_reg};
   assign pair_start    = pair_start_reg;
   assign pair_no_start = pair_no_start_reg;
   assign pair_tainted  = pair_tainted_reg;
@@ -359,6 +373,8 @@ module hl_hst_pair #(
   assign empty         = start_empty && (&stop_empty) && !pair_valid_reg && !(|drop_reg);
 
   wire unused_pair = ^{start_next[ENTRY_START:NEAR_WIDTH], start_full, stop_head_valid,
+                       start_last_head[ENTRY_DROPPED:TIME_WIDTH], start_last_head[STOP_LOW_WIDTH-1:0],
+                       stop_last_head,
                        horizon[TIME_WIDTH-1:NEAR_WIDTH]};
 
 endmodule

@@ -45,6 +45,12 @@ module hl_msr_order (
   localparam integer HIGH_PART = TIME_WIDTH - LOW_PART - MIDDLE_PART;
   localparam integer MIDDLE_LSB = LOW_PART;
   localparam integer HIGH_LSB = LOW_PART + MIDDLE_PART;
+  localparam [TIME_WIDTH-NEAR-1:0] HIGH_ONE = 1;
+  localparam integer SIGN_WIDTH = NEAR;
+  localparam integer SIGN_PART_WIDTH = 8;
+  localparam integer SIGN_LOW_PARTS = 2;
+
+  `include "hl_sign.vh"
 
   // Host markers
   reg                   running_reg;
@@ -97,6 +103,10 @@ module hl_msr_order (
   wire                  pick_any;
   wire                  opens;
   wire [TIME_WIDTH-1:0] open_time;
+  wire [        NEAR:0] open_low;
+  wire [TIME_WIDTH-NEAR-1:0] open_high;
+  wire [TIME_WIDTH-NEAR-1:0] open_high_up;
+  wire [TIME_WIDTH-NEAR-1:0] open_high_down;
   wire [TIME_WIDTH-1:0] far_end_next;
   wire [TIME_WIDTH-1:0] far_distance_next;
   wire [    LOW_PART:0] far_low_difference;
@@ -119,22 +129,21 @@ module hl_msr_order (
   genvar source;
   generate
     for (source = 0; source < SOURCES; source = source + 1) begin : g_release
-      wire [NEAR-1:0] distance = source_time[source*NEAR+:NEAR] - horizon[NEAR-1:0];
-      assign released[source] = source_valid[source] && distance[NEAR-1];
+      assign released[source] = source_valid[source] &&
+                                sign_negative(source_time[source*NEAR+:NEAR], horizon[NEAR-1:0], 1'b0);
     end
   endgenerate
 
   // Take the earliest released source, the lower index first on equal times
   integer first;
   integer second;
-  reg [NEAR-1:0] difference;
   always @* begin
     pick = released;
     for (first = 0; first < SOURCES; first = first + 1) begin
       for (second = first + 1; second < SOURCES; second = second + 1) begin
-        difference = source_time[first*NEAR+:NEAR] - source_time[second*NEAR+:NEAR];
         if (released[first] && released[second]) begin
-          if (difference[NEAR-1] || (difference == {NEAR{1'b0}})) begin
+          if (sign_negative(source_time[first*NEAR+:NEAR], source_time[second*NEAR+:NEAR], 1'b0) ||
+              (source_time[first*NEAR+:NEAR] == source_time[second*NEAR+:NEAR])) begin
             pick[second] = 1'b0;
           end else begin
             pick[first] = 1'b0;
@@ -245,8 +254,16 @@ module hl_msr_order (
     end
   end
 
-  // Rebuild the full open time of a long window and follow its end against the horizon
-  assign open_time = far_horizon_reg + {{(TIME_WIDTH - NEAR) {far_diff_reg[NEAR-1]}}, far_diff_reg};
+  // Rebuild the full open time of a long window and follow its end against
+  // the horizon. The signed difference is added to the low bits, and the
+  // carry and the sign then pick the high bits of the horizon, one up or one
+  // down, so no carry runs the full width.
+  assign open_low = {1'b0, far_horizon_reg[NEAR-1:0]} + {1'b0, far_diff_reg};
+  assign open_high_up = far_horizon_reg[TIME_WIDTH-1:NEAR] + HIGH_ONE;
+  assign open_high_down = far_horizon_reg[TIME_WIDTH-1:NEAR] - HIGH_ONE;
+  assign open_high = far_diff_reg[NEAR-1] ? (open_low[NEAR] ? far_horizon_reg[TIME_WIDTH-1:NEAR] : open_high_down) :
+                                            (open_low[NEAR] ? open_high_up : far_horizon_reg[TIME_WIDTH-1:NEAR]);
+  assign open_time = {open_high, open_low[NEAR-1:0]};
   assign far_end_next = far_open_reg + {{(TIME_WIDTH - WINDOW) {1'b0}}, window_length};
 
   // Subtract the horizon in three parts side by side, each upper part both
