@@ -352,12 +352,21 @@ hl_msr row, M41, was drawn in its place. Twenty more, M42 to M61, were drawn
 across ``hl_mrg``, ``hl_lane``, ``hl_cdt``, ``hl_hst``, ``hl_msr`` and ``hl_wnd``
 with their own seed (``make mutants-draw MUTANT_DRAW_UNITS=... MUTANT_SEED=handloom3
 MUTANT_FIRST=42 MUTANT_COUNT=20``), and a draw leaves out every line that already
-has a row. ``hl_lane`` has five of the 804 lines in that pool and drew
-none of them. Two of the twenty first survived their tests and got new checks: M52 (the
-coincidence close time's high word) is caught by the histogram test's snapshot
-case, which reads each ``_LO`` register after one whose high word differs, and
-M60 (the first sample skipping the maximum of the shortest window) by a run of
-the wander short scenario whose largest step is its first.
+has a row. ``hl_lane`` has five of the 804 lines in that pool and drew none
+of them, so two more rows, M62 and M63, were drawn from ``hl_lane`` alone
+(``MUTANT_CONTROL=0``, because all five of its lines are data path). Two of
+the twenty first survived their tests and got new checks: M52 (the coincidence
+close time's high word) is caught by the histogram test's snapshot case, which
+reads each ``_LO`` register after one whose high word differs, and M60 (the
+first sample skipping the maximum of the shortest window) by a run of the
+wander short scenario whose largest step is its first. The merge node rows M53
+and M55 left the table when the split compare of the merge node, the
+coincidence unit, the bank pairing and the measurement order became one shared
+function, which removed their lines, and two more ``hl_mrg`` rows, M64 and
+M65, were drawn in their place. Rows M45 and M46 follow their lines into
+``hl_cdt_count``, where the hit counting of the calibration unit moved, and
+M46's text follows the rename of ``run_channel_reg`` to the port
+``run_channel`` there.
 The table ``dv/mutants/mutants.tsv`` keeps the old text, the new text and the
 test that must catch each fault. ``make mutants`` applies each fault to a copy
 of the tree and runs its test. A unit's rows run once its own tests pass
