@@ -153,38 +153,39 @@ Port                    Dir  Width     Meaning
 hl_fin
 ~~~~~~
 
-======================  ===  ========  ==========================================================
-Port                    Dir  Width     Meaning
-======================  ===  ========  ==========================================================
-``flush``               in   1         Channel soft reset
-``table_reset``         in   1         Pulse: rewrite both versions once the pipeline drains
-``edge_*``, ``token_in``  in  \-       From ``hl_cap``
-``choice_count``        in   184       From ``hl_crs``
-``pending_offset``      in   16        ``CH_OFFSET`` of the pending set
-``channel_idle``        in   1         ``CH_STATUS.IDLE`` for the offset rule
-``table_write_valid``   in   1         Host table entry write
-``window_write_valid``  in   1         Host window write
-``table_write_ready``   out  1         Write taken (also for windows)
-``table_write_line``    in   2
-``table_write_code``    in   8
-``table_write_value``   in   13
-``window_write_window`` in   8
-``window_write_guard``  in   5
-``table_swap``          in   1         Pulse: flip the active version
-``tag_valid``           out  1
-``tag_falling``         out  1
-``tag_time``            out  58
-``tag_missing``         out  1         Edge had a missing line
-``token_out``           out  1
-``offset_error``        out  1         Pulse: an apply refused an offset change
-``active_offset``       out  16
-``active_version``      out  1
-``active_window``       out  32
-``active_guard``        out  20
-``table_ready``         out  1         No table reset waiting or running
-``table_busy``          out  1         Freed version still in use, or a table reset not done
-``busy``                out  1         An edge or a token is inside ``hl_fin``
-======================  ===  ========  ==========================================================
+========================  ===  ========  ==========================================================
+Port                      Dir  Width     Meaning
+========================  ===  ========  ==========================================================
+``flush``                 in   1         Channel soft reset
+``table_reset``           in   1         Pulse: rewrite both versions once the pipeline drains
+``edge_*``                in   \-        From ``hl_cap``
+``token_in``              in   1         From ``hl_cap``
+``choice_count``          in   184       From ``hl_crs``
+``pending_offset``        in   16        ``CH_OFFSET`` of the pending set
+``channel_idle``          in   1         ``CH_STATUS.IDLE`` for the offset rule
+``table_write_valid``     in   1         Host table entry write
+``window_write_valid``    in   1         Host window write
+``table_write_ready``     out  1         Write taken (also for windows)
+``table_write_line``      in   2
+``table_write_code``      in   8
+``table_write_value``     in   13
+``window_write_window``   in   8
+``window_write_guard``    in   5
+``table_swap``            in   1         Pulse: flip the active version
+``tag_valid``             out  1
+``tag_falling``           out  1
+``tag_time``              out  58
+``tag_missing``           out  1         Edge had a missing line
+``token_out``             out  1
+``offset_error``          out  1         Pulse: an apply refused an offset change
+``active_offset``         out  16
+``active_version``        out  1
+``active_window``         out  32
+``active_guard``          out  20
+``table_ready``           out  1         No table reset waiting or running
+``table_busy``            out  1         Freed version still in use, or a table reset not done
+``busy``                  out  1         An edge or a token is inside ``hl_fin``
+========================  ===  ========  ==========================================================
 
 A window pair written in clock ``t`` is in force from clock ``t + 1``. A table
 entry written in clock ``t`` is stored at the end of clock ``t + 1``, so a
@@ -210,37 +211,38 @@ write during the wait or the sequence is not taken.
 hl_chq
 ~~~~~~
 
-======================  ===  ========  ==========================================================
-Port                    Dir  Width     Meaning
-======================  ===  ========  ==========================================================
-``flush``               in   1         Channel soft reset
-``tag_*``, ``token_in``  in  \-        From ``hl_fin``
-``miss_count``          in   2         From ``hl_cap``
-``active_enable``       in   1         From ``hl_cap``
-``pending_ctrl``        in   16        ``CH_CTRL`` of the pending set
-``pending_dead_time``   in   16
-``pending_divider``     in   16
-``active_offset``       in   16        From ``hl_fin``, for the watermark
-``wm_base``             in   58        From ``hl_crs``
-``gate_levels``         in   CHANNELS  Every channel's gate level
-``gate_level``          out  1         This channel's gate level
-``queue_valid``         out  1         Head record to the merge
-``queue_ready``         in   1
-``queue_record``        out  MREC
-``queue_watermark``     out  58        Lower bound of any later key's time
-``lane_valid``          out  1         Analysis lane (undelayed)
-``lane_falling``        out  1
-``lane_time``           out  58
-``counter_select``      in   3         Counter read bus
-``counter_value``       out  48        Registered, one clock after the select
-``queue_level``         out  11
-``queue_empty``         out  1
-``loss_pending``        out  1         A run not yet reported, or a count FIFO entry
-``loss_event``          out  1         Pulse: a tag was dropped
-``miss_event``          out  1         Pulse: a window miss was counted
-``token_out``           out  1         Token has passed the last stage
-``busy``                out  1         Any tag in the filters or entry in the queue
-======================  ===  ========  ==========================================================
+=====================  ===  ========  ==========================================================
+Port                   Dir  Width     Meaning
+=====================  ===  ========  ==========================================================
+``flush``              in   1         Channel soft reset
+``tag_*``              in   \-        From ``hl_fin``
+``token_in``           in   1         From ``hl_fin``
+``miss_count``         in   2         From ``hl_cap``
+``active_enable``      in   1         From ``hl_cap``
+``pending_ctrl``       in   16        ``CH_CTRL`` of the pending set
+``pending_dead_time``  in   16
+``pending_divider``    in   16
+``active_offset``      in   16        From ``hl_fin``, for the watermark
+``wm_base``            in   58        From ``hl_crs``
+``gate_levels``        in   CHANNELS  Every channel's gate level
+``gate_level``         out  1         This channel's gate level
+``queue_valid``        out  1         Head record to the merge
+``queue_ready``        in   1
+``queue_record``       out  MREC
+``queue_watermark``    out  58        Lower bound of any later key's time
+``lane_valid``         out  1         Analysis lane (undelayed)
+``lane_falling``       out  1
+``lane_time``          out  58
+``counter_select``     in   3         Counter read bus
+``counter_value``      out  48        Registered, one clock after the select
+``queue_level``        out  11
+``queue_empty``        out  1
+``loss_pending``       out  1         A run not yet reported, or a count FIFO entry
+``loss_event``         out  1         Pulse: a tag was dropped
+``miss_event``         out  1         Pulse: a window miss was counted
+``token_out``          out  1         Token has passed the last stage
+``busy``               out  1         Any tag in the filters or entry in the queue
+=====================  ===  ========  ==========================================================
 
 hl_crs
 ~~~~~~
@@ -539,50 +541,50 @@ hl_cdt
 can order host and calibration writes, and it drives the calibration source
 selection.
 
-=========================  ===  ==============  ==========================================
-``unit_*``                 \-   \-              Unit register port, own slice
-``soft_reset``             in   1               Calibration soft reset
-``table_reset``            in   1               Table soft reset, stops a busy unit
-``reset_busy``             out  1
-``done_event``             out  1               ``CAL_DONE`` cause
-``timeout_event``          out  1               ``CAL_TIMEOUT`` cause
-``error_event``            out  1               ``CAL_ERROR`` cause, a channel failed on close tags
-``channel_enabled``        in   CHANNELS        Enable in force per channel
-``active_offset``          in   CHANNELS x 16   Offset in force per channel, for raw times
-``cal_enable``             out  CHANNELS        Search calibration hits (one-hot or 0)
-``cal_falling``            out  1               Polarity under calibration
-``cal_hit_valid``          in   CHANNELS x 4    From ``hl_cap``
-``cal_hit_code``           in   CHANNELS x 32
-``host_cal_select``        in   CHANNELS        ``CAL_SELECT`` register
-``cal_select``             out  CHANNELS        Block port
-``cal_source``             out  CHANNELS        Tags of the channel go to ``cal_tag_*`` only
-``cal_tag_valid``          in   CHANNELS        From ``hl_chq``
-``cal_tag_falling``        in   CHANNELS
-``cal_tag_time``           in   CHANNELS x 58
-``host_table_write_valid``  in  CHANNELS        Table port from ``hl_reg``
-``host_window_write_valid`` in  CHANNELS
-``host_table_write_ready``  out CHANNELS
-``host_table_write_line``  in   2
-``host_table_write_code``  in   8
-``host_table_write_value``  in  13
-``host_window_write_window`` in 8
-``host_window_write_guard`` in  5
-``host_table_swap``        in   CHANNELS
-``table_write_valid``      out  CHANNELS        Table port to the channels
-``window_write_valid``     out  CHANNELS
-``table_write_ready``      in   CHANNELS
-``table_write_line``       out  2
-``table_write_code``       out  8
-``table_write_value``      out  13
-``window_write_window``    out  8
-``window_write_guard``     out  5
-``table_swap``             out  CHANNELS
-``table_busy``             in   CHANNELS
-``active_version``         in   CHANNELS
-``offset_load``            out  1               Pulse: copy proposals into ``CH_OFFSET``
-``offset_load_mask``       out  CHANNELS        Channels with a proposal
-``proposed_offset``        out  CHANNELS x 16
-=========================  ===  ==============  ==========================================
+============================  ===  ==============  ==========================================
+``unit_*``                    \-   \-              Unit register port, own slice
+``soft_reset``                in   1               Calibration soft reset
+``table_reset``               in   1               Table soft reset, stops a busy unit
+``reset_busy``                out  1
+``done_event``                out  1               ``CAL_DONE`` cause
+``timeout_event``             out  1               ``CAL_TIMEOUT`` cause
+``error_event``               out  1               ``CAL_ERROR`` cause, a channel failed on close tags
+``channel_enabled``           in   CHANNELS        Enable in force per channel
+``active_offset``             in   CHANNELS        x 16   Offset in force per channel, for raw times
+``cal_enable``                out  CHANNELS        Search calibration hits (one-hot or 0)
+``cal_falling``               out  1               Polarity under calibration
+``cal_hit_valid``             in   CHANNELS        x 4    From ``hl_cap``
+``cal_hit_code``              in   CHANNELS        x 32
+``host_cal_select``           in   CHANNELS        ``CAL_SELECT`` register
+``cal_select``                out  CHANNELS        Block port
+``cal_source``                out  CHANNELS        Tags of the channel go to ``cal_tag_*`` only
+``cal_tag_valid``             in   CHANNELS        From ``hl_chq``
+``cal_tag_falling``           in   CHANNELS
+``cal_tag_time``              in   CHANNELS        x 58
+``host_table_write_valid``    in   CHANNELS        Table port from ``hl_reg``
+``host_window_write_valid``   in   CHANNELS
+``host_table_write_ready``    out  CHANNELS
+``host_table_write_line``     in   2
+``host_table_write_code``     in   8
+``host_table_write_value``    in   13
+``host_window_write_window``  in   8
+``host_window_write_guard``   in   5
+``host_table_swap``           in   CHANNELS
+``table_write_valid``         out  CHANNELS        Table port to the channels
+``window_write_valid``        out  CHANNELS
+``table_write_ready``         in   CHANNELS
+``table_write_line``          out  2
+``table_write_code``          out  8
+``table_write_value``         out  13
+``window_write_window``       out  8
+``window_write_guard``        out  5
+``table_swap``                out  CHANNELS
+``table_busy``                in   CHANNELS
+``active_version``            in   CHANNELS
+``offset_load``               out  1               Pulse: copy proposals into ``CH_OFFSET``
+``offset_load_mask``          out  CHANNELS        Channels with a proposal
+``proposed_offset``           out  CHANNELS        x 16
+============================  ===  ==============  ==========================================
 
 Calibration hits of sample ``k`` reach ``hl_cdt`` in cycle ``k + 7``, and a tag of
 capture cycle ``j`` (the sample of its edge, plus one for a held edge) reaches it
