@@ -139,6 +139,7 @@ module hl_dma_checker (
   logic                             record_wrong;
   logic                             place_wrong;
   logic                             past_tail;
+  logic                             draining;
   record_t                          record_seen;
   record_t                          record_wanted;
 
@@ -151,6 +152,14 @@ module hl_dma_checker (
     record[`HL_LOSS_COUNT_WIDTH-1:0] = entry[`HL_MREC_COUNT_MSB:`HL_MREC_COUNT_LSB];
     return record;
   endfunction
+
+  // A soft reset clears the tail in its own clock while the bursts issued
+  // before it still drain, and those were checked against the tail when
+  // they were issued, so their records are not checked against it again
+  always @(posedge clk) begin
+    if (!rst_n || soft_reset_done) draining <= 1'b0;
+    else if (soft_reset) draining <= 1'b1;
+  end
 
   // The count restarts at a soft reset, and an entry can be taken in the
   // clock of its done pulse, so the entry is queued after the clear
@@ -173,7 +182,7 @@ module hl_dma_checker (
           record_seen <= m_axi_wdata[64*half+:64];
           record_wanted <= expected_records[0];
           if (m_axi_wdata[64*half+:64] != expected_records[0]) record_wrong <= 1'b1;
-          if (number - ring_tail >= ring_records) past_tail <= 1'b1;
+          if (!soft_reset && !draining && number - ring_tail >= ring_records) past_tail <= 1'b1;
           void'(expected_records.pop_front());
           number = number + 1'b1;
         end else if (m_axi_wstrb[8*half]) begin
