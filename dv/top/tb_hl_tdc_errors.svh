@@ -4,6 +4,8 @@
   localparam int ERRORS_CAL_OFFSET = 2;
   localparam int ERRORS_CAL_TIMEOUT = 3;
   localparam int ERRORS_CAL_CLEARING = 4;
+  // CAL_STATUS after a calibration or table soft reset that came while BUSY was set
+  localparam logic [31:0] ERRORS_CAL_STOPPED_STATUS = 32'h0000_0040;
 
   // Handshakes seen at both buses, numbered like the delay line
   longint errors_write_response_edge = -1;
@@ -67,7 +69,7 @@
     addresses = '{20'h0001C, 20'h00070, 20'h00074, 20'h00078, 20'h0007C, 20'h00094, 20'h000A0, 20'h000FC,
                   20'h00900, 20'h00FFC, 20'h01800, 20'h01FFC, 20'h03100, 20'h03FFC, 20'h3FFFC, 20'h80000,
                   20'hC1234, 20'hFFFFC,
-                  20'h00838, 20'h0083C, 20'h00880, 20'h008FC,
+                  20'h00880, 20'h008FC,
                   20'h0102C, 20'h0108C, 20'h010FC, 20'h0172C, 20'h017FC,
                   20'h02014, 20'h02058, 20'h020FC, 20'h02314, 20'h02400, 20'h025A0, 20'h027FC,
                   20'h02828, 20'h0287C, 20'h028C0, 20'h028FC, 20'h02980, 20'h02FFC,
@@ -552,8 +554,10 @@
     consumer_pause();
     errors_reset_with_read(`HL_RESET_CALIBRATION, CAL_STATUS, 1, data, response, read_answered, reset_answered,
                            reset_taken);
-    if (data != 0) fail($sformatf("CAL_STATUS read during a reset in the write phase: 0x%08h", data));
-    expect_register(CAL_STATUS, '1, 32'h0, "CAL_STATUS in the first clock after a reset in the write phase");
+    if (data != ERRORS_CAL_STOPPED_STATUS)
+      fail($sformatf("CAL_STATUS read during a reset in the write phase: 0x%08h", data));
+    expect_register(CAL_STATUS, '1, ERRORS_CAL_STOPPED_STATUS,
+                    "CAL_STATUS in the first clock after a reset in the write phase");
     u_host.random_delays = 1;
     consumer_resume();
     if (cal_select != 0) fail($sformatf("cal_select 0x%h after a reset in the write phase", cal_select));
@@ -608,7 +612,7 @@
     wait_clocks(400);
     expect_register(CAL_STATUS, 32'h000F_0003, 32'h0000_0001, "CAL_STATUS of background mode from channel 15");
     write_register(`HL_REG_SOFT_RESET, 32'h1 << `HL_RESET_CALIBRATION);
-    expect_register(CAL_STATUS, '1, 32'h0, "CAL_STATUS after the calibration reset");
+    expect_register(CAL_STATUS, '1, ERRORS_CAL_STOPPED_STATUS, "CAL_STATUS after the calibration reset");
     errors_cal_no_interrupt("background mode from channel 15");
     expect_irq(`HL_IRQ_RESET_DONE, 1, "RESET_DONE after the calibration reset");
     errors_quiet_apply(15, 32'h0F);
@@ -652,7 +656,8 @@
     errors_reset_with_read(`HL_RESET_CALIBRATION, CAL_OFFSET_MASK, 0, data, response, read_answered, reset_answered,
                            reset_taken);
     if (cal_select != 0) fail($sformatf("cal_select 0x%h after a reset in an offset run", cal_select));
-    expect_register(CAL_STATUS, '1, 32'h0, "CAL_STATUS in the first clock after a reset in an offset run");
+    expect_register(CAL_STATUS, '1, ERRORS_CAL_STOPPED_STATUS,
+                    "CAL_STATUS in the first clock after a reset in an offset run");
     u_host.random_delays = 1;
     consumer_resume();
     expect_register(CAL_OFFSET_CONFIG, '1, 32'h0001_1400, "CAL_OFFSET_CONFIG after the calibration reset");
@@ -673,6 +678,8 @@
     // With M = 0 every channel completes with its first pair. The reference sits at the lowest offset, so a
     // proposal is -32768 minus a raw difference of at most 2047 LSB, saturated at -32768.
     $display("errors-cal: offset run with M = 0 and the reference at offset -32768 at edge %0d", edge_now());
+    // Keep source edges of one polarity four periods apart, as an offset run needs
+    u_line.set_cal_rate(3.0, 6.0);
     errors_quiet_apply(0, 32'h0C);
     wait_idle(0);
     write_register(channel_register(0, `HL_CH_OFFSET), 32'h0000_8000);
@@ -692,6 +699,7 @@
       if (participants[channel] && data[15:0] == 16'h8000) saturated++;
     end
     $display("errors-cal: %0d proposals saturated at -32768", saturated);
+    u_line.set_cal_rate(0.3, 0.8);
     expect_register(channel_register(5, `HL_CH_OFFSET), '1, 32'h0, "CH_OFFSET after an offset run without load");
 
     // Back to the stream, once the source has left every channel
@@ -808,7 +816,7 @@
       fail($sformatf("CAL_LINE_COUNT1 read during the calibration reset: 0x%08h (%0d)", data, response));
     if (read_answered + 2 < reset_answered)
       fail($sformatf("read answered at edge %0d, before the reset ended at %0d", read_answered, reset_answered));
-    expect_register(CAL_STATUS, '1, 32'h0, "CAL_STATUS in the first clock after the calibration reset");
+    expect_register(CAL_STATUS, '1, ERRORS_CAL_STOPPED_STATUS, "CAL_STATUS in the first clock after the calibration reset");
     u_host.random_delays = 1;
     for (int line = 0; line < 4; line++)
       expect_register(CAL_LINE_COUNT0 + 20'(4 * line), '1, 32'h0, "CAL_LINE_COUNT after the calibration reset");
