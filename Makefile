@@ -39,7 +39,7 @@ all: lint test elab
 check:
 	rm -rf $(COVERAGE_DATA)
 	status=0; \
-	$(MAKE) --no-print-directory -j 4 check-top check-top-verilator check-unit check-static || status=1; \
+	$(MAKE) --no-print-directory -k -j 4 check-top check-top-verilator check-unit check-static || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
@@ -58,7 +58,7 @@ check-top:
 
 check-top-verilator:
 	MAKEFLAGS= /usr/bin/time -f 'build-top-verilator: %e s, %U s user, %S s system' \
-		$(MAKE) --no-print-directory -j 2 build-top-verilator build-top-verilator-two
+		$(MAKE) --no-print-directory build-top-verilator
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator
 
 # The Verilator halves that make check leaves out, with the build they share

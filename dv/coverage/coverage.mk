@@ -12,7 +12,7 @@ COVERAGE_BUILDS := test-top-main-verilator test-top-no-hst-verilator test-top-wa
 # Verilator half is the only one in the simulator group.
 coverage: coverage-clean
 	MAKEFLAGS= /usr/bin/time -f 'build-top-verilator: %e s, %U s user, %S s system' \
-		$(MAKE) --no-print-directory -j 2 build-top-verilator build-top-verilator-two
+		$(MAKE) --no-print-directory build-top-verilator
 	status=0; \
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator || status=1; \
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt unit || status=1; \
