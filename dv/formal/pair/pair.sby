@@ -26,6 +26,7 @@ opt -fast
 [files]
 rtl/include/hl_defs.vh
 rtl/include/hl_hst_defs.vh
+rtl/include/hl_sign.vh
 dv/formal/pair/pair_sizes.vh
 rtl/hl_hst_fifo.v
 rtl/hl_hst_pair.v

@@ -75,20 +75,36 @@ make check
 
 It runs four groups side by side: the top-level tests under the simulator, the
 top-level tests under Verilator, the unit tests, and `make lint elab` followed
-by the proofs (`make formal`) and the mutants (`make mutants`). The simulator
-and unit groups run two tests at a time and the Verilator group three. `lint`
-runs Verilator `-Wall` and slang on each shipped build, with the waivers and
-their reasons in `rtl/lint_waivers.vlt`. The tests are listed in
-`dv/testlist.txt`, and every unit and top-level test runs under the simulator
-and under Verilator. The sixteen-channel Verilator build
-(`make build-top-verilator`) is made once and shared by the top-level tests. It
-builds the capture line as a block of its own and keeps the modules apart,
-which brings its build to about four minutes here. `elab` reads each shipped
-build in synthesis and refuses latches, combinational loops and undriven or
-multiply driven nets.
+by the proofs (`make formal`) and the mutants (`make mutants`). It then runs
+the coverage report (`make coverage-report`) on the counts that the Verilator
+runs left, so coverage costs no second run of any test. The job counts follow
+`nproc`: on eight cores the simulator and unit groups run two tests at a time,
+the Verilator group three and the proofs four. Every group runs to its end even
+when another has failed. `lint` runs Verilator `-Wall`
+and slang on each shipped build, with the waivers and their reasons in
+`rtl/lint_waivers.vlt`. The tests are listed in `dv/testlist.txt`, and every
+unit and top-level test runs under the simulator and under Verilator, though
+not every Verilator half runs in `make check` (see below). The sixteen-channel
+Verilator build of the top-level testbench (`make build-top-verilator`) is made
+once and shared by the top-level tests, and so is the two-channel one
+(`make build-top-verilator-two`) outside `make check`. They build the capture
+line as a block of their own and keep the modules apart, which brings the
+sixteen-channel build to about four minutes here. `elab` reads each shipped build in synthesis and refuses latches,
+combinational loops and undriven or multiply driven nets. Each test prints its
+wall and CPU time, and each group its total.
+
+`make coverage` runs the Verilator halves that `make check` runs and then the
+same report. It measures line and branch coverage of `rtl/` with Verilator,
+merged over the three shipped builds, and counts the test plan's cover points,
+which are cover properties in `dv/bind/hl_*_cover.sv` that count their own
+hits. It fails below 90% of lines or branches, on any cover point never hit,
+and on a missing build's counts. The exclusion file `dv/coverage/exclusions.txt`
+excludes nothing in `rtl/`.
+
 `make synth` synthesizes the sixteen-channel build for the ASAP7 slow corner at
-480 MHz (see `syn/README.rst`). The tools, their versions and the step each one
-runs are listed in `tools/README.rst`.
+480 MHz, and `make pnr` places and routes the build with two channels and one
+histogram bank (see `syn/README.rst`). The tools, their versions and the step
+each one runs are listed in `tools/README.rst`.
 
 Some runs are kept out of `make check` for their run time. Each has its own
 make target:
@@ -97,100 +113,165 @@ make target:
 |---|---|
 | `make test-top-stream-long` | The stream target, 2^20 tags, with every analysis unit loaded |
 | `make test-top-accuracy` | The interval accuracy target on the two-channel build, simulator only |
-| `make test-top-histogram` | The histogram intake target |
+| `make test-top-histogram` | The histogram intake target under both simulators (its simulator half is also in `make check`) |
+| `make check-top-verilator-long` | The Verilator halves of top-stream-analysis, top-cal-live, top-accuracy-short, top-analysis, top-cal-idle, top-cal-reset-write, top-hst-close, top-load-back, top-wander and top-offset-close, with the two-channel Verilator build. Their simulator halves run in `make check`, and the line, branch and cover point figures were the same without them |
 | `make test-top-cal-reset-075`, `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap` | Further top-level calibration tests |
 | `make test-cdt-long` | The K = 24 calibration unit run under the simulator |
 | `make formal-msr-near` | The proof that removing the window-near clears left hl_msr_order unchanged (reads the earlier file from the git history) |
+| `make synth` | Synthesis of the sixteen-channel build |
+| `make pnr` | Synthesis and layout of the two-channel, one-bank build, and its figures |
+| `make equiv` | Equivalence of the routed netlist and its RTL |
+| `make test-gate` | The top-level test `main` on the synthesized two-channel netlist, from unknown values, with every control output checked to be known after reset |
+| `make mutant-prove MUTANT=<id>` | The equivalence proof of one mutant row |
+
+## Layout size
+
+Place and route runs on the build with two channels and one histogram bank
+(`CHANNELS = 2`, `HST_BANKS = 1`), with every unit present. The full block has
+about a million cells, far past the 40,000 cells at which the requirements let
+a block be laid out at a reduced size, and the two-channel build is the
+smallest that still has a merge tree and a pair of channels for the histograms
+and coincidence counters. Even so it has about 326,000 cells after synthesis,
+because the calibration, measurement, histogram and wander units do not scale
+with the channel count. The sixteen-channel build is synthesized and timed by
+`make synth`.
 
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Stream rate, 2^20 tags, write latency 100 to 400 clocks, all sixteen channels at one edge every four clocks into the histograms, coincidence counters and eight contexts | 1.0000 tags per clock (1,048,584 records in 1,048,599 clocks), no loss, no overflow record, every bin, counter and context result equal to the model | 1 tag per clock | `make test-top-stream-long-sim` |
-| Interval accuracy, 2^18-hit calibration, offset calibration, 20,000 intervals of 10 ns to 1 us, PVT scale 0.75 | sigma 3.155 ps, mean +0.019 ps | sigma at most 6 ps, mean at most 1 ps | `make test-top-accuracy` |
-| The same at PVT scale 1.0 | sigma 4.034 ps, mean -0.281 ps | as above | `make test-top-accuracy` |
-| The same at PVT scale 1.5 | sigma 5.448 ps, mean +0.201 ps | as above | `make test-top-accuracy` |
-| The same at a PVT scale drawn in 0.75 to 1.5 with seed 1 (1.0241) | sigma 3.962 ps, mean +0.391 ps | as above | `make test-top-accuracy` |
+| Stream rate, 2^20 tags, write latency 100 to 400 clocks, all sixteen channels at one edge every four clocks into the histograms, coincidence counters and eight contexts | 1.0000 tags per clock (1,048,584 records in 1,048,599 clocks), no loss, no overflow record, every bin, counter and context result equal to the model (on the RTL before the histogram buffer and table reset changes, not yet repeated) | 1 tag per clock | `make test-top-stream-long-sim` |
+| Interval accuracy, 2^18-hit calibration, offset calibration, 20,000 intervals of 10 ns to 1 us, PVT scale 0.75 | sigma 3.155 ps, mean +0.019 ps (on the RTL before the close-tag and table reset changes, not yet repeated) | sigma at most 6 ps, mean at most 1 ps | `make test-top-accuracy` |
+| The same at PVT scale 1.0 | sigma 4.034 ps, mean -0.281 ps (as above) | as above | `make test-top-accuracy` |
+| The same at PVT scale 1.5 | sigma 5.448 ps, mean +0.201 ps (as above) | as above | `make test-top-accuracy` |
+| The same at a PVT scale drawn in 0.75 to 1.5 with seed 1 (1.0241) | sigma 3.962 ps, mean +0.391 ps (as above) | as above | `make test-top-accuracy` |
+| Mean interval error after an offset run on a source that breaks the four-period rule, 2^14-hit calibration, 2,000 intervals, two channels | mean -0.586 ps, sigma 7.402 ps, 683 pairs left out as close | mean at most 1 ps (the sigma target is for a 2^18-hit calibration) | `make test-top-offset-close-sim` |
 | Histogram intake, four banks, one bank in a single bin | 4.000 hits per clock (20,480 stops per bank in 20,482 clocks), every bin equal to the model | 4 hits per clock | `make test-top-histogram-sim` |
+| Histogram pairing buffers, every stop channel of two banks at the capture limit, start channel idle and then busy | buffered times at most 120 clocks from the horizon, every result equal to the model | 1,024 clocks | `make test-top-hst-bounds-sim` |
 | Ring held full for 10,000 clocks at one tag per clock | every loss reported with its exact count, order kept | | `make test-top-corners` |
-| Sixteen-channel build, slow corner | 293,630 um2, 1,064,120 cells, 522 macros; 134 ps to spare by the layout estimate, worst ideal slack -180 ps in the histogram start buffers (see the known issues) | 480 MHz | `make synth` |
-| Mutants | 40 of 40 killed or waived: 38 killed, 2 waived as equivalent | | `make mutants` |
+| Sixteen-channel build, slow corner | 297,650 um2, 1,091,528 cells, 522 macros; 164 ps to spare by the layout estimate; worst ideal slack -13 ps, only on the wide net to the histogram banks' RAM write-mask registers | 480 MHz | `make synth` |
+| Two-channel, one-bank build, slow corner | 93,142 um2, 326,484 cells, 162 macros; 107 ps to spare by the layout estimate, worst ideal slack +3 ps | 480 MHz | `make synth SYNTH_PARAMS="CHANNELS=2 HST_BANKS=1"` |
+| Layout of the two-channel, one-bank build | not routed: 12,296 router violations after seven passes, 10,286 of them M4 spacing at the register-file macro pins (see the known issues); +224 ps (WC) and +980 ps (BC) setup, +47.8 ps (WC) and -1.1 ps (BC) hold by the estimate after global route | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
+| Gate-level test, synthesized two-channel netlist from unknown values | passes `main`, every control output known after reset | | `make test-gate` |
+| Line coverage of `rtl/`, three shipped builds | {COV_LINE} | 90% | `make coverage` |
+| Branch coverage of `rtl/` | {COV_BRANCH} | 90% | `make coverage` |
+| Test plan cover points | {COV_POINTS} | every point | `make coverage` |
+| Mutants | {MUTANTS} | | `make mutants` |
+| `make check` on eight cores | {CHECK_TIME} | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
-The proofs in `make formal` pass: capture output order (unbounded), coarse
-assignment (unbounded), merge order and exactly-once delivery (unbounded, see
-the known issues for its time window), the stream writer's tail rule
-(unbounded at reduced size) and record order (bounded, depth 18), the table
-swap rule (unbounded, without table soft resets) and the histogram bin counts
-with forwarding (unbounded, eight bins of two bits).
+The proofs in `make formal` pass: capture output order and the key order of
+the two edges of one sample (both unbounded, full size), coarse assignment
+(unbounded), merge order and exactly-once delivery (unbounded, four channels,
+depth-4 queues, times from two fixed bases plus a 6-bit offset), the merge
+node's key compares for every pair of 58-bit times, the stream writer's tail
+rule (unbounded at reduced size) and record order (bounded, depth 20, on a ring
+of four records, which reaches the first write after the wrap at step 18), the
+table swap rule (unbounded, with table soft resets free), the histogram bin
+counts with forwarding (unbounded, eight bins of two bits) and the histogram
+pairing buffer bound (bounded, depth 24, two channels, buffers of three
+entries). Each proved property is also a bound assertion in the simulator
+tests.
 
 ## Known issues
 
-- The full build misses 480 MHz in synthesis by 180 ps in the ideal figure
-  (`make synth`, slacks by ideal clocks and wires by fan-out), and meets it
-  with 134 ps to spare by the layout estimate. The ideal miss is in the start
-  buffers of the histogram banks, where the pop that follows the horizon
-  compare and the bank's arbitration loads every entry of a shifting buffer.
-  Two rounds of changes were made for the clock: the coincidence window
-  compare and the lost counters of hl_hst were split, its RAM write port was
-  registered, the far-window distance of hl_msr was split in two halves, and
-  the registers that drive a bank's 64 macros and the measurement horizon are
-  copied by synthesis. The start buffer was not changed. No layout has been
-  run.
-- The stream target with analysis load (`make test-top-stream-long-sim`)
-  took 57 minutes here, most of it in the checker, which needs up to about
-  12 GB. Its Verilator half has not been run. CI runs it at 2^16 tags under
-  both simulators.
-- The longer top-level tests outside `make check` (`test-top-cal-reset-075`,
-  `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`,
-  `test-top-cal-swap` and `test-top-histogram`) have passed under the simulator
-  only. Their Verilator halves have not been run.
-- A table soft reset with edges still in a channel pipeline can give those
-  edges entries of either table. The specification tells you to set the channel
-  bit in the same write. The swap proof assumes no table soft reset.
-- A table soft reset during a calibration write phase leaves a mixed table. The
-  specification tells you to stop calibration first; the hardware does not
-  prevent it.
-- An offset calibration run needs calibration-source edges of the calibrated
-  polarity at least four periods apart, as the specification states. A faster
-  source biases the proposals (about +22 ps of mean interval error was seen
-  with a source toggling every 0.5 to 1 period).
+- The layout of the two-channel, one-bank build (`make pnr`) does not route.
+  The router leaves violations at the pins of the register-file macros that
+  more passes do not remove: 12,296 after seven passes in the first attempt,
+  10,286 of them M4 spacing inside the macro boundary, because in the
+  platform's `fakeregfile_128x64` abstract 105 of the 210 signal pins lie end
+  to end with the macro's own M4 power straps, 0.024 um apart where M4 needs
+  0.04 um. The second attempt stopped the router after five passes, so
+  `make pnr` ends in about 36 minutes, with 21,200 violations and 128 open
+  nets. A clean layout needs other macros or a RAM wrapper that maps these
+  arrays differently. Because no net is routed, there are no final timing
+  figures at either corner. By the estimate after global route the BC hold
+  slack is -1.1 ps (a tap input to its capture register), which the hold
+  repair after routing would have to fix.
+- `make equiv` has not proved a netlist equal to the RTL. It depends on the
+  routed netlist, which does not exist. Checks of the synthesized netlist
+  ended as not equivalent: at a histogram bank's macro write-data and
+  write-mask pins, which are driven by the write registers that synthesis
+  copies and that have no reset, and, in the mode that lets registers be
+  copied or merged, at `m_axi_awaddr[2]` in the first frame. Whether the
+  netlist differs from the RTL there or the checker fails to pair the copies
+  has not been decided.
+- By the layout estimate, the wander ring's 64-bit sum has 59.8 ps in the
+  sixteen-channel build (`make synth`), just under the 60 ps at which a path is
+  at risk. In the two-channel build (`make synth SYNTH_PARAMS="CHANNELS=2
+  HST_BANKS=1"`) the measurement mode's raw time has 3 ps and the wander
+  ring's difference 46 ps. These paths were not changed. Paths outside the
+  histogram unit moved by up to about 80 ps between synthesis runs.
+- The histogram event buffers take a pop as a pending flag and move their
+  entries in the next clock, but the pop is still decided from the compares
+  and the arbitration of its own clock. It drives only the count bits, the
+  pending flag, the write pointer's step when the buffer is full, and the drop.
+- The merge order and delivery proof takes times from two fixed bases plus a
+  6-bit offset. A depth-24 proof with times free apart from the
+  specification's rules did not get past step 5 with any engine (bitwuzla,
+  yices, abc bmc3, 3 to 10 minutes each), so the node compares are proved for
+  every pair of 58-bit times instead. The stream writer's tail proof runs at a
+  reduced ring size.
 - hl_hst compares buffered times on their low 24 bits, which is exact while
-  every event leaves its buffer within a bounded time. That bound is argued,
-  not proven. Pairing and the coincidence step order are checked in simulation
-  only, and bins are exact only while the bank's LOST counter is 0. Saturated
-  bins are covered by the bin proof only, since 2^32 hits are out of reach in
-  simulation.
-- No test closes a histogram interval while a lost count is still on its way
-  to the counter, so the rule that an idle bank has no count pending is held
-  by a bound assertion but no test fails without it. Histogram saturation is
-  reached only in the bin proof, and a register access during the analysis
-  soft reset only in the unit tests, because the top-level host makes one
-  access at a time.
+  every buffered time stays within 1,024 clocks of the horizon. A bound
+  assertion checks this in every test with hl_hst, and `formal-pair` proves it
+  at a small size to depth 24 with two channels. With three channels the
+  16-clock bound of that proof fails at step 21, where a stop waits behind a
+  start channel that is also a stop channel, although the compares in that
+  trace are still exact. At full size the bound is argued, not proven.
+- Bins are exact only while the bank's LOST counter is 0. A saturated bin is
+  reached only in the bin proof: it needs 2^32 hits on one bin, and the host
+  cannot preset a bin.
+- The stream target (`make test-top-stream-long-sim`) and the accuracy target
+  (`make test-top-accuracy`) were last run on the RTL before the histogram
+  buffer, table reset and close-tag changes and have not been repeated. The
+  stream target took 57 minutes there, most of it in the checker, which needs
+  up to about 12 GB.
+- The Verilator halves of the longer tests outside `make check`
+  (`test-top-stream-long`, `test-top-cal-reset-075`, `test-top-cal-reset-150`,
+  `test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap` and
+  `test-top-histogram`) have not been run.
+- The sixteen- and two-channel Verilator builds of the top-level testbench are
+  built without `--assert`, so the Verilator halves of the top-level tests run
+  the bound checkers' cover points but not their assertions. The simulator
+  halves run every assertion.
+- `make test-top-accuracy-short` and `make test-top-offset-close` use 2^14-hit
+  tables and 2,000 intervals, so they enforce the mean error target only. Their
+  sigma (about 7.4 ps) is above the 6 ps target, which applies to the 2^18-hit
+  calibration of `make test-top-accuracy`.
+- An offset run on a source that breaks the four-period rule now fails its
+  channels (`CAL_ERROR`, `CAL_CLOSE_MASK`) instead of proposing biased offsets.
+  Close tags are judged on raw times, so a channel that keeps only one edge of
+  a close pair cannot see the pair, and its partner is left out only if the
+  reference saw it.
+- A table soft reset makes the channels ready 17 clocks later than the rewrite
+  alone takes, because it waits for the edges already accepted to leave the
+  time computation.
+- After a single calibration run times out, `CAL_STATUS.BUSY` falls while
+  `CLEARING` is still set for up to 192 clocks. The specification does not say
+  whether a START in that window is taken, and no test starts one there.
+- `test-top-hst-close` closes banks while stops are still being lost, reads the
+  counters in the first access after the bank reads idle and clears at the
+  first idle clock the host reaches. The host makes one access every few
+  clocks, so a count pending for a single clock can still slip between
+  accesses.
+- The model saturates loss reports at 2^48 - 1 (`make test-model`). No
+  top-level test reaches it.
 - `make formal-msr-near`, the proof that removing the window-near clears
   left hl_msr_order unchanged, reads the earlier file from the git history, so
   it needs a full clone. It is not in `make formal`.
 - A measurement run starts about 21 clocks after its START write, at a time the
   host reads back in the snapshot, and a host stop ends at the horizon the
   context has reached, a few clocks behind the bus.
-- The per-channel order clamp now forgets the last time at a counter load, so
-  a load that moves the count back does not hold new tags to an old time. No
-  test loads the counter backwards with tags on both sides yet.
 - After a counter load the analysis units must be cleared with the analysis
   soft reset, and a wander run must be stopped first. The units do not detect a
   load themselves.
-- Coverage (`make coverage`, 90% of lines and branches) and place and route
-  (`make pnr`) are not set up yet and have not been run.
-- The merge proof takes times from two fixed bases plus a 6-bit offset, one
-  base just below the wrap. Other times are covered by simulation only. The
-  stream writer's order proof is bounded at depth 18, three steps short of the
-  first wrapped ring write, and its tail proof runs at a reduced ring size.
-- The key-order property of the two edges of one sample is checked in
-  simulation only. Its proof did not finish.
 - The calibration tests use their own checker, because the top-level checker
   predicts tags from the linear table only.
 - The top-level checker imports every plugin checker, so a fault in one of
-  them fails every top-level test, and the model's loss accounting does not
-  model counts saturating at 2^48 - 1, which no test reaches.
+  them fails every top-level test.
+- The capture unit test's Verilator build finds its modules through a library
+  search path, so it counts no cover points. Its lines and branches are
+  counted.
 - Uncalibrated tags read about one tap delay plus the line skew late (12 to
   47 ps at PVT scale 1.0), and on the reset table an edge first seen in a
   sample that could not accept it is accepted from a later sample. Both are
@@ -198,6 +279,5 @@ with forwarding (unbounded, eight bins of two bits).
 - Tags still in the channel pipelines at a channel soft reset, and records
   waiting for a burst at a DMA soft reset, are discarded without an overflow
   record.
-- `.ci/run`, which runs `make check`, took 28 minutes on eight cores here on a
-  clean clone, with the proofs and mutants the last to end. That is within the
-  45-minute limit but over the ten-minute aim for lint, test and elab.
+- `rtl/hl_reg.v` (871 lines), `rtl/hl_cdt.v` (759) and `rtl/hl_dma.v` (713)
+  are still over the house limit of about 600 lines.
