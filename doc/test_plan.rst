@@ -160,13 +160,14 @@ wander         edges before the first tick, a run whose first window is
 
 Every test above runs under both simulators in the list. The sixteen-channel
 Verilator build is made once and shared by the Verilator halves. The Verilator
-halves of top-analysis, top-cal-live, top-cal-idle, top-accuracy-short and
-top-stream-analysis are listed apart (kind ``top-verilator-long``), so
-``make test`` and ``make check-top-verilator-long`` run them and ``make check``
-does not. Their simulator halves run the same tests in less time, and the
-coverage measured without them has the same lines, branches and cover points
-hit. The list also
-runs ``top-stream-analysis`` (the stream with every analysis unit loaded, at
+halves of top-analysis, top-cal-live, top-cal-idle, top-accuracy-short,
+top-stream-analysis, top-cal-reset-write, top-hst-close, top-load-back,
+top-wander, top-offset-close, top-resets, top-stream and top-table-reset are
+listed apart (kind ``top-verilator-long``), so ``make test`` and
+``make check-top-verilator-long`` run them and ``make check`` does not. Their
+simulator halves run the same tests with every assertion, and the coverage
+measured without them has the same lines, branches and cover points hit. The
+list also runs ``top-stream-analysis`` (the stream with every analysis unit loaded, at
 2^16 tags), ``top-no-hst`` and ``top-wander-absent`` (the builds without hl_hst
 and without hl_wnd), and ``top-check-faults``, which plants faults in a copy of
 the top-corners log (two records swapped, a record moved in the ring, a tag

@@ -89,7 +89,8 @@ Verilator build of the top-level testbench (`make build-top-verilator`) is made
 once and shared by the top-level tests, and so is the two-channel one
 (`make build-top-verilator-two`) outside `make check`. They build the capture
 line as a block of their own and keep the modules apart, which brings the
-sixteen-channel build to about four minutes here. `elab` reads each shipped build in synthesis and refuses latches,
+sixteen-channel build, with coverage counting, to about seven minutes in
+`make check` beside the other groups. `elab` reads each shipped build in synthesis and refuses latches,
 combinational loops and undriven or multiply driven nets. Each test prints its
 wall and CPU time, and each group its total.
 
@@ -114,7 +115,7 @@ make target:
 | `make test-top-stream-long` | The stream target, 2^20 tags, with every analysis unit loaded |
 | `make test-top-accuracy` | The interval accuracy target on the two-channel build, simulator only |
 | `make test-top-histogram` | The histogram intake target under both simulators (its simulator half is also in `make check`) |
-| `make check-top-verilator-long` | The Verilator halves of top-stream-analysis, top-cal-live, top-accuracy-short, top-analysis, top-cal-idle, top-cal-reset-write, top-hst-close, top-load-back, top-wander and top-offset-close, with the two-channel Verilator build. Their simulator halves run in `make check`, and the line, branch and cover point figures were the same without them |
+| `make check-top-verilator-long` | The Verilator halves of top-stream-analysis, top-cal-live, top-accuracy-short, top-analysis, top-cal-idle, top-cal-reset-write, top-hst-close, top-load-back, top-wander, top-offset-close, top-resets, top-stream and top-table-reset, with the two-channel Verilator build. Their simulator halves run in `make check`, and the line, branch and cover point figures were the same without them |
 | `make test-top-cal-reset-075`, `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap` | Further top-level calibration tests |
 | `make test-cdt-long` | The K = 24 calibration unit run under the simulator |
 | `make formal-msr-near` | The proof that removing the window-near clears left hl_msr_order unchanged (reads the earlier file from the git history) |
@@ -153,10 +154,10 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Two-channel, one-bank build, slow corner | 93,142 um2, 326,484 cells, 162 macros; 107 ps to spare by the layout estimate, worst ideal slack +3 ps | 480 MHz | `make synth SYNTH_PARAMS="CHANNELS=2 HST_BANKS=1"` |
 | Layout of the two-channel, one-bank build | not routed: 12,296 router violations after seven passes, 10,286 of them M4 spacing at the register-file macro pins (see the known issues); +224 ps (WC) and +980 ps (BC) setup, +47.8 ps (WC) and -1.1 ps (BC) hold by the estimate after global route | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
 | Gate-level test, synthesized two-channel netlist from unknown values | passes `main`, every control output known after reset | | `make test-gate` |
-| Line coverage of `rtl/`, three shipped builds | {COV_LINE} | 90% | `make coverage` |
-| Branch coverage of `rtl/` | {COV_BRANCH} | 90% | `make coverage` |
-| Test plan cover points | {COV_POINTS} | every point | `make coverage` |
-| Mutants | {MUTANTS} | | `make mutants` |
+| Line coverage of `rtl/`, three shipped builds | 99.6% (4,293 of 4,309) | 90% | `make coverage` |
+| Branch coverage of `rtl/` | 99.4% (1,411 of 1,420) | 90% | `make coverage` |
+| Test plan cover points | 51 of 51 hit | every point | `make coverage` |
+| Mutants | 62 of 62 killed or waived: 60 killed, 2 waived as equivalent (M22, M33) | | `make mutants` |
 | `make check` on eight cores | {CHECK_TIME} | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
 The proofs in `make formal` pass: capture output order and the key order of
