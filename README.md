@@ -158,7 +158,7 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Branch coverage of `rtl/` | 99.4% (1,411 of 1,420) | 90% | `make coverage` |
 | Test plan cover points | 51 of 51 hit | every point | `make coverage` |
 | Mutants | 62 of 62 killed or waived: 60 killed, 2 waived as equivalent (M22, M33) | | `make mutants` |
-| `make check` on eight cores | {CHECK_TIME} | 30 minutes, 150 CPU-minutes | `.ci/run` |
+| `make check` on eight cores | 19 minutes (1,138 s) and 138 CPU-minutes (7,791 s user, 511 s system), every test, proof and mutant passed, coverage on target | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
 The proofs in `make formal` pass: capture output order and the key order of
 the two edges of one sample (both unbounded, full size), coarse assignment
