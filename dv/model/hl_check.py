@@ -76,3 +76,33 @@ def finish(report, label, testbench_errors=0):
         return 1
     print(f"PASS {label}")
     return 0
+
+
+def read_host_log(path, notes=False):
+    """Host writes paired in order with their responses, and reads, in log order.
+
+    A write gets the response and the edge of the first B line that follows it
+    without one. With notes, the testbench's X lines are kept as well.
+    """
+    items, writes = [], []
+    with open(path) as stream:
+        for text in stream:
+            fields = text.split()
+            if not fields:
+                continue
+            if fields[0] == "W":
+                item = {"kind": "W", "edge": int(fields[1]), "address": int(fields[2], 16),
+                        "data": int(fields[3], 16), "response": None, "done": None}
+                items.append(item)
+                writes.append(item)
+            elif fields[0] == "B":
+                pending = [item for item in writes if item["response"] is None]
+                if pending:
+                    pending[0]["response"] = int(fields[2])
+                    pending[0]["done"] = int(fields[1])
+            elif fields[0] == "R":
+                items.append({"kind": "R", "edge": int(fields[1]), "address": int(fields[2], 16),
+                              "data": int(fields[3], 16), "response": int(fields[4])})
+            elif fields[0] == "X" and notes:
+                items.append({"kind": "X", "edge": int(fields[1]), "name": fields[2]})
+    return items

@@ -2,6 +2,8 @@
 
 from pathlib import Path
 
+from hl_check import read_host_log
+
 TESTS = ("errors-reg", "errors-dma", "errors-cal", "errors-analysis", "errors-wander")
 CHANNELS = 16
 BANKS = 4
@@ -62,33 +64,9 @@ def mapped(address):
     return None
 
 
-def read_log(path):
-    """Writes paired with their responses, reads, and notes, in log order."""
-    items, writes = [], []
-    with open(path) as stream:
-        for text in stream:
-            fields = text.split()
-            if not fields:
-                continue
-            if fields[0] == "W":
-                item = {"kind": "W", "edge": int(fields[1]), "address": int(fields[2], 16),
-                        "data": int(fields[3], 16), "response": None}
-                items.append(item)
-                writes.append(item)
-            elif fields[0] == "B":
-                pending = [item for item in writes if item["response"] is None]
-                if pending:
-                    pending[0]["response"] = int(fields[2])
-            elif fields[0] == "R":
-                items.append({"kind": "R", "edge": int(fields[1]), "address": int(fields[2], 16),
-                              "data": int(fields[3], 16), "response": int(fields[4])})
-            elif fields[0] == "X":
-                items.append({"kind": "X", "edge": int(fields[1]), "name": fields[2]})
-    return items
-
 
 def check(run, events, settings, expected, report):
-    items = read_log(Path(run) / "events.txt")
+    items = read_host_log(Path(run) / "events.txt", notes=True)
     refused = answered = swept = 0
     sweeping = False
     for item in items:

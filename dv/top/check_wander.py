@@ -5,6 +5,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
+from hl_check import read_host_log  # noqa: E402
 from hl_model import wander  # noqa: E402
 
 TESTS = ("wander", "wander-absent", "errors-wander")
@@ -25,29 +26,6 @@ WRITE_CLOCKS = 24
 def handles(test_name):
     return test_name in TESTS
 
-
-def read_accesses(path):
-    """Writes with their responses and reads, in log order."""
-    accesses, writes = [], []
-    with open(path) as stream:
-        for text in stream:
-            fields = text.split()
-            if not fields:
-                continue
-            if fields[0] == "W":
-                access = {"kind": "W", "edge": int(fields[1]), "address": int(fields[2], 16),
-                          "data": int(fields[3], 16), "response": None, "done": None}
-                accesses.append(access)
-                writes.append(access)
-            elif fields[0] == "B":
-                pending = [access for access in writes if access["response"] is None]
-                if pending:
-                    pending[0]["response"] = int(fields[2])
-                    pending[0]["done"] = int(fields[1])
-            elif fields[0] == "R":
-                accesses.append({"kind": "R", "edge": int(fields[1]), "address": int(fields[2], 16),
-                                 "data": int(fields[3], 16), "response": int(fields[4])})
-    return accesses
 
 
 def in_range(address):
@@ -287,7 +265,7 @@ def check_absent(accesses, report):
 
 def check(run, events, settings, expected, report):
     path = Path(run) / "events.txt"
-    accesses = read_accesses(path)
+    accesses = read_host_log(path)
     if events.test == "wander-absent":
         check_absent(accesses, report)
         return
