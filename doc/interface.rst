@@ -497,7 +497,8 @@ Offset      Name                  Access  Reset         Fields
 0x00090     TABLE_STATUS          RO      0             Bits CHANNELS-1:0: freed version still in use
 ==========  ====================  ======  ============  ==============================================
 
-``BUILD_ID`` holds 0x48 in bits 31:24, the version (0x01) in bits 23:16,
+``BUILD_ID`` holds 0x48 in bits 31:24, the release's major number in bits 23:20
+and its minor number in bits 19:16 (0x10 for release 1.0),
 ``CHANNELS`` in bits 15:11, ``HAS_HST`` in bit 10, ``HAS_WND`` in bit 9 and
 ``HST_BANKS`` in bits 8:6.
 

@@ -92,11 +92,17 @@
 
 /* BUILD_ID */
 #define HL_TDC_BUILD_MAGIC                 0x48u
-#define HL_TDC_BUILD_VERSION               0x01u
+#define HL_TDC_BUILD_VERSION               0x10u    /* release 1.0 */
+#define HL_TDC_BUILD_VERSION_MAJOR         1u
+#define HL_TDC_BUILD_VERSION_MINOR         0u
 #define HL_TDC_BUILD_MAGIC_SHIFT           24
 #define HL_TDC_BUILD_MAGIC_MASK            0xFF000000u
 #define HL_TDC_BUILD_VERSION_SHIFT         16
 #define HL_TDC_BUILD_VERSION_MASK          0x00FF0000u
+#define HL_TDC_BUILD_MAJOR_SHIFT           20
+#define HL_TDC_BUILD_MAJOR_MASK            0x00F00000u
+#define HL_TDC_BUILD_MINOR_SHIFT           16
+#define HL_TDC_BUILD_MINOR_MASK            0x000F0000u
 #define HL_TDC_BUILD_CHANNELS_SHIFT        11
 #define HL_TDC_BUILD_CHANNELS_MASK         0x0000F800u
 #define HL_TDC_BUILD_HAS_HST               (1u << 10)
