@@ -589,11 +589,17 @@ Coarse counter
 
 A write of 1 to ``LOAD`` loads ``{LOAD_HI, LOAD_LO}`` into the coarse counter.
 If the write is accepted at edge ``n``, sample ``n + 4`` has count ``LOAD`` and the
-count goes on from there. A load is accepted only when every channel is idle and
-the merge and stream writer hold no record, so old tags never wait behind the
-new watermarks of idle channels. Otherwise the counter is unchanged,
-``ERROR.LOAD`` is set and the ``LOAD_ERROR`` interrupt is raised. A load does not
-change ``EPOCH`` and emits no rollover marker.
+count goes on from there. A load is accepted only when every channel is idle,
+the merge and stream writer hold no record, and no analysis unit has a run in
+progress or an event waiting for the horizon. A run is in progress while a
+histogram bank or the coincidence counters have ``RUN`` or ``BUSY`` set, while a
+measurement context has ``CTX_STATUS.RUNNING`` set, and while ``WND_STATUS``
+is not 0. Old tags therefore never wait behind the new watermarks of idle
+channels, and no run or buffered event ever meets a horizon or tick from the
+new count. Otherwise the counter is unchanged, ``ERROR.LOAD`` is set and the
+``LOAD_ERROR`` interrupt is raised. A load does not change ``EPOCH`` and emits
+no rollover marker. Results and snapshots taken before the load are kept, and
+the analysis units need no soft reset after it.
 
 The write response of an accepted load returns at least eight clocks after the
 write is accepted, once the loaded count has reached every stage that reads it.
@@ -660,6 +666,9 @@ Soft reset and traffic                 See `Resets`_. Edges in flight are discar
 Counter read and increment             See `Wide counters`_.
 Interrupt clear and set                The cause stays set.
 Counter load and edges                 A load is refused unless every channel is idle.
+Counter load and analysis runs         A load is refused while an analysis unit has a
+                                       run in progress or an event waiting, see
+                                       `Coarse counter`_.
 Offset apply and a live channel        The offset is unchanged, see `Offset rule`_.
 Host write and calibration writes      The host write waits until the calibration swap
                                        has been issued.
@@ -743,9 +752,8 @@ channel, with ``A = 8,191`` (every line from sample ``n`` and every table value
 at the horizon of clock ``n + 31``.
 
 A channel soft reset discards the tags that have not yet reached the units. The
-guarantees do not hold across a counter load, because the horizon follows the
-new count at once. Clear the analysis state with the analysis soft reset after
-a load.
+horizon follows a new count at once after a counter load, which is why a load is
+refused while an analysis unit has a run in progress or an event waiting.
 
 Calibration
 ~~~~~~~~~~~
@@ -809,7 +817,8 @@ keeps the settings of its START until it stops. ``CAL_STATUS`` has these fields:
 Field         Meaning
 ============  =============================================================
 BUSY          A code-density run, background mode or an offset run is in
-              progress, from the start command until the unit stops
+              progress, from the start command until the unit stops and
+              its histograms are clear
 WRITING       Tables of ``CHANNEL`` are being written
 OFFSET        An offset run is in progress
 TIMEOUT       The last run timed out, cleared when a run starts
@@ -888,7 +897,9 @@ A run that has not ended with the hits of sample ``b + LIMIT - 1`` times out:
 its histogram is discarded, the channel's tables are kept, ``CAL_STATUS.TIMEOUT``
 and the channel's bit in ``CAL_TIMEOUT_MASK`` are set and the ``CAL_TIMEOUT``
 interrupt is raised. The histograms are then cleared, which takes 192 clocks, and
-background mode moves on to the next channel. An idle channel therefore never
+background mode moves on to the next channel. A single run keeps ``BUSY`` set
+until the clear has ended, so a START that follows it never counts into a
+histogram that is still being cleared. An idle channel therefore never
 holds up the others. Set the limit to a few times ``N`` divided by the
 expected hits per clock.
 
@@ -905,7 +916,8 @@ ABORT ends background mode and the current run. A run that is still counting is
 discarded as on a time-out, without the timeout flags or interrupt. A run that
 has counted all its hits still writes its tables, swaps and raises ``CAL_DONE``,
 and then the unit stops. An offset run stops, and the channels that had
-completed keep their proposals. ``BUSY`` falls once the unit has stopped.
+completed keep their proposals. ``BUSY`` falls once the unit has stopped and its
+histograms are clear.
 
 The calibration soft reset (``SOFT_RESET`` bit 3) stops the unit at once,
 without another table write or swap and without an interrupt, drops its source
@@ -1243,8 +1255,8 @@ buffers, and clears the mode state, the accumulators, the snapshots, the status
 and the counters of every context. The configuration registers (mode, sources,
 ``N``, ``M``, ``W`` and ``OFFSET``) are kept. It takes at most 32 clocks, and
 register accesses to the unit wait until it has finished. After a coarse
-counter load the horizon jumps, so a run that spans a load has no meaning:
-apply the analysis soft reset after a load.
+counter load the horizon jumps, so a load is refused while a context is
+running (see `Coarse counter`_).
 
 Registers
 ^^^^^^^^^
@@ -1507,8 +1519,8 @@ snapshot register and the bins of every bank, and keeps the other settings.
 ``soft_reset`` pulse and stays high for ``BINS / 2`` clocks, while the banks
 clear in parallel. A register request that arrives meanwhile is answered after
 the reset. Every other request is answered within ``HL_UNIT_ANSWER_LIMIT``
-clocks. A counter load moves the horizon, so run the analysis soft reset after
-a load before you open another interval.
+clocks. A counter load moves the horizon, so a load is refused while a bank or
+the coincidence counters are running or busy (see `Coarse counter`_).
 
 Wander
 ~~~~~~
@@ -1548,8 +1560,8 @@ started is before ``T_0``. A write that clears ``ENABLE`` ends the run. The wind
 in progress is dropped without a count, and a sample already handed to the engine
 is finished. A start drops a sample of the previous run that the engine still
 holds, because the start clears every result anyway. Writing ``ENABLE`` while it
-is set does nothing. A counter load moves the ticks
-of a running run, so stop the run before you load the counter.
+is set does nothing. A counter load would move the ticks of a running run, so a
+load is refused while ``WND_STATUS`` is not 0 (see `Coarse counter`_).
 
 Time comparisons use the rule of `Time format and records`_: time ``a`` is at or
 after time ``b`` when the 58-bit difference ``a - b`` has its top bit clear.
