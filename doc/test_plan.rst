@@ -12,46 +12,84 @@ simulation.
 
 Every test runs on fixed seeds and is listed in ``dv/testlist.txt``, which
 ``make test`` runs. A test that fails and cannot be fixed yet stays in the list
-marked ``known-fail`` and is named in the README's known issues.
+marked ``known-fail`` and is named in the README's known issues. The tables
+below name a test of the list without its simulator suffix, so ``top-main``
+stands for ``top-main-sim`` and ``top-main-verilator``, and every other run by
+its make target. ``make check-test-plan`` fails when the list holds a test that
+this plan does not name, when a cover point of ``dv/bind/hl_*_cover.sv`` is
+missing from the table of cover points, or when the plan names a test, make
+target or cover point that does not exist. ``make check`` runs it with the
+static checks.
 
 Unit tests
 ----------
 
+Every unit test but ``model`` runs under the simulator and under Verilator, and
+most also start their unit from random register contents.
+
 =========  ==============================================================  ==================
 Test       What it covers                                                  Expected values
 =========  ==============================================================  ==================
+model      Self-tests of the reference model: the time equation and        Values worked out
+           period choice, capture rules, filters, loss runs and their      from the
+           counts, merge order, ring layout, calibration tables, hits      specification
+           and offsets, close tags, histogram and coincidence rules,
+           measurement modes and the wander statistics against a direct
+           computation
 ram        RAM wrapper in flip-flops and in macro tiles: read latency,     Model in the
            read during write, write masks, random traffic                  testbench
+cap-smoke  Capture on hand-built tap vectors, each cycle's outputs         Worked out by hand
+           checked against values worked out from the capture rules        from the rules
 cap        Capture rules: bubbles, edges at the clock edge, two edges in   Python model
-           one sample, dead time, window and guard, window misses,
-           missing lines, calibration hits, apply and flush
+           one sample, dead time, window and guard, a second edge about
+           5 ns after an accepted one, window misses, missing lines,
+           calibration hits from live edges every four clocks at PVT
+           scale 1.5 with drifting phase, apply and flush
 fin        Time equation, period choice, held bit, straddling lines,       Equation in the
-           offsets at both ends, offset rule, swap, reset table            testbench
+           offsets at both ends, offset rule, counter wrap, swaps during   testbench
+           full-rate traffic, table soft reset with held edges in flight,
+           reset table
 chq        Filters and their order, counters, queue, loss runs, count      Model in the
-           FIFO overflow, tagless loss entry, watermark, flush             testbench
+           FIFO overflow, a run then silence (tagless loss entry),         testbench
+           saturating loss counts, watermark, flush, reset in
+           mid-traffic
 mrg        Key order, ties, rollover marker, backpressure, winner          Priority queue in
-           alternating every clock at one record per clock                 the testbench
+           alternating every clock at one record per clock, sixteen        the testbench
+           inputs live at one record per clock
 dma        Ring layout, bursts, tail, flush and WSTRB, overflow records,   Ring model in the
-           moderation, error stop, soft reset, stream rate                 testbench
+           moderation, SLVERR and DECERR stop, soft reset with bursts      testbench
+           outstanding, stream rate at write latency 100 to 400
 reg        Register map against the C header, access types, SLVERR, W1C,   C header and the
-           snapshots, apply, load, table port, soft resets, first access,  specification
-           unit register port, unit resets and causes, offset load
+           snapshots, apply, counter load accepted and refused on each     specification
+           condition, load response, table port, soft resets, first
+           access, unit register port, unit resets and causes, offset
+           load, at 16, 4 and 2 channels and without hl_hst and hl_wnd
+           (``test-reg-header`` compiles the C header and checks it
+           against the register block)
 lane       Lane delays over the whole offset range, both horizon bounds    Queue per lane in
            reached exactly, a disabled lane's offset changed with events   the testbench
            waiting, flushes and counter loads
-cdt        Tables and windows for K = 14 and K = 24, one bin every clock,  Python model
-           empty and single-hit lines, host writes meeting calibration
-           writes, time-out, idle channel in background mode, offset
-           runs, soft reset in mid-run with an access right after it
+cdt-smoke  Code density on live data and on the source, one bin every      Model in the
+           clock with a host write and swap in the write phase, time-out   testbench
+           on an idle channel, soft reset in mid-run, an offset run on a
+           slow and on a fast source, background mode with an idle
+           channel
+cdt        Tables and windows for K = 14 and K = 24 (the K = 24 run in     Python model
+           the Verilator half), one bin every clock, empty and
+           single-hit lines, time limits, host writes meeting
+           calibration writes, table soft resets in a write phase, idle
+           channel in background mode, offset runs with close tags, soft
+           reset in mid-run with an access right after it
 hst        One bin every clock, neighbouring bins, stops and starts out    Python model
            of time order by the largest bus step, several stops in one
            clock, out-of-range bins, readout, clear, coincidences, soft
            reset in mid-traffic, at 256 and 16,384 bins
-msr-bus    Every mode on every context, results near the 48-bit limit,     Python model
-           host stops, long windows and intervals
+msr-acc    Accumulators over 2^24 results of -2^47 and 2^47 - 1            Exact integer sums
 msr        Every mode at the normal rate and the capture limit, soft       Model in the
            reset in mid-run                                                testbench
-msr-acc    Accumulators over 2^24 results of -2^47 and 2^47 - 1            Exact integer sums
+msr-bus    Every mode on every context, events out of time order by up     Python model
+           to the largest step the bus allows, results near the 48-bit
+           limit, host stops, long windows and intervals
 msr-cases  Armed intervals with stops before arming and several readies,   Values in the
            N = 1, host stops with a pending start, an open window or a     testbench and the
            stop before the start time, results at +2^47 - 1, +2^47 and     Python model
@@ -69,124 +107,221 @@ The top-level testbench drives a behavioural model of the delay-line macro
 mismatch, a PVT scale from 0.75 to 1.5, per-line skew, and random taps within
 2 ps of the sampling edge). An AXI4 memory model answers writes after 100 to
 400 clocks with random ready and injected errors, and a host model consumes the
-ring.
+ring. The top-level checker compares each run with the model. The calibration
+and table tests use the calibration checker, which predicts the tables that the
+calibration unit writes.
 
-=============  ============================================================
-Test           What it covers
-=============  ============================================================
-top-main       Sixteen channels end to end with backpressure and an error
-               response followed by a DMA soft reset
-top-stream     One tag per clock into the memory model with no loss and no
-               overflow record, with offsets at both ends of the range
-top-corners    Rollover at a clock-edge hit, sixteen channels at one instant,
-               ring held full for 10,000 clocks then released, drops at the
-               end of traffic, offset apply on a live and an idle channel
-top-resets     ``rst_n`` and each soft reset alone and in mid-traffic, with an
-               access in the first clock after each
-top-filters    Dead time, divider and gate filters, host table writes and
-               swaps
-top-cal-live   Calibration from live data, an edge every four clocks at PVT
-               scale 1.5
-top-cal-idle   An idle channel in background calibration times out and the
-               others are still calibrated
-top-analysis   Histograms, coincidences and intervals with offsets across
-               the whole range and two-edge samples, sixteen channels at one
-               instant, every measurement mode on every context, the
-               analysis soft reset in mid-traffic, and a disabled channel's
-               offset changed while fifteen run
-top-wander     Wander at the minimum tau0 with windows missing a tested or a
-               reference edge, and the analysis soft reset in mid-run
-top-accuracy-  Calibration, offset calibration and intervals on the
-short          two-channel build, tables and tags bit for bit
-top-table-     Two table soft resets, each in a burst at the capture limit
-reset          on every channel with host tables on version 1, on version
-               0 after two swaps and the reset table: every tag of both
-               tables, the version and READY after each reset
-top-cal-       Table soft resets at the first, a middle and one of the last
-reset-write    entries of a calibration write phase, the middle one in
-               background mode with a host swap waiting behind the
-               calibration swap: the status, counts and masks after each,
-               the unit stopped, no swap, the tags on the reset table, then
-               a whole run
-top-offset-    An offset run on a source toggling every 0.5 to 1 period,
-close          which fails on close tags (close count, masks, interrupt, no
-               load), then one on single pulses between double pulses,
-               whose proposals give intervals within the accuracy targets
-               on the two-channel build
-top-load-back  A load refused while the stream writer holds a record, then a
-               counter load back to a count below every earlier tag, with
-               tags, a histogram bank and a context on both sides, the count
-               read back, and the analysis soft reset after the load
-top-hst-close  Histogram intervals closed while stops are lost at the
-               capture limit: the counters read in the first access after
-               the bank reads idle, and a clear taken in its first idle
-               clock leaves every counter at 0
-top-hst-       Every stop channel of two banks at the capture limit, first
-bounds         with the start channel idle and then with it at the capture
-               limit too, against the model, with the pairing buffer bound
-               checked in every clock
-top-errors-    Every unmapped range, absent block and unit offset answers
-reg            SLVERR with no effect, every register word read once and a
-               sweep of 300 reads checked against the register map,
-               read-only writes, byte strobes in the register block and
-               every unit, bins written and read while running, a read and
-               a write meeting on the unit register port, and reads waiting
-               on the calibration and analysis soft resets
-top-errors-    SLVERR in mid-traffic (no new burst, ``RING_HEAD`` at the
-dma            failed burst, a flush while stopped, loss in the queues), a
-               DMA soft reset with the queues full, and DECERR answered
-               during a DMA soft reset, each with an access in the first
-               clock after the reset
-top-errors-    Time limits on an idle and a live channel, starts while
-cal            busy, aborts with and without byte strobe 0, a channel
-               disabled in background mode, background mode wrapping to
-               channel 0, calibration soft resets while counting, while
-               clearing, in a write phase and in an offset run, an abort in a
-               write phase with a host swap and a held host table write, and
-               offset runs to a time-out, an abort and completion at M = 0
-top-errors-    Measurement runs stopped by the host in every mode (STOP
-analysis       before the start time, START and STOP together, STOP after the
-               limit, a window above 2^20 LSB), coincidence buffers and a
-               bank beyond their rates with ``CO_LOST`` equal to the edges
-               the counters miss and the bank counters adding up, writes
-               ignored while running, and an analysis soft reset with a read
-               waiting on it
-top-errors-    Runs on every tau0 preset stopped before their first tick,
-wander         edges before the first tick, a run whose first window is
-               missing with three missing windows in a row, empty windows and
-               missing windows before a snapshot and the stop, and a run with
-               both roles on one channel and edge
-=============  ============================================================
+===================  ============================================================
+Test                 What it covers
+===================  ============================================================
+top-env              Self-checks of the test environment: the delay-line model
+                     against its definition at PVT scales 0.75 to 1.5 with the
+                     calibration source, and the AXI4 memory and host models
+                     against a burst writer with random ready, latency and
+                     error responses
+top-smoke            The block from reset: build ID, table reset sequence,
+                     counter load, two channels streamed with an offset taken
+                     while idle, each tag's order, channel, edge and time, a
+                     refused offset change on a live channel, the threshold
+                     interrupt and the calibration source select
+top-main             Sixteen channels end to end with backpressure and an error
+                     response followed by a DMA soft reset
+top-stream           One tag per clock into the memory model with no loss and no
+                     overflow record, with offsets at both ends of the range
+top-corners          Rollover at a clock-edge hit, sixteen channels at one
+                     instant, ring held full for 10,000 clocks at one tag per
+                     clock then released, drops at the end of traffic, offset
+                     apply on a live and an idle channel
+top-resets           ``rst_n`` and each soft reset alone and in mid-traffic, with
+                     an access in the first clock after each
+top-filters          Dead time, divider and gate filters, host table writes and
+                     swaps
+top-cal-live         Calibration from live data, an edge every four clocks at
+                     PVT scale 1.5
+top-cal-idle         An idle channel in background calibration times out and the
+                     others are still calibrated
+top-analysis         Histograms, coincidences and intervals with offsets across
+                     the whole range and two-edge samples, sixteen channels at
+                     one instant, every measurement mode on every context, the
+                     analysis soft reset in mid-traffic, and a disabled
+                     channel's offset moved across the range while fifteen run
+                     into the coincidence counters
+top-histogram        The histogram target: four hits per clock across the four
+                     banks for 20,000 clocks, one bank on a single bin, every
+                     bin read back, then fifteen stop channels at the capture
+                     limit into one bank with the counters adding up
+top-stream-analysis  The stream at one tag per clock with every analysis unit
+                     loaded, 2^16 tags: four banks, sixteen coincidence
+                     counters, eight contexts and the write latency spread
+top-no-hst           The build without hl_hst: ``BUILD_ID``, every histogram
+                     range answering SLVERR with no effect, and the stream
+top-wander           Wander at the minimum tau0 with windows missing a tested or
+                     a reference edge, a snapshot while running, and the
+                     analysis soft reset in mid-run
+top-wander-absent    The build without hl_wnd at two channels: ``BUILD_ID`` and
+                     the wander range answering SLVERR
+top-accuracy-short   Calibration, offset calibration and 300 intervals on the
+                     two-channel build, tables and tags bit for bit (the
+                     accuracy figures are printed, not judged)
+top-table-reset      Two table soft resets, each in a burst at the capture limit
+                     on every channel with host tables on version 1, on version
+                     0 after two swaps and the reset table: every tag of both
+                     tables, the version and READY after each reset
+top-cal-reset-write  Table soft resets at the first, a middle and one of the
+                     last entries of a calibration write phase, the middle one
+                     in background mode with a host swap waiting behind the
+                     calibration swap: the status, counts and masks after each,
+                     the unit stopped, no swap, the tags on the reset table,
+                     then a whole run
+top-offset-close     An offset run on a source toggling every 0.5 to 1 period,
+                     which fails on close tags (close count, masks, interrupt,
+                     no load), then one on single pulses between double pulses,
+                     whose proposals give intervals within the mean error
+                     target on the two-channel build
+top-load-back        A load refused while the stream writer holds a record, then
+                     a counter load back to a count below every earlier tag,
+                     with tags, a histogram bank and a context on both sides,
+                     the count read back, and the analysis soft reset after
+                     the load
+top-hst-close        Histogram intervals closed while stops are lost at the
+                     capture limit: the counters read in the first access after
+                     the bank reads idle, and a clear taken in its first idle
+                     clock leaves every counter at 0
+top-hst-bounds       Every stop channel of two banks at the capture limit, first
+                     with the start channel idle and then with it at the
+                     capture limit too, against the model, with the pairing
+                     buffer bound checked in every clock
+top-errors-reg       Every unmapped range, absent block and unit offset answers
+                     SLVERR with no effect, every register word read once and a
+                     sweep of 300 reads checked against the register map,
+                     read-only writes, byte strobes in the register block and
+                     every unit, bins written and read while running, a read and
+                     a write meeting on the unit register port, and reads
+                     waiting on the calibration and analysis soft resets
+top-errors-dma       SLVERR in mid-traffic (no new burst, ``RING_HEAD`` at the
+                     failed burst, a flush while stopped, loss in the queues), a
+                     DMA soft reset with the queues full, and DECERR answered
+                     during a DMA soft reset, each with an access in the first
+                     clock after the reset
+top-errors-cal       Time limits on an idle and a live channel, starts while
+                     busy, aborts with and without byte strobe 0, a channel
+                     disabled in background mode, background mode wrapping to
+                     channel 0, calibration soft resets while counting, while
+                     clearing, in a write phase and in an offset run, an abort
+                     in a write phase with a host swap and a held host table
+                     write, and offset runs to a time-out, an abort and
+                     completion at M = 0
+top-errors-analysis  Measurement runs stopped by the host in every mode (STOP
+                     before the start time, START and STOP together, STOP after
+                     the limit, a window above 2^20 LSB), coincidence buffers and
+                     a bank beyond their rates with ``CO_LOST`` equal to the
+                     edges the counters miss and the bank counters adding up,
+                     writes ignored while running, and an analysis soft reset
+                     with a read waiting on it
+top-errors-wander    Runs on every tau0 preset stopped before their first tick,
+                     edges before the first tick, a run whose first window is
+                     missing with three missing windows in a row, empty windows
+                     and missing windows before a snapshot and the stop, and a
+                     run with both roles on one channel and edge
+top-check-faults     Faults planted in a copy of the top-corners log (two tags of
+                     different channels swapped, two tags swapped in the ring
+                     log alone, a tag written one slot up, a tag dropped, an
+                     overflow count raised by one), each of which the top-level
+                     checker must fail with the right kind of error
+===================  ============================================================
 
-Every test above runs under both simulators in the list. The sixteen-channel
-Verilator build is made once and shared by the Verilator halves. The Verilator
-halves of top-analysis, top-cal-live, top-cal-idle, top-accuracy-short,
-top-stream-analysis, top-cal-reset-write, top-hst-close, top-load-back,
-top-wander, top-offset-close, top-resets, top-stream and top-table-reset are
-listed apart (kind ``top-verilator-long``), so ``make test`` and
+``top-env``, ``top-smoke`` and ``top-check-faults`` are one entry each in the
+list. The first two run both simulators in one target, and
+``top-check-faults`` runs the checker alone on the log of ``top-corners-sim``.
+Every other
+test above has a simulator half and a Verilator half in the list, except
+``top-histogram``, whose Verilator half is a longer run (below). The
+sixteen-channel Verilator build is made once and shared by the Verilator
+halves, and so is the two-channel build of ``top-accuracy-short`` and
+``top-offset-close``. ``top-no-hst`` (Verilator half at two channels) and
+``top-wander-absent`` build their own. The Verilator halves of top-analysis,
+top-cal-live, top-cal-idle, top-accuracy-short, top-stream-analysis,
+top-cal-reset-write, top-hst-close, top-load-back, top-wander,
+top-offset-close, top-resets, top-stream and top-table-reset are listed apart
+(kind ``top-verilator-long``), so ``make test`` and
 ``make check-top-verilator-long`` run them and ``make check`` does not. Their
 simulator halves run the same tests with every assertion, and the coverage
-measured without them has the same lines, branches and cover points hit. The
-list also runs ``top-stream-analysis`` (the stream with every analysis unit loaded, at
-2^16 tags), ``top-no-hst`` and ``top-wander-absent`` (the builds without hl_hst
-and without hl_wnd), and ``top-check-faults``, which plants faults in a copy of
-the top-corners log (two records swapped, a record moved in the ring, a tag
-dropped, an overflow count raised by one) and requires the top-level checker to
-fail on each.
+measured without them has the same lines, branches and cover points hit.
 
 A saturated histogram bin is not reached in simulation. It needs 2^32 hits on
 one bin, about nine seconds of traffic at one hit per clock, and the
 specification gives no way to preset a bin, because every write to the bin
 range answers SLVERR. The bin proof covers saturation at two-bit bins.
 
-Longer top-level runs have their own make targets and are not in the list:
-``test-top-cal-reset-075`` and ``test-top-cal-reset-150`` (calibration from
-reset), ``test-top-cal-drift`` (a scale change between background runs),
-``test-top-cal-source`` (the calibration source path and offset run),
-``test-top-cal-swap`` (a swap during a full-rate burst on all sixteen
-channels), ``test-top-histogram`` (the histogram target), and the targets
-``test-top-accuracy`` and ``test-top-stream-long`` (the stream target with every
-analysis unit loaded, 2^20 tags).
+Longer runs
+-----------
+
+These runs are kept out of the list for their run time and have make targets
+of their own. Each top-level target runs the simulator half and then the
+Verilator half (``-sim`` and ``-verilator`` targets run one), except
+``test-top-accuracy``, which runs the simulator only.
+
+========================  ========================================================
+Target                    What it covers
+========================  ========================================================
+test-top-cal-reset-075    Code-density runs from the reset table on the
+                          calibration source (channels 0 to 3, both polarities,
+                          K = 14) at PVT scale 0.75, then random traffic on every
+                          channel, tags and counters against the model
+test-top-cal-reset-150    The same at PVT scale 1.5
+test-top-cal-drift        Background runs on two live channels with the PVT scale
+                          moved from 1.0 to 1.3 after the second run, every table
+                          and tag against the model (the error against the true
+                          edges is printed, not judged)
+test-top-cal-source       ``CAL_SELECT`` on groups of channels under traffic, then
+                          an offset run on the source with automatic load and the
+                          loaded offsets applied on disabled channels
+test-top-cal-swap         A swap of all sixteen channels in a burst near the
+                          capture limit, twice, with random host tables
+test-top-histogram        Both halves of top-histogram (the simulator half is
+                          also in the list)
+test-top-accuracy         The accuracy target: 2^18 hits per line, offsets from
+                          2^10 pairs, 20,000 intervals of 10 ns to 1 us on the
+                          two-channel build at PVT scales 0.75, 1.0, 1.5 and one
+                          drawn from the seed, sigma and mean judged
+test-top-stream-long      The stream target: top-stream-analysis with 2^20 tags
+                          and every bin of every bank read back
+test-cdt-long             The K = 24 run of the calibration unit test under the
+                          simulator
+check-top-verilator-long  The Verilator halves of kind ``top-verilator-long``
+                          with both shared builds
+========================  ========================================================
+
+The targets ``test-top``, ``test-top-cal``, ``test-top-analysis-all``,
+``test-top-hardening`` and ``test-top-errors`` run groups of the top-level
+tests above under both simulators. ``test-top-cal`` includes the longer
+calibration runs.
+
+Static checks and sign-off runs
+-------------------------------
+
+==================  ============================================================
+Target              What it covers
+==================  ============================================================
+lint                Verilator ``-Wall`` and slang on each shipped build, with
+                    the waivers and their reasons in ``rtl/lint_waivers.vlt``
+elab                Each shipped build read by synthesis, which refuses
+                    latches, combinational loops and undriven or multiply
+                    driven nets
+check-test-plan     This plan against the test list, the make targets and the
+                    cover points
+synth               Synthesis of the sixteen-channel build at the ASAP7 slow
+                    corner and 480 MHz, with area, cell and macro counts and
+                    the worst paths
+pnr                 Synthesis, placement and routing of the build with two
+                    channels and one histogram bank, and its figures
+equiv               The routed netlist against its RTL in the equivalence
+                    checker, macros compared at their pins
+test-gate           ``main`` (or ``GATE_TEST``) on the synthesized two-channel
+                    netlist, started from unknown values, with every control
+                    output required to be known after reset and the ring
+                    checked against the model
+==================  ============================================================
 
 Coverage
 --------
@@ -294,38 +429,44 @@ runs in the simulator tests. An unbounded proof is by k-induction or PDR. A
 bounded proof holds from reset up to the depth given, and its covers show that
 the case it is written for falls within that depth.
 
-==============  ==========================================  ==============  ========================================
-Proof           Property                                    Depth           Size
-==============  ==========================================  ==============  ========================================
-formal-cap      The held edge of a sample never meets a     Unbounded       Full size
-                new edge and follows the first edge of its
-                sample, no token sits beside a held edge,
-                and nothing leaves within six clocks of
-                ``busy`` low
-formal-cap      The held edge has the smaller order key,    Unbounded,      Full size
-                or the same key with the first edge rising  covers to 14
-formal-coarse   Coarse assignment is never off by a         Unbounded       Full widths, every code, table value,
-                period, wrap included                                       offset, count and held bit
-formal-merge    Merge output never decreases in time, and   Unbounded       4 channels and the rollover source,
-                every queued record leaves exactly once                     depth-4 queues, times a fixed base
-                                                                            (below the wrap, or mid-range) plus a
-                                                                            free 6-bit offset
-formal-merge    Both key compares of a node follow the      Complete (no    Every pair of 58-bit times less than
-                order of the specification                  state)          2^57 LSB apart, every two sources
-formal-dma      No burst passes the host tail               Unbounded       Blocks of 4 records, 4 bursts in flight,
-                                                                            ring of 8 records
-formal-dma      Records leave in order, each at its ring    20, covers to   As above with a ring of 4 records, so
-                place and never past the tail               20              that the first write after the wrap
-                                                                            (step 18) is within the depth
-formal-swap     No tag mixes old and new tables             Unbounded,      Without table soft resets
-                                                            covers to 120
-formal-bin      Each histogram bin count equals its hits    Unbounded       8 bins of 2 bits, with forwarding and
-                                                                            saturation
-formal-pair     Every time in a start or stop buffer of a   24              2 channels (the start channel, also a
-                bank lies within a quarter of the low-bit                   stop channel, and one stop channel),
-                compare span of the horizon                                 buffers of 3, 24-bit times, 18-bit
-                                                                            compares (the bound is 16 clocks)
-==============  ==========================================  ==============  ========================================
+``make formal-msr-near`` is the one proof outside ``make formal``. It is an
+equivalence proof in Yosys, which reads the earlier version of the module from
+the git history and so needs a full clone, and it has no bound checker.
+
+===============  ==========================================  ==============  ========================================
+Proof            Property                                    Depth           Size
+===============  ==========================================  ==============  ========================================
+formal-cap       The held edge of a sample never meets a     Unbounded       Full size
+                 new edge and follows the first edge of its
+                 sample, no token sits beside a held edge,
+                 and nothing leaves within six clocks of
+                 ``busy`` low
+formal-cap       The held edge has the smaller order key,    Unbounded,      Full size
+                 or the same key with the first edge rising  covers to 14
+formal-coarse    Coarse assignment is never off by a         Unbounded       Full widths, every code, table value,
+                 period, wrap included                                       offset, count and held bit
+formal-merge     Merge output never decreases in time, and   Unbounded       4 channels and the rollover source,
+                 every queued record leaves exactly once                     depth-4 queues, times a fixed base
+                                                                             (below the wrap, or mid-range) plus a
+                                                                             free 6-bit offset
+formal-merge     Both key compares of a node follow the      Complete (no    Every pair of 58-bit times less than
+                 order of the specification                  state)          2^57 LSB apart, every two sources
+formal-dma       No burst passes the host tail               Unbounded       Blocks of 4 records, 4 bursts in flight,
+                                                                             ring of 8 records
+formal-dma       Records leave in order, each at its ring    20, covers to   As above with a ring of 4 records, so
+                 place and never past the tail               20              that the first write after the wrap
+                                                                             (step 18) is within the depth
+formal-swap      No tag mixes old and new tables             Unbounded,      Full size, host writes, swaps,
+                                                             covers to 120   flushes and table soft resets free
+formal-bin       Each histogram bin count equals its hits    Unbounded       8 bins of 2 bits, with forwarding and
+                                                                             saturation
+formal-pair      Every time in a start or stop buffer of a   24              2 channels (the start channel, also a
+                 bank lies within a quarter of the low-bit                   stop channel, and one stop channel),
+                 compare span of the horizon                                 buffers of 3, 24-bit times, 18-bit
+                                                                             compares (the bound is 16 clocks)
+formal-msr-near  hl_msr_order equals its version before      Complete        Full size
+                 the window-near clears were removed         (equivalence)
+===============  ==========================================  ==============  ========================================
 
 The buffered compares of hl_hst use the low 24 time bits, which order two
 times exactly while they are less than 2048 clocks apart. The bound checker on
