@@ -73,6 +73,7 @@ check-static:
 	MAKEFLAGS= $(MAKE) --no-print-directory lint elab
 	MAKEFLAGS= $(MAKE) --no-print-directory -j $(CHECK_FORMAL_JOBS) formal
 	MAKEFLAGS= $(MAKE) --no-print-directory mutants
+	MAKEFLAGS= $(MAKE) --no-print-directory check-test-plan
 
 # Lint
 LINT_TOP ?= hl_tdc

@@ -97,15 +97,15 @@ def excluded(rules, path, line, used):
     return False
 
 
-def read_plan_points(path):
-    """Cover point names from the first column of the test plan's cover point table"""
+def read_plan_column(path, section, what):
+    """Names in the first column of the first simple table below a section title of the test plan"""
     names = []
     with open(path, encoding="utf-8") as plan:
         lines = plan.read().splitlines()
     try:
-        start = lines.index("Cover points")
+        start = lines.index(section)
     except ValueError:
-        fail(f"{path} has no 'Cover points' section")
+        fail(f"{path} has no '{section}' section")
     rules = 0
     for text in lines[start + 2:]:
         if text.startswith("="):
@@ -116,8 +116,13 @@ def read_plan_points(path):
         if rules == 2 and text and not text[0].isspace():
             names.append(text.split()[0])
     if not names:
-        fail(f"{path} lists no cover points")
+        fail(f"{path} lists no {what}")
     return names
+
+
+def read_plan_points(path):
+    """Cover point names from the first column of the test plan's cover point table"""
+    return read_plan_column(path, "Cover points", "cover points")
 
 
 def read_point_counts(files):
