@@ -7,8 +7,11 @@ mid-operation, and the budgets. Each row gives the failing case, its severity,
 the fix now in the design, and the test or run that covers it. Rows DR11 to
 DR16 come from a second reading of the plan against the requirements.
 
-A test named here is in ``dv/testlist.txt`` unless the row says it does not
-exist yet. The README's known-issues list names every test that fails.
+Tests are named as in the test plan. A test without ``make`` in front of it is
+in ``dv/testlist.txt`` (``top-main`` stands for both of its halves), and a
+``make`` target is a proof, a longer run kept out of the list or a sign-off
+run. Each named test or run was read to confirm that it drives the row's case.
+The README's known-issues list names every test that fails.
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +31,9 @@ exist yet. The README's known-issues list names every test that fails.
        in one clock from registered keys. The compare is one subtract of the
        ``{time, source}`` keys in 16-bit parts, and a second copy with the
        operands swapped decides the pops.
-     - ``mrg`` (winner alternating every clock, one record per clock) and
-       ``top-stream``.
+     - ``mrg`` (winner alternating every clock at one record per clock, and
+       sixteen inputs live at one record per clock) and ``top-stream`` (one tag
+       per clock over sixteen channels, no overflow record allowed).
    * - DR2
      - With the ring held full, an overflow report that takes a queue or merge
        slot causes the next drop after release, so loss reports never end.
@@ -45,7 +49,8 @@ exist yet. The README's known-issues list names every test that fails.
      - high
      - An offset changes only on an idle channel. Otherwise the apply leaves it
        unchanged and sets ``ERROR.OFFSET``.
-     - ``fin`` (apply with and without an idle channel) and ``top-corners``.
+     - ``fin`` (apply with and without an idle channel), ``top-corners``
+       (apply on a live and on an idle channel) and ``top-smoke``.
    * - DR4
      - A window set from accepted edges grows by one code per run, so a channel
        calibrated from reset at PVT scale 0.75 never accepts a quarter of its
@@ -54,51 +59,63 @@ exist yet. The README's known-issues list names every test that fails.
      - Linear reset table over the whole line with ``W = 192``, calibration hits
        with the window fully open, a guard of eight codes and a window-miss
        counter.
-     - ``cap`` (window and miss cases), and the make targets
-       ``test-top-cal-reset-075`` and ``test-top-cal-reset-150`` (calibration
-       from reset) and ``test-top-cal-drift`` (scale changed between background
-       runs, the next run follows it), which are not in the list for their run
-       time.
+     - ``cap`` (window, guard and window-miss cases), ``top-cal-live`` (a
+       calibration from reset on live data at PVT scale 1.5), and the longer
+       runs ``make test-top-cal-reset-075`` and ``make test-top-cal-reset-150``
+       (calibration from reset on the source) and ``make test-top-cal-drift``
+       (the PVT scale changed between background runs, every later table and
+       tag against the model). The longer runs are not in the list for their
+       run time, and their Verilator halves have not been run.
    * - DR5
      - Analysis units that read the lanes in capture order pair a stop with the
        wrong start when offsets or held edges reorder them.
      - high
-     - Offsets of 16 bits, lanes delayed by the whole-clock part of the offset,
-       skew of at most two clocks, and consumers exact within that skew.
+     - Offsets of 16 bits and lanes delayed by the whole-clock part of the
+       offset. The planned skew bound of two clocks did not hold once the
+       fine-time range was counted (see the changes below), so the analysis
+       bus carries a horizon and every consumer holds an event until the
+       horizon has passed it.
      - ``lane`` (events at both bounds of the bus horizon), ``hst`` and
        ``msr-bus`` (stops and starts delivered out of time order by the largest
        step the bus allows) and ``top-analysis`` (offsets across the whole
-       range with two-edge samples). The skew is larger than two clocks once the
-       fine-time range is counted, so the consumers wait for the bus horizon
-       instead (see the specification's analysis bus).
+       range with two-edge samples).
    * - DR6
      - A narrow pulse with both edges in one sample. The second edge waits a
        clock and picks up the next count, so the width reads one period long.
      - high
      - The waiting edge carries a held bit, and the period choice reads the
        count copies one older.
-     - ``cap`` (two edges in one sample), ``fin`` (held edge) and the coarse
-       proof ``formal-coarse`` with the held bit free.
+     - ``cap`` (two edges in one sample), ``fin`` (held edge keeps the count of
+       its own sample), ``make formal-coarse`` with the held bit free, and
+       ``make formal-cap`` (the held edge follows the first edge of its
+       sample).
    * - DR7
      - Two lines see an edge at code 0 and two in the next sample, the average
        is exactly 0, and a closed range gives count ``C - 1`` with fraction 4096.
      - medium
      - Half-open ranges: an average of 0 or below gives count ``C``.
-     - ``fin`` (the straddling case) and ``formal-coarse``.
+     - ``fin`` (the straddling case and averages on both sides of each range
+       boundary) and ``make formal-coarse`` (every code and table value).
    * - DR8
      - A 32-bit offset spreads channels by milliseconds, so tags wait behind
        watermarks far longer than a queue lasts.
      - medium
      - Offsets limited to 16 bits, a spread of at most 16 clocks.
-     - ``fin`` (offsets at both ends of the range) and ``top-stream`` with
-       offsets at both ends.
+     - ``fin`` (offsets at both ends of the range), ``top-stream`` and
+       ``top-stream-analysis`` (one tag per clock with offsets at both ends,
+       no overflow record allowed).
    * - DR9
      - Tables in flip-flops cost about 20,000 flops per channel and alone exceed
        the layout size of a two-channel build.
      - high
      - Each line's two table versions in one 96 x 64 register-file macro behind
        the RAM wrapper, four entries a word, masked writes.
-     - ``make synth`` area report and the table-swap proof ``formal-swap``.
+     - ``make synth`` (its cell report counts the register-file macros of the
+       sixteen-channel build) and ``make formal-swap`` (the two versions of a
+       line in one RAM, each lookup reading its own version). ``make pnr``
+       places the two-channel build with these macros but does not route it:
+       the router leaves spacing violations at the macro pins (see the
+       README's known issues), so no finished layout confirms the size.
    * - DR10
      - Calibration runs at two PVT scales and the 2^20-tag stream run do not fit
        a ten-minute CI.
@@ -106,9 +123,11 @@ exist yet. The README's known-issues list names every test that fails.
      - Accuracy on a two-channel build with the source at the dead-time limit,
        further PVT points in the longer CI stage, and the simulator's clock rate
        measured on the first top-level build.
-     - ``top-stream`` prints the clock rate. ``test-top-accuracy`` (two
-       channels, outside CI) measures the accuracy target, and
-       ``top-accuracy-short`` checks its tables and tags bit for bit in CI.
+     - Every top-level check prints the simulator's clock rate.
+       ``make test-top-accuracy`` (two channels, simulator only, outside CI)
+       measures the accuracy target at four PVT scales, and
+       ``top-accuracy-short`` checks the same flow's tables and tags bit for
+       bit in CI, without judging its accuracy figures.
    * - DR11
      - Calibration from live data at PVT scale 1.5 with an edge every four
        clocks. An edge still on the line two samples later blocks the next hit,
@@ -120,7 +139,8 @@ exist yet. The README's known-issues list names every test that fails.
        before. Only an edge that moved in from below code 0 qualifies, and an old
        edge higher on the line blocks nothing.
      - ``cap`` (live edges every four clocks at PVT scale 1.5 with drifting
-       phase) and ``top-cal-live`` (a calibration from such live data).
+       phase) and ``top-cal-live`` (a calibration of one channel from such live
+       data, its table against the model).
    * - DR12
      - Tags dropped at the end of a burst are never reported when no later tag
        arrives to carry the loss flag.
@@ -128,7 +148,8 @@ exist yet. The README's known-issues list names every test that fails.
      - When a run is still unreported and the queue has drained to half, a
        tagless loss entry with the last dropped tag's time takes its place, and
        the stream writer turns it into an overflow record alone.
-     - ``chq`` (run then silence) and ``top-corners``.
+     - ``chq`` (a run then silence, with the count FIFO free and full) and
+       ``top-corners`` (drops at the end of traffic).
    * - DR13
      - Changing the offset of a disabled channel moves the lowest offset, so the
        lane delays of every live channel change and edges on them are skipped or
@@ -154,22 +175,26 @@ exist yet. The README's known-issues list names every test that fails.
      - high
      - A load is accepted only when every channel is idle and the merge and
        stream writer hold no record. Otherwise ``ERROR.LOAD`` is set.
-     - ``reg`` (load accepted and refused).
+     - ``reg`` (a load accepted, and refused on each of the three conditions)
+       and ``top-load-back`` (a load refused with every channel idle and a
+       record in the stream writer, then accepted).
    * - DR16
      - A channel without signal stops background calibration of every other
        channel, because the unit waits for its hits forever.
      - high
      - A per-channel time limit ends the run, keeps the current table, raises
        ``CAL_TIMEOUT`` and moves on.
-     - ``cdt`` (time-out) and ``top-cal-idle`` (an idle channel in background
-       mode).
+     - ``cdt`` and ``cdt-smoke`` (time-out of an idle channel in background
+       mode), ``top-cal-idle`` (an idle channel in background mode, the other
+       still calibrated) and ``top-errors-cal`` (time limits on an idle and a
+       live channel).
 
 Changes found during design
 ---------------------------
 
-These faults in the plan came up while the calibration and analysis units were
-built and verified. Each fix is in the specification. They have not been put
-through a separate review of their own.
+These faults in the plan came up while the units were built and verified. Each
+fix is in the specification. They have not been put through a separate review
+of their own.
 
 .. list-table::
    :header-rows: 1
@@ -187,25 +212,36 @@ through a separate review of their own.
      - The analysis bus carries a horizon derived from the count. Consumers
        keep each event until the horizon has passed its time, which takes at
        most four clocks.
-     - ``lane`` (both bounds reached exactly), ``hst``, ``msr-bus`` and
-       ``top-analysis``.
+     - ``lane`` (both bounds reached exactly), ``hst`` and ``msr-bus`` (events
+       out of time order by the largest step) and ``top-analysis``.
    * - A table soft reset rewrites both versions while edges latched before it
        are still in the pipeline, so such a tag can mix two tables.
      - medium
-     - Specified: write the channel bit in the same ``SOFT_RESET`` write to
-       discard those edges. The swap proof assumes no table soft reset.
-     - ``formal-swap`` finds the case when table soft resets are left free.
-       Listed in the README's known issues.
+     - Every edge accepted up to the sample after the reset write is finished
+       on the old tables, windows and version, which takes 17 clocks, and only
+       then are both versions rewritten. Channels accept no edge until
+       ``READY`` is set again.
+     - ``make formal-swap`` (table soft resets free), ``fin`` (table reset
+       during full-rate traffic with held edges in flight),
+       ``top-table-reset`` (resets in bursts at the capture limit, every tag of
+       both tables) and ``top-cal-reset-write``.
    * - After a counter load that moves the count back, the per-channel order
        clamp holds every new tag to the last time before the load.
      - high
      - The clamp forgets the last time at an accepted counter load.
-     - Not covered by a test yet. The top-level checker applies the rule, but no
-       test loads the counter backwards with tags before and after the load.
+     - ``top-load-back`` (a load back below every earlier tag on sixteen
+       channels, every tag after it against the model). The ``chq`` unit test
+       ties the load input low and does not cover it.
    * - An offset calibration run with a calibration source faster than the dead
        time pairs tags of different source edges, and biases the proposals.
      - medium
-     - Specified: the source gives edges of the calibrated polarity at least
-       four periods apart during an offset run.
-     - ``top-accuracy-short`` and ``test-top-accuracy``, which use such a
-       source.
+     - The source must give edges of the calibrated polarity at least four
+       periods apart. The unit leaves out every pair with a tag that has a
+       neighbour of its channel closer than that, counts those pairs, and fails
+       a channel after ``2^M`` of them (``CAL_CLOSE_MASK``, ``CAL_ERROR``)
+       instead of proposing a biased offset.
+     - ``top-offset-close`` (a fast source fails the channel, then single
+       pulses between double pulses give proposals within the mean error
+       target), ``cdt`` and ``cdt-smoke`` (offset runs with close tags), and
+       ``top-accuracy-short`` and ``make test-top-accuracy`` (a source that
+       keeps the rule).
