@@ -116,9 +116,9 @@ Test                 What it covers
 ===================  ============================================================
 top-env              Self-checks of the test environment: the delay-line model
                      against its definition at PVT scales 0.75 to 1.5 with the
-                     calibration source, and the AXI4 memory and host models
-                     against a burst writer with random ready, latency and
-                     error responses
+                     calibration source (``test-top-delay-line``), and the AXI4
+                     memory and host models against a burst writer with random
+                     ready, latency and error responses (``test-top-axi``)
 top-smoke            The block from reset: build ID, table reset sequence,
                      counter load, two channels streamed with an offset taken
                      while idle, each tag's order, channel, edge and time, a
