@@ -594,9 +594,12 @@ the merge and stream writer hold no record, and no analysis unit has a run in
 progress or an event waiting for the horizon. A run is in progress while a
 histogram bank or the coincidence counters have ``RUN`` or ``BUSY`` set, while a
 measurement context has ``CTX_STATUS.RUNNING`` set, and while ``WND_STATUS``
-is not 0. Old tags therefore never wait behind the new watermarks of idle
-channels, and no run or buffered event ever meets a horizon or tick from the
-new count. Otherwise the counter is unchanged, ``ERROR.LOAD`` is set and the
+is not 0. An event is waiting while a tag is still in an analysis lane, which
+can last up to 20 clocks after its channel reads idle, and while a measurement
+context holds an edge of one of its sources, which it keeps taking after its
+run has ended until the horizon has passed it. Old tags therefore never wait
+behind the new watermarks of idle channels, and no run or buffered event ever
+meets a horizon or tick from the new count. Otherwise the counter is unchanged, ``ERROR.LOAD`` is set and the
 ``LOAD_ERROR`` interrupt is raised. A load does not change ``EPOCH`` and emits
 no rollover marker. Results and snapshots taken before the load are kept, and
 the analysis units need no soft reset after it.

@@ -352,8 +352,27 @@ A consumer keeps each event until the horizon has passed its time and only
 then applies its time rules, so its results do not depend on arrival order.
 ``HL_BUS_SETTLE`` bounds how long that is and sizes the consumers' buffers. A
 channel soft reset empties ``hl_lane``. After a counter load the horizon jumps
-with the count, and analysis state from before the load must be cleared with the
-analysis soft reset.
+with the count, so ``hl_reg`` accepts a load only while ``analysis_idle`` is
+high. It is the AND of one registered ``idle`` flag from each of ``hl_lane``,
+``hl_msr``, ``hl_hst`` and ``hl_wnd`` (tied high for a unit that is not built):
+
+=========  ================================================================
+Unit       ``idle`` is low while
+=========  ================================================================
+hl_lane    a lane's input, entry register, slots or output registers hold an
+           event
+hl_msr     a context is running, a role buffer or its input register holds an
+           event, or the registered bus carries one
+hl_hst     a bank or the coincidence counters are running or busy, or the
+           registered bus carries an event
+hl_wnd     ``WND_STATUS`` is not 0, or the sampler is running, arming or
+           handing over a sample
+=========  ================================================================
+
+Each flag counts the register that feeds the next unit's intake, so an event
+is seen in every clock on its way from ``hl_chq`` to the units, and one
+register stage matches the registered ``channel_idle``. ``hl_lane`` counts its
+input because ``hl_chq`` does not count its lane output as busy.
 
 Each lane is a 16-slot buffer (one ``hl_ram_1r1w`` of 16 x 59 bits and a valid
 bit per slot). An event is registered on entry and written into the slot of the
@@ -450,6 +469,7 @@ hl_lane
 ``bus_falling``         out  CHANNELS
 ``bus_time``            out  CHANNELS x 58
 ``bus_horizon``         out  58              See `Analysis bus`_
+``idle``                out  1               No event in any lane, registered
 ======================  ===  ==============  ==============================================
 
 hl_msr, hl_hst and hl_wnd
@@ -463,6 +483,7 @@ The three analysis units share these ports. ``hl_wnd`` also takes
 ``soft_reset``          in   1               Analysis soft reset
 ``reset_busy``          out  1
 ``irq_event``           out  1               ``MEASURE``, ``HISTOGRAM`` or ``WANDER`` cause
+``idle``                out  1               No run and no event held, registered
 ``bus_valid``           in   CHANNELS        Analysis bus
 ``bus_falling``         in   CHANNELS
 ``bus_time``            in   CHANNELS x 58

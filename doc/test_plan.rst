@@ -34,8 +34,10 @@ mrg        Key order, ties, rollover marker, backpressure, winner          Prior
 dma        Ring layout, bursts, tail, flush and WSTRB, overflow records,   Ring model in the
            moderation, error stop, soft reset, stream rate                 testbench
 reg        Register map against the C header, access types, SLVERR, W1C,   C header and the
-           snapshots, apply, load, table port, soft resets, first access,  specification
-           unit register port, unit resets and causes, offset load
+           snapshots, apply, load, a load refused by each condition        specification
+           (busy channel, merge, stream writer, analysis units), table
+           port, soft resets, first access, unit register port, unit
+           resets and causes, offset load
 lane       Lane delays over the whole offset range, both horizon bounds    Queue per lane in
            reached exactly, a disabled lane's offset changed with events   the testbench
            waiting, flushes and counter loads
@@ -46,11 +48,13 @@ cdt        Tables and windows for K = 14 and K = 24, one bin every clock,  Pytho
 hst        One bin every clock, neighbouring bins, stops and starts out    Python model
            of time order by the largest bus step, several stops in one
            clock, out-of-range bins, readout, clear, coincidences, soft
-           reset in mid-traffic, at 256 and 16,384 bins
+           reset in mid-traffic, at 256 and 16,384 bins, ``idle`` low two
+           clocks after every bus event
 msr-bus    Every mode on every context, results near the 48-bit limit,     Python model
            host stops, long windows and intervals
 msr        Every mode at the normal rate and the capture limit, soft       Model in the
-           reset in mid-run                                                testbench
+           reset in mid-run, ``idle`` low two clocks after every bus       testbench
+           event
 msr-acc    Accumulators over 2^24 results of -2^47 and 2^47 - 1            Exact integer sums
 msr-cases  Armed intervals with stops before arming and several readies,   Values in the
            N = 1, host stops with a pending start, an open window or a     testbench and the

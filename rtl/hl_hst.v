@@ -21,6 +21,7 @@ module hl_hst #(
     input                                  soft_reset,
     output                                 reset_busy,
     output                                 irq_event,
+    output                                 idle,
     input  [                CHANNELS-1:0]  bus_valid,
     input  [                CHANNELS-1:0]  bus_falling,
     input  [ CHANNELS*`HL_TIME_WIDTH-1:0]  bus_time,
@@ -87,6 +88,9 @@ module hl_hst #(
   wire                                     coinc_busy;
   wire                                     coinc_idle_event;
 
+  // Counter load guard
+  reg                                      idle_reg;
+
   // Register the bus. Every buffer is written in the clock after this, so an
   // event not yet buffered lies at or after the horizon of two clocks ago.
   always @(posedge clk) begin
@@ -116,6 +120,17 @@ module hl_hst #(
   end
 
   assign reset_busy = (reset_left_reg != {(WORD_BITS + 1) {1'b0}});
+
+  // Report no run and no event held, for the counter load guard
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_reg <= 1'b0;
+    end else begin
+      idle_reg <= ~|{bank_running, bank_busy, coinc_running, coinc_busy, event_valid_reg};
+    end
+  end
+
+  assign idle = idle_reg;
 
   hl_hst_regs #(
       .CHANNELS (CHANNELS),

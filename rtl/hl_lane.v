@@ -16,7 +16,8 @@ module hl_lane #(
     output [                 CHANNELS-1:0] bus_valid,
     output [                 CHANNELS-1:0] bus_falling,
     output [  CHANNELS*`HL_TIME_WIDTH-1:0] bus_time,
-    output [           `HL_TIME_WIDTH-1:0] bus_horizon
+    output [           `HL_TIME_WIDTH-1:0] bus_horizon,
+    output                                 idle
 );
 
   localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
@@ -37,6 +38,8 @@ module hl_lane #(
   wire [     SLOT_WIDTH-1:0] read_slot;
   reg  [    COUNT_WIDTH-1:0] horizon_count_reg;
   wire [     FRAC_WIDTH-1:0] unused_wm_fraction;
+  wire [       CHANNELS-1:0] lane_busy;
+  reg                        idle_reg;
 
   // Count clocks modulo the buffer depth
   always @(posedge clk) begin
@@ -142,6 +145,11 @@ module hl_lane #(
         end
       end
 
+      // Count the lane's own input, so an edge that its channel has just
+      // passed on is never missed while the channel already reads idle
+      assign lane_busy[channel] = lane_valid[channel] || in_valid_reg || (|slot_valid_reg) ||
+                                  read_valid_reg || bus_valid_reg;
+
       assign bus_valid[channel] = bus_valid_reg;
       assign bus_falling[channel] = bus_falling_reg;
       assign bus_time[channel*TIME_WIDTH+:TIME_WIDTH] = bus_time_reg;
@@ -157,6 +165,17 @@ module hl_lane #(
       horizon_count_reg <= wm_base[TIME_WIDTH-1:FRAC_WIDTH];
     end
   end
+
+  // Report empty lanes to the counter load guard
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_reg <= 1'b0;
+    end else begin
+      idle_reg <= ~|lane_busy;
+    end
+  end
+
+  assign idle = idle_reg;
 
   assign unused_wm_fraction = wm_base[FRAC_WIDTH-1:0];
   assign bus_horizon = {horizon_count_reg, HORIZON_FRACTION};

@@ -19,6 +19,7 @@ module hl_msr #(
     input                                  soft_reset,
     output                                 reset_busy,
     output                                 irq_event,
+    output                                 idle,
     input  [                CHANNELS-1:0]  bus_valid,
     input  [                CHANNELS-1:0]  bus_falling,
     input  [ CHANNELS*`HL_TIME_WIDTH-1:0]  bus_time,
@@ -67,6 +68,10 @@ module hl_msr #(
   wire [CONTEXTS*DATA_WIDTH-1:0] context_read_data;
   wire [     CONTEXTS-1:0] context_snapshot_event;
   reg                      irq_event_reg;
+
+  // Counter load guard
+  wire [     CONTEXTS-1:0] context_idle;
+  reg                      idle_reg;
 
   // Hold the contexts in reset for a fixed time after the analysis soft reset
   always @(posedge clk) begin
@@ -249,7 +254,8 @@ module hl_msr #(
           .acc_sum        (acc_sum),
           .acc_squares    (acc_squares),
           .acc_minimum    (acc_minimum),
-          .acc_maximum    (acc_maximum)
+          .acc_maximum    (acc_maximum),
+          .idle           (context_idle[context_index])
       );
     end
   endgenerate
@@ -264,6 +270,17 @@ module hl_msr #(
   end
 
   assign irq_event = irq_event_reg;
+
+  // Report no run and no event held, for the counter load guard
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_reg <= 1'b0;
+    end else begin
+      idle_reg <= (&context_idle) && !(|bus_valid_reg);
+    end
+  end
+
+  assign idle = idle_reg;
 
   // Address bits above the unit range, decoded by the register block
   wire unused_address = ^unit_address[ADDR_WIDTH-1:OFFSET_BITS+CONTEXT_WIDTH];

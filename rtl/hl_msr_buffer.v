@@ -10,6 +10,7 @@ module hl_msr_buffer #(
     input              push,
     input  [WIDTH-1:0] push_data,
     output             full,
+    output             empty,
     output             head_valid,
     output [WIDTH-1:0] head_data,
     input              pop
@@ -78,6 +79,7 @@ module hl_msr_buffer #(
     end
   end
 
+  assign empty = !stored && !head_valid_reg;
   assign head_valid = head_valid_reg;
   assign head_data = head_reg;
 

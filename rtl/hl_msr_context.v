@@ -34,7 +34,8 @@ module hl_msr_context #(
     output [          `HL_MSR_SUM_WIDTH-1:0]  acc_sum,
     output [      `HL_MSR_SQUARES_WIDTH-1:0]  acc_squares,
     output [       `HL_MSR_RESULT_WIDTH-1:0]  acc_minimum,
-    output [       `HL_MSR_RESULT_WIDTH-1:0]  acc_maximum
+    output [       `HL_MSR_RESULT_WIDTH-1:0]  acc_maximum,
+    output                                    idle
 );
 
   localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
@@ -98,14 +99,17 @@ module hl_msr_context #(
 
   // Role buffers
   wire                     start_full;
+  wire                     start_empty;
   wire                     start_head_valid;
   wire [         NEAR-1:0] start_head_time;
   wire                     start_pop;
   wire                     stop_full;
+  wire                     stop_empty;
   wire                     stop_head_valid;
   wire [         NEAR-1:0] stop_head_time;
   wire                     stop_pop;
   wire                     ready_full;
+  wire                     ready_empty;
   wire                     ready_head_valid;
   wire [  READY_WIDTH-1:0] ready_head_data;
   wire                     ready_pop;
@@ -224,6 +228,7 @@ module hl_msr_context #(
       .push      (start_push_reg),
       .push_data (start_push_time_reg),
       .full      (start_full),
+      .empty     (start_empty),
       .head_valid(start_head_valid),
       .head_data (start_head_time),
       .pop       (start_pop)
@@ -237,6 +242,7 @@ module hl_msr_context #(
       .push      (stop_push_reg),
       .push_data (stop_push_time_reg),
       .full      (stop_full),
+      .empty     (stop_empty),
       .head_valid(stop_head_valid),
       .head_data (stop_head_time),
       .pop       (stop_pop)
@@ -250,6 +256,7 @@ module hl_msr_context #(
       .push      (ready_push_reg),
       .push_data (ready_push_data_reg),
       .full      (ready_full),
+      .empty     (ready_empty),
       .head_valid(ready_head_valid),
       .head_data (ready_head_data),
       .pop       (ready_pop)
@@ -363,6 +370,11 @@ module hl_msr_context #(
       end
     end
   end
+
+  // Buffers still fill after a run has ended, until the next start, so an
+  // idle context also holds no event
+  assign idle = !running && !start_push_reg && !stop_push_reg && !ready_push_reg &&
+                start_empty && stop_empty && ready_empty;
 
   assign lost_count = lost_reg;
   assign snapshot = snapshot_reg;

@@ -80,8 +80,9 @@ module hl_reg #(
     input  [ `HL_EPOCH_WIDTH-1:0] epoch,
     input                         rollover_event,
 
-    // Merge
+    // Merge and analysis units
     input merge_empty,
+    input analysis_idle,
 
     // Stream writer
     output                           dma_enable,
@@ -391,8 +392,8 @@ module hl_reg #(
   assign reset_request = write_execute & write_soft_reset & (|write_bits[RESET_BITS-1:0]);
   assign load_request = write_execute & write_load & write_bits[0];
   assign load_allowed = (&channel_idle) & merge_empty & dma_empty;
-  assign load_accepted = load_request & load_allowed;
-  assign load_refused = load_request & ~load_allowed;
+  assign load_accepted = load_request & load_allowed & analysis_idle;
+  assign load_refused = load_request & ~(load_allowed & analysis_idle);
   assign table_target_valid = ({1'b0, table_channel_reg} < TABLE_CHANNEL_LIMIT) &&
                               (write_window_data || (table_code_reg <= LAST_TABLE_CODE));
   assign table_request = write_execute & (write_table_data | write_window_data) &

@@ -158,6 +158,13 @@ module hl_tdc #(
   wire                                       histogram_event;
   wire                                       wander_event;
 
+  // Counter load guard
+  wire                                       lane_idle;
+  wire                                       measure_idle;
+  wire                                       histogram_idle;
+  wire                                       wander_idle;
+  wire                                       analysis_idle;
+
   // Coarse counter
   wire                                       load_valid;
   wire [                  `HL_COARSE_WIDTH-1:0] load_value;
@@ -264,6 +271,7 @@ module hl_tdc #(
       .epoch               (epoch),
       .rollover_event      (rollover_event),
       .merge_empty         (merge_empty),
+      .analysis_idle       (analysis_idle),
       .dma_enable          (dma_enable),
       .dma_flush           (dma_flush),
       .ring_base           (ring_base),
@@ -530,7 +538,8 @@ module hl_tdc #(
       .bus_valid    (bus_valid),
       .bus_falling  (bus_falling),
       .bus_time     (bus_time),
-      .bus_horizon  (bus_horizon)
+      .bus_horizon  (bus_horizon),
+      .idle         (lane_idle)
   );
 
   // Measurement contexts
@@ -550,6 +559,7 @@ module hl_tdc #(
       .soft_reset       (analysis_soft_reset),
       .reset_busy       (unit_reset_busy[`HL_UNIT_MSR]),
       .irq_event        (measure_event),
+      .idle             (measure_idle),
       .bus_valid        (bus_valid),
       .bus_falling      (bus_falling),
       .bus_time         (bus_time),
@@ -576,6 +586,7 @@ module hl_tdc #(
           .soft_reset       (analysis_soft_reset),
           .reset_busy       (unit_reset_busy[`HL_UNIT_HST]),
           .irq_event        (histogram_event),
+          .idle             (histogram_idle),
           .bus_valid        (bus_valid),
           .bus_falling      (bus_falling),
           .bus_time         (bus_time),
@@ -587,6 +598,7 @@ module hl_tdc #(
       assign unit_error[`HL_UNIT_HST] = 1'b0;
       assign unit_reset_busy[`HL_UNIT_HST] = 1'b0;
       assign histogram_event = 1'b0;
+      assign histogram_idle = 1'b1;
 
       wire unused_request = unit_request[`HL_UNIT_HST];
     end
@@ -611,6 +623,7 @@ module hl_tdc #(
           .soft_reset       (analysis_soft_reset),
           .reset_busy       (unit_reset_busy[`HL_UNIT_WND]),
           .irq_event        (wander_event),
+          .idle             (wander_idle),
           .bus_valid        (bus_valid),
           .bus_falling      (bus_falling),
           .bus_time         (bus_time),
@@ -623,9 +636,14 @@ module hl_tdc #(
       assign unit_error[`HL_UNIT_WND] = 1'b0;
       assign unit_reset_busy[`HL_UNIT_WND] = 1'b0;
       assign wander_event = 1'b0;
+      assign wander_idle = 1'b1;
 
       wire unused_request = unit_request[`HL_UNIT_WND];
     end
   endgenerate
+
+  // Each idle flag is registered in its unit, so the load guard adds one AND
+  // to the load decision
+  assign analysis_idle = lane_idle & measure_idle & histogram_idle & wander_idle;
 
 endmodule

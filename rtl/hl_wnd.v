@@ -19,6 +19,7 @@ module hl_wnd #(
     input                                  soft_reset,
     output                                 reset_busy,
     output                                 irq_event,
+    output                                 idle,
     input  [                CHANNELS-1:0]  bus_valid,
     input  [                CHANNELS-1:0]  bus_falling,
     input  [ CHANNELS*`HL_TIME_WIDTH-1:0]  bus_time,
@@ -49,6 +50,9 @@ module hl_wnd #(
   wire [        `HL_WND_TIE_SQUARES_WIDTH-1:0] tie_squares;
   wire [      N_COUNT*`HL_WND_MTIE_WIDTH-1:0] mtie;
   wire [      N_COUNT*`HL_WND_TDEV_WIDTH-1:0] tdev_sums;
+  wire                                        status_idle;
+  wire                                        sampler_busy;
+  reg                                         idle_reg;
 
   hl_wnd_regs u_regs (
       .clk              (clk),
@@ -64,6 +68,7 @@ module hl_wnd #(
       .soft_reset       (soft_reset),
       .reset_busy       (reset_busy),
       .irq_event        (irq_event),
+      .status_idle      (status_idle),
       .clear            (clear),
       .start            (start),
       .stop             (stop),
@@ -105,7 +110,8 @@ module hl_wnd #(
       .start_count      (start_count),
       .sample_valid     (sample_valid),
       .sample_missing   (sample_missing),
-      .sample_raw       (sample_raw)
+      .sample_raw       (sample_raw),
+      .busy             (sampler_busy)
   );
 
   hl_wnd_engine u_engine (
@@ -125,5 +131,16 @@ module hl_wnd #(
       .mtie          (mtie),
       .tdev_sums     (tdev_sums)
   );
+
+  // Report no run, snapshot or sample in flight, for the counter load guard
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_reg <= 1'b0;
+    end else begin
+      idle_reg <= status_idle && !sampler_busy;
+    end
+  end
+
+  assign idle = idle_reg;
 
 endmodule

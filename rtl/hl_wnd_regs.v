@@ -17,6 +17,7 @@ module hl_wnd_regs (
     input                                               soft_reset,
     output                                              reset_busy,
     output                                              irq_event,
+    output                                              status_idle,
     output                                              clear,
     output                                              start,
     output                                              stop,
@@ -370,6 +371,7 @@ module hl_wnd_regs (
   assign unit_error = error_reg;
   assign reset_busy = reset_busy_reg;
   assign irq_event = irq_reg;
+  assign status_idle = !ctrl_reg[`HL_WND_CTRL_ENABLE] && !snapshot_busy_reg && !engine_busy;
   assign clear = reset_active;
   assign start = start_reg;
   assign stop = stop_reg;

@@ -24,7 +24,8 @@ module hl_wnd_sampler #(
     output [      `HL_COARSE_WIDTH-1:0]  start_count,
     output                               sample_valid,
     output                               sample_missing,
-    output [    `HL_WND_RAW_WIDTH-2:0]   sample_raw
+    output [    `HL_WND_RAW_WIDTH-2:0]   sample_raw,
+    output                               busy
 );
 
   localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
@@ -335,5 +336,6 @@ module hl_wnd_sampler #(
   assign sample_valid = sample_valid_reg;
   assign sample_missing = sample_missing_reg;
   assign sample_raw = sample_raw_reg;
+  assign busy = running_reg || (|arm_reg) || close_reg || sample_valid_reg;
 
 endmodule

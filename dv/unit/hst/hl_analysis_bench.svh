@@ -19,6 +19,7 @@
   logic                               soft_reset = 0;
   logic                               reset_busy;
   logic                               irq_event;
+  logic                               idle;
   logic [CHANNELS-1:0]                bus_valid;
   logic [CHANNELS-1:0]                bus_falling;
   logic [CHANNELS*`HL_TIME_WIDTH-1:0] bus_time;
@@ -50,6 +51,16 @@
   always @(negedge clk) begin
     if (rst_n && irq_event === 1'b1 && log_file != 0) $fdisplay(log_file, "I %0d", bus_clock);
     if (bus_clock > LIMIT_CLOCKS) $fatal(1, "%s: watchdog after %0d clocks", BENCH, bus_clock);
+  end
+
+  // An event on the bus holds idle low two clocks later, once the unit has
+  // registered it, so the load guard sees it in every clock after the lane
+  logic [1:0] bus_seen = '0;
+
+  always @(posedge clk) bus_seen <= {bus_seen[0], rst_n && (|bus_valid)};
+
+  always @(negedge clk) begin
+    if (rst_n && bus_seen[1] && idle !== 1'b0) fail("idle high two clocks after a bus event");
   end
 
   // Traffic plan, fed to the bus just in time for each event's earliest arrival

@@ -77,6 +77,7 @@
   logic [31:0]                       epoch = '0;
   logic                              rollover_event = 0;
   logic                              merge_empty = 1;
+  logic                              analysis_idle = 1;
   logic                              dma_enable;
   logic                              dma_flush;
   logic [63:0]                       ring_base;
@@ -185,6 +186,7 @@
     .epoch               (epoch),
     .rollover_event      (rollover_event),
     .merge_empty         (merge_empty),
+    .analysis_idle       (analysis_idle),
     .dma_enable          (dma_enable),
     .dma_flush           (dma_flush),
     .ring_base           (ring_base),

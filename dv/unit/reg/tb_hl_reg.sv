@@ -650,11 +650,13 @@ module tb_hl_reg #(
     check(loaded_value == 46'h2345_DEAD_BEEF, "load value differs");
     read_expect(`HL_REG_ERROR, 32'h0, "ERROR after an accepted load");
 
-    // Each condition refuses the load
-    for (int condition = 0; condition < 3; condition++) begin
+    // Each condition refuses the load: a busy channel, a record in the merge
+    // or the stream writer, an analysis unit with a run or an event
+    for (int condition = 0; condition < 4; condition++) begin
       channel_idle <= (condition == 0) ? ~(CHANNELS'(1) << (CHANNELS - 1)) : '1;
       merge_empty <= (condition != 1);
       dma_empty <= (condition != 2);
+      analysis_idle <= (condition != 3);
       write(`HL_REG_LOAD, 32'h1);
       repeat (2) @(posedge clk);
       check(load_pulses == 1, $sformatf("load accepted with condition %0d", condition));
@@ -666,6 +668,7 @@ module tb_hl_reg #(
     channel_idle <= '1;
     merge_empty <= 1;
     dma_empty <= 1;
+    analysis_idle <= 1;
     write(`HL_REG_LOAD, 32'h0);
     repeat (2) @(posedge clk);
     check(load_pulses == 1, "a write of 0 to LOAD loaded the counter");
@@ -690,11 +693,12 @@ module tb_hl_reg #(
     read_expect(`HL_REG_ERROR, 32'h0, "ERROR after accepted loads");
 
     // Refused loads answer like any other write
-    for (int condition = 0; condition < 3; condition++) begin
+    for (int condition = 0; condition < 4; condition++) begin
       pulses = load_pulses;
       channel_idle <= (condition == 0) ? ~CHANNELS'(1) : '1;
       merge_empty <= (condition != 1);
       dma_empty <= (condition != 2);
+      analysis_idle <= (condition != 3);
       write(`HL_REG_LOAD, 32'h1);
       check(load_pulses == pulses, $sformatf("load accepted with condition %0d", condition));
       check(response_clocks() < LOAD_RESPONSE_CLOCKS && response_clocks() == plain_clocks,
@@ -706,6 +710,7 @@ module tb_hl_reg #(
     channel_idle <= '1;
     merge_empty <= 1;
     dma_empty <= 1;
+    analysis_idle <= 1;
   endtask
 
   task automatic test_tables();
