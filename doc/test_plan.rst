@@ -42,7 +42,9 @@ lane       Lane delays over the whole offset range, both horizon bounds    Queue
 cdt        Tables and windows for K = 14 and K = 24, one bin every clock,  Python model
            empty and single-hit lines, host writes meeting calibration
            writes, time-out, idle channel in background mode, offset
-           runs, soft reset in mid-run with an access right after it
+           runs, soft reset in mid-run with an access right after it,
+           START in every clock of the clear after a time-out, table
+           soft reset in that clear, ABORT one and two clocks after START
 hst        One bin every clock, neighbouring bins, stops and starts out    Python model
            of time order by the largest bus step, several stops in one
            clock, out-of-range bins, readout, clear, coincidences, soft

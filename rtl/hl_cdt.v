@@ -431,7 +431,7 @@ module hl_cdt #(
         end
       end
       STATE_CHOOSE: begin
-        if (!busy_reg) begin
+        if (!busy_reg || command_abort) begin
           state_next = STATE_IDLE;
         end else if (found_reg) begin
           state_next = STATE_COUNT;
@@ -478,6 +478,13 @@ module hl_cdt #(
         state_next = STATE_IDLE;
       end
     endcase
+
+    // Begin nothing in the clock of an abort
+    if (command_abort && (state_reg == STATE_IDLE)) begin
+      state_next = STATE_IDLE;
+      select_next = select_reg;
+    end
+
     if (stop_now) begin
       state_next = STATE_CLEAR;
       select_next = {CHANNELS{1'b0}};
@@ -541,15 +548,20 @@ module hl_cdt #(
       end else begin
         if (command_abort) begin
           stop_reg <= 1'b1;
-          if ((state_reg != STATE_DRAIN) && (state_reg != STATE_PORT) && (state_reg != STATE_BUILD)
-              && (state_reg != STATE_SWAP)) begin
+          if ((state_reg == STATE_IDLE) || (state_reg == STATE_CHOOSE) || (state_reg == STATE_OFFSET)) begin
             busy_reg <= 1'b0;
           end
         end
         if ((state_reg == STATE_SWAP) && (state_next == STATE_IDLE)) begin
           busy_reg <= 1'b0;
         end
+
+        // Hold BUSY over the clear that follows a discarded run, so that no
+        // START counts into a histogram that is still being cleared
         if ((state_reg == STATE_COUNT) && (state_next == STATE_CLEAR) && !run_background_reg) begin
+          stop_reg <= 1'b1;
+        end
+        if ((state_reg == STATE_CLEAR) && (state_next == STATE_IDLE) && (stop_reg || command_abort)) begin
           busy_reg <= 1'b0;
         end
         if ((state_reg == STATE_OFFSET) && (state_next == STATE_IDLE)) begin

@@ -841,12 +841,16 @@
     cal_expect(32'h1 << `HL_IRQ_CAL_TIMEOUT, "idle channel 1");
     read_register(CAL_STATUS, data);
     $display("errors-cal: CAL_STATUS 0x%08h after the time-out", data);
-    if (!data[ERRORS_CAL_CLEARING])
-      fail($sformatf("CAL_STATUS 0x%08h right after a time-out, expected CLEARING", data));
+    if (!data[ERRORS_CAL_CLEARING] || !data[ERRORS_CAL_BUSY])
+      fail($sformatf("CAL_STATUS 0x%08h right after a time-out, expected BUSY and CLEARING", data));
+
+    // BUSY covers the clear, so the reset stops a busy unit
     errors_reset_with_read(`HL_RESET_CALIBRATION, CAL_STATUS, 1, data, response, read_answered, reset_answered,
                            reset_taken);
-    if (data != 0) fail($sformatf("CAL_STATUS read during the calibration reset: 0x%08h", data));
-    expect_register(CAL_STATUS, '1, 32'h0, "CAL_STATUS in the first clock after a reset while clearing");
+    if (data != ERRORS_CAL_STOPPED_STATUS)
+      fail($sformatf("CAL_STATUS read during the calibration reset: 0x%08h", data));
+    expect_register(CAL_STATUS, '1, ERRORS_CAL_STOPPED_STATUS,
+                    "CAL_STATUS in the first clock after a reset while clearing");
     u_host.random_delays = 1;
     errors_cal_masks(32'h001A, 32'h0, runs, "after a reset while clearing");
     expect_irq(`HL_IRQ_RESET_DONE, 1, "RESET_DONE after the calibration reset");

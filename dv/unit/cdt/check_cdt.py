@@ -363,6 +363,21 @@ def check_background(runs, log, registers, report):
                 run.writes = []
 
 
+def check_clear_gaps(runs, log, report):
+    """A run never begins inside the clear that follows a time-out or an abort."""
+    ordered = sorted(runs, key=lambda run: run.begin)
+    for run, following in zip(ordered, ordered[1:]):
+        if run.outcome == "timeout":
+            clear_from = run.end + log.cap_latency
+        elif run.outcome == "stopped" and run.stop is not None and run.stop < following.begin:
+            clear_from = run.stop
+        else:
+            continue
+        if following.begin < clear_from + calibration.CLEAR_CLOCKS:
+            report.error("run", f"run of channel {following.channel} begins at cycle {following.begin}, inside the "
+                         f"clear that follows the run of channel {run.channel} from cycle {run.begin}")
+
+
 def split_writes(log, report):
     """Channel port writes in order, split into host writes passed on and the unit's own writes."""
     host = sorted(log.host_writes)
@@ -754,9 +769,17 @@ def count_bounds(run, request, line, log):
 def check_status(data, request, last, density, offsets, cleared, log, report):
     busy = data & 1
     timeout = data >> 3 & 1
+    clearing = data >> 4 & 1
     lines_done = data >> 8 & 0xF
     channel = data >> 16 & 0xF
     checked = 0
+
+    # BUSY covers the clear that ends every run, so CLEARING never shows
+    # without it once a run has been started
+    started = any(cycle < request for cycle, write, address, value, strobe in log.requests
+                  if write and address == CAL_CTRL and strobe & 1 and value & (START | OFFSET_START))
+    if started and clearing and not busy:
+        report.error("status", f"CAL_STATUS 0x{data:08x} at cycle {request}: CLEARING without BUSY")
 
     # Quiet: no run within reach of the read, and no start written since the last run began
     active_offsets = [run for run in offsets if run.begin - 8 <= request <= (run.end or run.begin) + 2000]
@@ -923,6 +946,7 @@ def main(argv=None):
     if not runs:
         report.error("run", "no code-density run seen")
     check_background(runs, log, registers, report)
+    check_clear_gaps(runs, log, report)
     offsets = offset_runs(log, registers, report)
     own = split_writes(log, report)
     check_writes(runs, own, log, report)

@@ -220,6 +220,7 @@ module tb_hl_cdt;
   longint              timeout_events = 0;
   longint              error_events = 0;
   longint              port_writes = 0;
+  longint              enable_rises = 0;
 
   always @(negedge clk) begin
     #0.2;
@@ -232,6 +233,7 @@ module tb_hl_cdt;
       enable_history[cycle % HISTORY] = cdt.cal_enable;
       select_history[cycle % HISTORY] = cdt.cal_select;
       if (cdt.cal_enable != last_enable) log_line($sformatf("EN %0d %h", cycle, cdt.cal_enable));
+      if ((cdt.cal_enable & ~last_enable) != '0) enable_rises++;
       if (cdt.cal_select != last_select) log_line($sformatf("SEL %0d %h", cycle, cdt.cal_select));
       if (cdt.cal_source != last_source) log_line($sformatf("SRC %0d %h", cycle, cdt.cal_source));
       if (cdt.cal_falling != last_falling) log_line($sformatf("FA %0d %0d", cycle, cdt.cal_falling));
@@ -387,6 +389,34 @@ module tb_hl_cdt;
     if (error != expect_error) fail($sformatf("read of 0x%05h answered error %0d", address, error));
   endtask
 
+  // Writes in consecutive clocks, each answered in the next clock. With
+  // until_run set the burst ends once cal_enable has risen.
+  task automatic write_burst(logic [19:0] addresses [$], logic [31:0] values [$], bit until_run,
+                             longint repeat_last, output longint written);
+    bit open = 0;
+    int position = 0;
+    written = 0;
+    forever begin
+      @(negedge clk);
+      if (open) begin
+        if (!cdt.unit_done || cdt.unit_error) fail("write of a burst not answered in the next clock");
+        log_line($sformatf("RS %0d 1 %05h %08h %0d 1", cycle, addresses[position], cdt.unit_read_data, cdt.unit_error));
+        if (position < addresses.size() - 1) position++;
+        else if (written >= longint'(addresses.size()) + repeat_last) break;
+      end
+      if (until_run && cdt.cal_enable != '0) break;
+      cdt.unit_request = 1'b1;
+      cdt.unit_write = 1'b1;
+      cdt.unit_address = addresses[position];
+      cdt.unit_write_data = values[position];
+      cdt.unit_write_strobe = 4'hF;
+      log_line($sformatf("RQ %0d 1 %05h %08h f", cycle, addresses[position], values[position]));
+      written++;
+      open = 1;
+    end
+    cdt.unit_request = 1'b0;
+  endtask
+
   task automatic note(string text);
     log_line($sformatf("NOTE %0d %s", cycle, text));
     $display("tb_hl_cdt: cycle %0d: %s", cycle, text);
@@ -413,6 +443,14 @@ module tb_hl_cdt;
     if (done_events < done_target || timeout_events < timeout_target)
       fail($sformatf("%0d done and %0d time-out events, waited for %0d and %0d", done_events, timeout_events,
                      done_target, timeout_target));
+  endtask
+
+  // Wait for the next time-out event, to the clock
+  task automatic wait_timeout(longint limit = 100000);
+    longint target = timeout_events + 1;
+    longint start = cycle;
+    while (timeout_events < target && cycle - start < limit) @(negedge clk);
+    if (timeout_events < target) fail($sformatf("no time-out event within %0d clocks", limit));
   endtask
 
   // Host table port, as the register block drives it: a table entry (code and value) or a line's
@@ -591,6 +629,102 @@ module tb_hl_cdt;
     wait_idle();
     read_results();
     cdt.channel_enabled = '1;
+  endtask
+
+  // A single run times out, and a START in every clock of the clear that
+  // follows is ignored until BUSY falls
+  task automatic test_start_in_clear();
+    logic [31:0] status;
+    longint written;
+    longint rises;
+    longint timeout_cycle;
+    note("run: channel 8, time-out, then START in every clock until a run begins");
+    random_patterns(8, 30);
+    start_run(8, 0, 0, 0, 14, 8, 16, 2500);
+    write_register(CAL_TIME_LIMIT, 32'd0);
+    wait_timeout();
+    timeout_cycle = cycle;
+    random_patterns(8, 256);
+    read_register(CAL_STATUS, status);
+    if (!status[0] || !status[3] || !status[4])
+      fail($sformatf("CAL_STATUS 0x%08h in the clear after a time-out, BUSY, TIMEOUT and CLEARING expected", status));
+    rises = enable_rises;
+    write_burst('{CAL_CTRL}, '{CMD_START}, 1, 4000, written);
+    wait_clocks(1);
+    if (enable_rises != rises + 1) fail("no run began during a START burst of 4000 clocks");
+    $display("tb_hl_cdt: run began %0d clocks after the time-out, after %0d STARTs", cycle - timeout_cycle, written);
+    if (cycle - timeout_cycle < `HL_CODES) fail("a START was taken before the clear could have ended");
+    wait_events(done_events + 1, timeout_events);
+    wait_idle();
+    read_results();
+
+    note("run: channel 8, time-out, then START in the first 150 clocks of the clear");
+    random_patterns(8, 30);
+    start_run(8, 0, 0, 0, 14, 8, 16, 2500);
+    write_register(CAL_TIME_LIMIT, 32'd0);
+    wait_timeout();
+    rises = enable_rises;
+    write_burst('{CAL_CTRL}, '{CMD_START}, 0, 149, written);
+    wait_clocks(600);
+    if (enable_rises != rises) fail("a START written during the clear began a run");
+    read_register(CAL_STATUS, status);
+    if (status[0] || !status[3] || status[4])
+      fail($sformatf("CAL_STATUS 0x%08h after STARTs in the clear, only TIMEOUT expected", status));
+
+    note("run: channel 8, time-out, table soft reset in the clear");
+    start_run(8, 0, 0, 0, 14, 8, 16, 2500);
+    wait_timeout();
+    wait_clocks(40);
+    @(negedge clk);
+    cdt.table_reset = 1'b1;
+    log_line($sformatf("SOFT %0d", cycle));
+    @(negedge clk);
+    cdt.table_reset = 1'b0;
+    #0.5;
+    if (!cdt.reset_busy) fail("reset_busy low after a table soft reset in the clear of a time-out");
+    while (cdt.reset_busy) begin
+      @(negedge clk);
+      #0.5;
+    end
+    read_register(CAL_STATUS, status);
+    if (status[4:0] != 5'b00000 || !status[6])
+      fail($sformatf("CAL_STATUS 0x%08h after a table soft reset in the clear, only STOPPED expected", status));
+    read_results();
+    for (int line = 0; line < LINES; line++) set_pattern(8, line, PATTERN_NONE, 0, 0);
+  endtask
+
+  // ABORT two clocks after START, and in the clock after it, before the run
+  // has begun: no run begins
+  task automatic test_abort_at_start();
+    logic [31:0] status;
+    longint written;
+    longint rises;
+    note("run: channel 10, ABORT two clocks after START");
+    random_patterns(10, 256);
+    write_register(CAL_CONFIG, config_word(10, 0, 0, 0, 14, 8));
+    write_register(CAL_SETTLE, 32'd16);
+    write_register(CAL_TIME_LIMIT, 32'd0);
+    rises = enable_rises;
+    write_register(CAL_CTRL, CMD_START);
+    write_register(CAL_CTRL, CMD_ABORT);
+    wait_clocks(400);
+    read_register(CAL_STATUS, status);
+    if (status[0] || enable_rises != rises || cdt.cal_enable != '0)
+      fail($sformatf("CAL_STATUS 0x%08h, cal_enable 0x%h after an ABORT two clocks after START", status,
+                     cdt.cal_enable));
+    note("run: channel 10, ABORT in the clock after START");
+    write_burst('{CAL_CTRL, CAL_CTRL}, '{CMD_START, CMD_ABORT}, 0, 0, written);
+    wait_clocks(400);
+    read_register(CAL_STATUS, status);
+    if (status[0] || enable_rises != rises || cdt.cal_enable != '0)
+      fail($sformatf("CAL_STATUS 0x%08h, cal_enable 0x%h after an ABORT in the clock after START", status,
+                     cdt.cal_enable));
+    note("run: channel 10 after the aborted starts");
+    write_register(CAL_CTRL, CMD_START);
+    wait_events(done_events + 1, timeout_events);
+    wait_idle();
+    read_results();
+    for (int line = 0; line < LINES; line++) set_pattern(10, line, PATTERN_NONE, 0, 0);
   endtask
 
   // Host table writes and swaps around a calibration write phase
@@ -968,6 +1102,8 @@ module tb_hl_cdt;
     test_repeated_bins();
     test_timeout();
     test_limit_boundary();
+    test_start_in_clear();
+    test_abort_at_start();
     done_before = done_events;
     test_host_meets_calibration();
     test_soft_reset();
