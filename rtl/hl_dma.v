@@ -76,14 +76,11 @@ module hl_dma #(
   localparam [1:0] AXI_BURST_INCR = 2'b01;
   localparam [3:0] AXI_CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
 
-  localparam integer ACCEPT_LIMIT = BUFFER_RECORDS - 2;
-  localparam [LEVEL_WIDTH-1:0] LEVEL_ACCEPT_MAX = ACCEPT_LIMIT[LEVEL_WIDTH-1:0];
   localparam [BURST_COUNT_WIDTH-1:0] FULL_BURST = BLOCK_RECORDS[BURST_COUNT_WIDTH-1:0];
   localparam [OUTSTANDING_WIDTH-1:0] OUTSTANDING_MAX = MAX_BURSTS[OUTSTANDING_WIDTH-1:0];
   localparam [LEVEL_WIDTH-1:0] LEVEL_ONE = 1;
   localparam [LEVEL_WIDTH-1:0] LEVEL_TWO = 2;
 
-  genvar block;
   integer bit_index;
 
   // Subtract two pointers as 16-bit halves. The upper half is formed for both borrows and
@@ -138,12 +135,10 @@ module hl_dma #(
 
   reg  resetting_reg;
   reg  reset_done_reg;
-  reg  stopped_reg;
   wire reset_finish;
 
   // Input expansion and staging
 
-  reg                     in_ready_reg;
   reg                     stage_valid_reg;
   reg                     stage_pair_reg;
   reg  [RECORD_WIDTH-1:0] stage_first_reg;
@@ -156,7 +151,7 @@ module hl_dma #(
   wire [ LEVEL_WIDTH-1:0] in_count;
   wire [ LEVEL_WIDTH-1:0] stage_count;
 
-  assign in_fire = in_valid && in_ready_reg;
+  assign in_fire = in_valid && in_ready;
   assign in_loss = in_record[`HL_MREC_LOSS_BIT];
   assign in_pair = in_loss && !in_record[`HL_MREC_TAGLESS_BIT];
   assign in_tag = in_record[`HL_MREC_RECORD_MSB:0];
@@ -188,91 +183,45 @@ module hl_dma #(
     end
   end
 
-  // Assembly buffer, even records in the low half and odd ones in the high
+  // Assembly buffer and input ready
 
-  reg  [   POSITION_WIDTH-1:0] write_position_reg;
-  wire [  BEAT_ADDR_WIDTH-1:0] write_beat;
-  wire [  BEAT_ADDR_WIDTH-1:0] write_beat_after;
-  wire                         write_odd;
-  wire                         low_write;
-  wire                         high_write;
-  wire [  BEAT_ADDR_WIDTH-1:0] low_write_addr;
-  wire [     RECORD_WIDTH-1:0] low_write_data;
-  wire [     RECORD_WIDTH-1:0] high_write_data;
   wire                         read_enable;
   wire [  BEAT_ADDR_WIDTH-1:0] read_addr;
+  wire [BURST_COUNT_WIDTH-1:0] beat_records;
   wire [     RECORD_WIDTH-1:0] low_read_data;
   wire [     RECORD_WIDTH-1:0] high_read_data;
+  wire [ BLOCK_INDEX_BITS-1:0] next_block_index;
+  wire [    POINTER_WIDTH-1:0] next_block_time;
 
-  assign write_odd = write_position_reg[0];
-  assign write_beat = write_position_reg[POSITION_WIDTH-1:1];
-  assign write_beat_after = write_beat + 1'b1;
-  assign low_write = stage_valid_reg && (!write_odd || stage_pair_reg);
-  assign high_write = stage_valid_reg && (write_odd || stage_pair_reg);
-  assign low_write_addr = write_odd ? write_beat_after : write_beat;
-  assign low_write_data = write_odd ? stage_second_reg : stage_first_reg;
-  assign high_write_data = write_odd ? stage_first_reg : stage_second_reg;
-
-  hl_ram_1r1w #(
-      .DEPTH(BUFFER_RECORDS / 2),
-      .WIDTH(RECORD_WIDTH)
-  ) u_low_buffer (
-      .clk    (clk),
-      .wr_en  (low_write),
-      .wr_addr(low_write_addr),
-      .wr_data(low_write_data),
-      .wr_mask({RECORD_WIDTH{1'b1}}),
-      .rd_en  (read_enable),
-      .rd_addr(read_addr),
-      .rd_data(low_read_data)
+  hl_dma_buffer #(
+      .BUFFER_BLOCKS    (BUFFER_BLOCKS),
+      .BLOCK_INDEX_BITS (BLOCK_INDEX_BITS),
+      .POSITION_WIDTH   (POSITION_WIDTH),
+      .BEAT_ADDR_WIDTH  (BEAT_ADDR_WIDTH),
+      .LEVEL_WIDTH      (LEVEL_WIDTH),
+      .BURST_COUNT_WIDTH(BURST_COUNT_WIDTH)
+  ) u_buffer (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (reset_finish),
+      .soft_reset      (soft_reset),
+      .resetting       (resetting_reg),
+      .in_ready        (in_ready),
+      .in_count        (in_count),
+      .stage_valid     (stage_valid_reg),
+      .stage_pair      (stage_pair_reg),
+      .stage_first     (stage_first_reg),
+      .stage_second    (stage_second_reg),
+      .stage_count     (stage_count[POSITION_WIDTH-1:0]),
+      .now             (now_reg),
+      .next_block_index(next_block_index),
+      .next_block_time (next_block_time),
+      .read_enable     (read_enable),
+      .read_addr       (read_addr),
+      .read_records    (beat_records),
+      .low_read_data   (low_read_data),
+      .high_read_data  (high_read_data)
   );
-
-  hl_ram_1r1w #(
-      .DEPTH(BUFFER_RECORDS / 2),
-      .WIDTH(RECORD_WIDTH)
-  ) u_high_buffer (
-      .clk    (clk),
-      .wr_en  (high_write),
-      .wr_addr(write_beat),
-      .wr_data(high_write_data),
-      .wr_mask({RECORD_WIDTH{1'b1}}),
-      .rd_en  (read_enable),
-      .rd_addr(read_addr),
-      .rd_data(high_read_data)
-  );
-
-  // Advance the write position and stamp the arrival of each block start
-  reg  [   POINTER_WIDTH-1:0] block_time_reg [0:BUFFER_BLOCKS-1];
-  wire [  POSITION_WIDTH-1:0] second_position;
-  wire                        first_starts_block;
-  wire                        second_starts_block;
-
-  assign second_position = write_position_reg + 1'b1;
-  assign first_starts_block = stage_valid_reg && (write_position_reg[BLOCK_BITS-1:0] == {BLOCK_BITS{1'b0}});
-  assign second_starts_block = stage_pair_reg && (second_position[BLOCK_BITS-1:0] == {BLOCK_BITS{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n || reset_finish) begin
-      write_position_reg <= {POSITION_WIDTH{1'b0}};
-    end else begin
-      write_position_reg <= write_position_reg + stage_count[POSITION_WIDTH-1:0];
-    end
-  end
-
-  generate
-    for (block = 0; block < BUFFER_BLOCKS; block = block + 1) begin : g_block_time
-      localparam [BLOCK_INDEX_BITS-1:0] BLOCK_INDEX = block;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          block_time_reg[block] <= {POINTER_WIDTH{1'b0}};
-        end else if ((first_starts_block && write_position_reg[POSITION_WIDTH-1:BLOCK_BITS] == BLOCK_INDEX) ||
-                     (second_starts_block && second_position[POSITION_WIDTH-1:BLOCK_BITS] == BLOCK_INDEX)) begin
-          block_time_reg[block] <= now_reg;
-        end
-      end
-    end
-  endgenerate
 
   // Burst issue
 
@@ -289,7 +238,6 @@ module hl_dma #(
   reg                          distance_fresh_reg;
   reg  [BURST_COUNT_WIDTH-1:0] room_reg;
   reg                          room_fresh_reg;
-  reg  [OUTSTANDING_WIDTH-1:0] outstanding_reg;
   reg                          awvalid_reg;
   reg  [`HL_AXI_ADDR_WIDTH-1:0] awaddr_reg;
   reg  [ BEAT_INDEX_WIDTH-1:0] awlen_reg;
@@ -320,9 +268,9 @@ module hl_dma #(
   wire                         distance_inside;
   wire                         distance_near_end;
   wire [BURST_COUNT_WIDTH-1:0] room_next;
-  wire [ BLOCK_INDEX_BITS-1:0] next_block_index;
   wire                         aw_fire;
   wire                         error_arriving;
+  wire [OUTSTANDING_WIDTH-1:0] outstanding;
 
   // Choose the burst: the rest of the block when it is complete, else every waiting record
   assign issue_offset = issue_pointer_reg[BLOCK_BITS-1:0];
@@ -338,9 +286,9 @@ module hl_dma #(
                         ((waiting_reg != {LEVEL_WIDTH{1'b0}}) && ((flush_records_reg != {LEVEL_WIDTH{1'b0}}) || expired_reg));
 
   // Issue only with the room computed from the current issue pointer, and not behind an error response
-  assign burst_allowed = enable && !stopped_reg && !error_arriving && !resetting_reg && !awvalid_reg &&
+  assign burst_allowed = enable && !stopped && !error_arriving && !resetting_reg && !awvalid_reg &&
                          room_fresh_reg &&
-                         (outstanding_reg != OUTSTANDING_MAX) && burst_fits;
+                         (outstanding != OUTSTANDING_MAX) && burst_fits;
   assign issue = burst_wanted && burst_allowed;
 
   // Compare both burst lengths with the room, then pick by the block end. A partial burst
@@ -429,7 +377,7 @@ module hl_dma #(
   // time is formed for both outcomes, so the issue decision drives only the last select.
   assign oldest_start = (waiting_reg == {LEVEL_WIDTH{1'b0}}) && stage_valid_reg;
   assign oldest_restart = issue || oldest_start;
-  assign oldest_time_issued = block_overrun ? block_time_reg[next_block_index] : now_reg;
+  assign oldest_time_issued = block_overrun ? next_block_time : now_reg;
   assign oldest_time_held = oldest_start ? now_reg : oldest_time_reg;
 
   always @(posedge clk) begin
@@ -528,7 +476,6 @@ module hl_dma #(
 
   wire                         data_burst_pending;
   wire [BURST_COUNT_WIDTH-1:0] data_burst_count;
-  wire [BURST_COUNT_WIDTH-1:0] beat_records;
 
   assign data_burst_pending = data_pending_reg != {OUTSTANDING_WIDTH{1'b0}};
   assign data_burst_count = burst_list_reg[list_data_reg];
@@ -555,121 +502,36 @@ module hl_dma #(
       .m_axi_wlast   (m_axi_wlast)
   );
 
-  // Buffer level and input ready
-
-  reg  [LEVEL_WIDTH-1:0] level_reg;
-  wire [LEVEL_WIDTH-1:0] level_next;
-  wire [LEVEL_WIDTH-1:0] level_freed;
-
-  assign level_freed = read_enable ? {{(LEVEL_WIDTH - BURST_COUNT_WIDTH) {1'b0}}, beat_records} : {LEVEL_WIDTH{1'b0}};
-  assign level_next = level_reg + in_count - level_freed;
-
-  always @(posedge clk) begin
-    if (!rst_n || reset_finish) begin
-      level_reg <= {LEVEL_WIDTH{1'b0}};
-    end else begin
-      level_reg <= level_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      in_ready_reg <= 1'b0;
-    end else begin
-      in_ready_reg <= !soft_reset && !(resetting_reg && !reset_finish) && (reset_finish || level_next <= LEVEL_ACCEPT_MAX);
-    end
-  end
-
-  assign in_ready = in_ready_reg;
-
   // Write responses, head and error stop
 
-  reg                          bready_reg;
-  reg                          response_valid_reg;
-  reg  [                  1:0] response_code_reg;
-  reg  [    POINTER_WIDTH-1:0] head_reg;
-  reg  [                  1:0] error_response_reg;
-  reg  [`HL_AXI_ADDR_WIDTH-1:0] error_address_reg;
-  reg                          error_event_reg;
-  wire                         response_okay;
   wire [BURST_COUNT_WIDTH-1:0] response_count;
-  wire [ HALF_POINTER_WIDTH:0] head_low_sum;
-  wire [POINTER_WIDTH-HALF_POINTER_WIDTH-1:0] head_high_up;
-  wire [    POINTER_WIDTH-1:0] head_after;
-  wire [OUTSTANDING_WIDTH-1:0] outstanding_up;
-  wire [OUTSTANDING_WIDTH-1:0] outstanding_down;
 
-  assign response_taken = response_valid_reg;
-  assign response_okay = !response_code_reg[1];
-  assign error_arriving = response_valid_reg && !response_okay;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bready_reg <= 1'b0;
-      response_valid_reg <= 1'b0;
-      response_code_reg <= `HL_RESP_OKAY;
-    end else begin
-      bready_reg <= 1'b1;
-      response_valid_reg <= m_axi_bvalid && bready_reg;
-      response_code_reg <= m_axi_bresp;
-    end
-  end
-
-  // Count outstanding bursts, with both counts formed ahead of the issue decision
-  assign outstanding_up = outstanding_reg + 1'b1;
-  assign outstanding_down = outstanding_reg - 1'b1;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      outstanding_reg <= {OUTSTANDING_WIDTH{1'b0}};
-    end else begin
-      if (issue && !response_taken) begin
-        outstanding_reg <= outstanding_up;
-      end else if (!issue && response_taken) begin
-        outstanding_reg <= outstanding_down;
-      end
-    end
-  end
-
-  // Add the answered burst to the head in two halves. The upper half is incremented from the
-  // register alongside, so the lower carry only selects it.
   assign response_count = burst_list_reg[list_response_reg];
-  assign head_low_sum = {1'b0, head_reg[HALF_POINTER_WIDTH-1:0]} +
-                        {{(HALF_POINTER_WIDTH + 1 - BURST_COUNT_WIDTH) {1'b0}}, response_count};
-  assign head_high_up = head_reg[POINTER_WIDTH-1:HALF_POINTER_WIDTH] + 1'b1;
-  assign head_after = {head_low_sum[HALF_POINTER_WIDTH] ? head_high_up : head_reg[POINTER_WIDTH-1:HALF_POINTER_WIDTH],
-                       head_low_sum[HALF_POINTER_WIDTH-1:0]};
 
-  // Advance the head over good bursts until the first failure
-  always @(posedge clk) begin
-    if (!rst_n || reset_finish) begin
-      head_reg <= {POINTER_WIDTH{1'b0}};
-      stopped_reg <= 1'b0;
-      error_response_reg <= `HL_RESP_OKAY;
-      error_address_reg <= {`HL_AXI_ADDR_WIDTH{1'b0}};
-      error_event_reg <= 1'b0;
-    end else begin
-      error_event_reg <= 1'b0;
-      if (response_taken && !stopped_reg) begin
-        if (response_okay) begin
-          head_reg <= head_after;
-        end else begin
-          stopped_reg <= 1'b1;
-          error_response_reg <= response_code_reg;
-          error_address_reg <= ring_base_reg |
-                               ({{(`HL_AXI_ADDR_WIDTH - POINTER_WIDTH) {1'b0}}, head_reg} << BYTE_SHIFT & byte_mask);
-          error_event_reg <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign m_axi_bready = bready_reg;
-
-  // Every burst uses ID 0, so the response ID carries nothing
-  wire unused_bid;
-
-  assign unused_bid = ^m_axi_bid;
+  hl_dma_response #(
+      .BURST_COUNT_WIDTH(BURST_COUNT_WIDTH),
+      .OUTSTANDING_WIDTH(OUTSTANDING_WIDTH)
+  ) u_response (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (reset_finish),
+      .issue         (issue),
+      .response_count(response_count),
+      .response_taken(response_taken),
+      .error_arriving(error_arriving),
+      .outstanding   (outstanding),
+      .ring_base     (ring_base_reg),
+      .byte_mask     (byte_mask),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .head          (ring_head),
+      .stopped       (stopped),
+      .error_response(error_response),
+      .error_address (error_address),
+      .error_event   (error_event)
+  );
 
   // Interrupt moderation
 
@@ -677,7 +539,7 @@ module hl_dma #(
       .clk            (clk),
       .rst_n          (rst_n),
       .clear          (reset_finish),
-      .head           (head_reg),
+      .head           (ring_head),
       .irq_threshold  (irq_threshold),
       .irq_timer      (irq_timer),
       .threshold_event(threshold_event),
@@ -686,8 +548,8 @@ module hl_dma #(
 
   // Soft reset: drain issued bursts, then clear
 
-  assign reset_finish = resetting_reg && (outstanding_reg == {OUTSTANDING_WIDTH{1'b0}}) && !stage_valid_reg &&
-                        !response_valid_reg;
+  assign reset_finish = resetting_reg && (outstanding == {OUTSTANDING_WIDTH{1'b0}}) && !stage_valid_reg &&
+                        !response_taken;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -701,13 +563,8 @@ module hl_dma #(
 
   // Status
   assign soft_reset_done = reset_done_reg;
-  assign ring_head = head_reg;
-  assign running = enable && !stopped_reg && !resetting_reg;
-  assign stopped = stopped_reg;
-  assign error_response = error_response_reg;
-  assign outstanding_none = outstanding_reg == {OUTSTANDING_WIDTH{1'b0}};
+  assign running = enable && !stopped && !resetting_reg;
+  assign outstanding_none = outstanding == {OUTSTANDING_WIDTH{1'b0}};
   assign empty = (waiting_reg == {LEVEL_WIDTH{1'b0}}) && !stage_valid_reg;
-  assign error_address = error_address_reg;
-  assign error_event = error_event_reg;
 
 endmodule

@@ -58,7 +58,7 @@ bind hl_dma hl_dma_cover #(
 ) u_hl_dma_cover (
   .clk             (clk),
   .rst_n           (rst_n),
-  .outstanding     (outstanding_reg),
+  .outstanding     (outstanding),
   .in_valid        (in_valid),
   .in_ready        (in_ready),
   .m_axi_wvalid    (m_axi_wvalid),

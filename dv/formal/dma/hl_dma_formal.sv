@@ -197,7 +197,7 @@ module hl_dma_formal #(
   always @* begin
     unacknowledged = '0;
     for (int index = 0; index < MAX_BURSTS; index++) begin
-      if (index < int'(u_dut.outstanding_reg)) begin
+      if (index < int'(u_dut.u_response.outstanding_reg)) begin
         unacknowledged = unacknowledged + listed_count(index);
       end
     end
@@ -210,7 +210,7 @@ module hl_dma_formal #(
       end
 
       // Invariants that make the space check inductive
-      assert (!u_dut.resetting_reg && !u_dut.stopped_reg);
+      assert (!u_dut.resetting_reg && !u_dut.u_response.stopped_reg);
       assert (u_dut.tail_reg == tail_1);
       assert (distance_3 <= RING_RECORDS);
       assert (issued - ring_head <= issued - ring_tail);
@@ -220,17 +220,17 @@ module hl_dma_formal #(
       assert (!u_dut.distance_fresh_reg || u_dut.distance_reg == issued - tail_2);
       assert (!u_dut.room_fresh_reg || u_dut.distance_fresh_reg);
       assert (!u_dut.room_fresh_reg || 32'(u_dut.room_reg) == room_3);
-      assert (u_dut.outstanding_reg <= MAX_BURSTS);
+      assert (u_dut.u_response.outstanding_reg <= MAX_BURSTS);
       assert (bursts_addressed - bursts_answered <= 6'(MAX_BURSTS));
-      assert (6'(u_dut.outstanding_reg) == bursts_addressed - bursts_answered + 6'(u_dut.awvalid_reg) +
-                                            6'(u_dut.response_valid_reg));
-      assert (u_dut.list_write_reg == LIST_BITS'(u_dut.list_response_reg + u_dut.outstanding_reg));
+      assert (6'(u_dut.u_response.outstanding_reg) == bursts_addressed - bursts_answered +
+                                                       6'(u_dut.awvalid_reg) + 6'(u_dut.u_response.response_valid_reg));
+      assert (u_dut.list_write_reg == LIST_BITS'(u_dut.list_response_reg + u_dut.u_response.outstanding_reg));
       assert (issued - ring_head == unacknowledged);
       assert (!u_dut.distance_fresh_reg ||
               u_dut.issue_block_after_reg == issued[31:$clog2(BLOCK_RECORDS)] + 1'b1);
       assert (32'(u_dut.to_block_end_reg) == BLOCK_RECORDS - 32'(issued[$clog2(BLOCK_RECORDS)-1:0]));
       for (int index = 0; index < MAX_BURSTS; index++) begin
-        if (index < int'(u_dut.outstanding_reg)) begin
+        if (index < int'(u_dut.u_response.outstanding_reg)) begin
           assert (listed_count(index) != 32'd0 && listed_count(index) <= BLOCK_RECORDS);
         end
       end

@@ -2,4 +2,6 @@
 rtl/hl_ram_1r1w.v
 rtl/hl_dma_data.v
 rtl/hl_dma_irq.v
+rtl/hl_dma_buffer.v
+rtl/hl_dma_response.v
 rtl/hl_dma.v
