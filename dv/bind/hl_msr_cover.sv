@@ -12,35 +12,44 @@ module hl_msr_cover (
   input logic                          run_end_limit
 );
 
-  int unsigned hits[9];
+  localparam int MODES = 7;
+  localparam logic [`HL_MSR_MODE_WIDTH-1:0] MODE_CODES[MODES] = '{
+    `HL_MSR_MODE_INTERVAL,
+    `HL_MSR_MODE_ARMED,
+    `HL_MSR_MODE_PULSE_WIDTH,
+    `HL_MSR_MODE_PERIOD,
+    `HL_MSR_MODE_FREQUENCY,
+    `HL_MSR_MODE_TOTAL_LEVEL,
+    `HL_MSR_MODE_TOTAL_WINDOW
+  };
+  localparam string MODE_POINTS[MODES] = '{
+    "msr-interval",
+    "msr-armed-interval",
+    "msr-pulse-width",
+    "msr-period",
+    "msr-frequency",
+    "msr-total-level",
+    "msr-total-window"
+  };
 
-  cover_interval: cover property (@(posedge clk) disable iff (!rst_n)
-                                  acc_valid && mode == `HL_MSR_MODE_INTERVAL) hits[0]++;
-  cover_armed: cover property (@(posedge clk) disable iff (!rst_n)
-                               acc_valid && mode == `HL_MSR_MODE_ARMED) hits[1]++;
-  cover_pulse_width: cover property (@(posedge clk) disable iff (!rst_n)
-                                     acc_valid && mode == `HL_MSR_MODE_PULSE_WIDTH) hits[2]++;
-  cover_period: cover property (@(posedge clk) disable iff (!rst_n)
-                                acc_valid && mode == `HL_MSR_MODE_PERIOD) hits[3]++;
-  cover_frequency: cover property (@(posedge clk) disable iff (!rst_n)
-                                   acc_valid && mode == `HL_MSR_MODE_FREQUENCY) hits[4]++;
-  cover_total_level: cover property (@(posedge clk) disable iff (!rst_n)
-                                     acc_valid && mode == `HL_MSR_MODE_TOTAL_LEVEL) hits[5]++;
-  cover_total_window: cover property (@(posedge clk) disable iff (!rst_n)
-                                      acc_valid && mode == `HL_MSR_MODE_TOTAL_WINDOW) hits[6]++;
-  cover_host_stop: cover property (@(posedge clk) disable iff (!rst_n) host_stop) hits[7]++;
-  cover_limit: cover property (@(posedge clk) disable iff (!rst_n) $rose(run_end_limit)) hits[8]++;
+  int unsigned hits[2];
+
+  // Count results accumulated in each mode
+  for (genvar index = 0; index < MODES; index++) begin : g_mode
+    int unsigned mode_hits;
+
+    cover_mode: cover property (@(posedge clk) disable iff (!rst_n)
+                                acc_valid && mode == MODE_CODES[index]) mode_hits++;
+
+    final hl_cover_pkg::record(MODE_POINTS[index], mode_hits);
+  end
+
+  cover_host_stop: cover property (@(posedge clk) disable iff (!rst_n) host_stop) hits[0]++;
+  cover_limit: cover property (@(posedge clk) disable iff (!rst_n) $rose(run_end_limit)) hits[1]++;
 
   final begin
-    hl_cover_pkg::record("msr-interval", hits[0]);
-    hl_cover_pkg::record("msr-armed-interval", hits[1]);
-    hl_cover_pkg::record("msr-pulse-width", hits[2]);
-    hl_cover_pkg::record("msr-period", hits[3]);
-    hl_cover_pkg::record("msr-frequency", hits[4]);
-    hl_cover_pkg::record("msr-total-level", hits[5]);
-    hl_cover_pkg::record("msr-total-window", hits[6]);
-    hl_cover_pkg::record("msr-host-stop", hits[7]);
-    hl_cover_pkg::record("msr-count-limit", hits[8]);
+    hl_cover_pkg::record("msr-host-stop", hits[0]);
+    hl_cover_pkg::record("msr-count-limit", hits[1]);
   end
 
 endmodule
