@@ -36,30 +36,10 @@ module pair_harness #(
   logic  [4:0] lost_step;
   logic        empty;
 
+  // Connect every port to the harness signal of the same name
   hl_hst_pair #(
       .CHANNELS(CHANNELS)
-  ) u_pair (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush),
-      .restart      (restart),
-      .start_channel(start_channel),
-      .start_falling(start_falling),
-      .stop_rising  (stop_rising),
-      .stop_falling (stop_falling),
-      .stop_mask    (stop_mask),
-      .take         (take),
-      .event_falling(event_falling),
-      .event_time   (event_time),
-      .horizon      (horizon),
-      .pair_valid   (pair_valid),
-      .pair_stop    (pair_stop),
-      .pair_start   (pair_start),
-      .pair_no_start(pair_no_start),
-      .pair_tainted (pair_tainted),
-      .lost_step    (lost_step),
-      .empty        (empty)
-  );
+  ) u_pair (.*);
 
   // Reset in the first step only
   logic first_step = 1'b1;
