@@ -61,7 +61,8 @@ dma        Ring layout, bursts, tail, flush and WSTRB, overflow records,   Ring 
            outstanding, stream rate at write latency 100 to 400
 reg        Register map against the C header, access types, SLVERR, W1C,   C header and the
            snapshots, apply, counter load accepted and refused on each     specification
-           condition, load response, table port, soft resets, first
+           condition (busy channel, merge, stream writer, analysis
+           units), load response, table port, soft resets, first
            access, unit register port, unit resets and causes, offset
            load, at 16, 4 and 2 channels and without hl_hst and hl_wnd
            (``test-reg-header`` compiles the C header and checks it
@@ -79,14 +80,18 @@ cdt        Tables and windows for K = 14 and K = 24 (the K = 24 run in     Pytho
            single-hit lines, time limits, host writes meeting
            calibration writes, table soft resets in a write phase, idle
            channel in background mode, offset runs with close tags, soft
-           reset in mid-run with an access right after it
+           reset in mid-run with an access right after it, START in every
+           clock of the clear after a time-out, table soft reset in that
+           clear, ABORT one and two clocks after START
 hst        One bin every clock, neighbouring bins, stops and starts out    Python model
            of time order by the largest bus step, several stops in one
            clock, out-of-range bins, readout, clear, coincidences, soft
-           reset in mid-traffic, at 256 and 16,384 bins
+           reset in mid-traffic, at 256 and 16,384 bins, ``idle`` low two
+           clocks after every bus event
 msr-acc    Accumulators over 2^24 results of -2^47 and 2^47 - 1            Exact integer sums
 msr        Every mode at the normal rate and the capture limit, soft       Model in the
-           reset in mid-run                                                testbench
+           reset in mid-run, ``idle`` low two clocks after every bus       testbench
+           event
 msr-bus    Every mode on every context, events out of time order by up     Python model
            to the largest step the bus allows, results near the 48-bit
            limit, host stops, long windows and intervals
