@@ -17,7 +17,10 @@ LIST_SECTIONS = ("Unit tests", "Top-level tests")
 TARGET_SECTIONS = ("Longer runs", "Proofs", "Static checks and sign-off runs")
 SIMULATOR_SUFFIXES = ("-sim", "-verilator")
 
-RECORD = re.compile(r'hl_cover_pkg::record\s*\(\s*"([^"]+)"')
+# A cover checker names its points in lowercase words joined by hyphens, in the
+# record calls or in a string table that they index
+RECORD = re.compile(r"hl_cover_pkg::record\s*\(")
+POINT = re.compile(r'"([a-z][a-z0-9]*(?:-[a-z0-9]+)+)"')
 TARGET = re.compile(r"^([^#\t:][^:]*?)\s*::?(?!=)(.*)$")
 
 
@@ -68,8 +71,11 @@ def read_cover_points(pattern):
         fail(f"no cover point files match {pattern}")
     for path in files:
         with open(path, encoding="utf-8") as source:
-            for name in RECORD.findall(source.read()):
-                points[name] = path
+            text = source.read()
+        if not RECORD.search(text):
+            fail(f"{path} records no cover point")
+        for name in POINT.findall(text):
+            points[name] = path
     if not points:
         fail(f"no cover point is recorded in {pattern}")
     return points
