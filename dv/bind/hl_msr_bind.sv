@@ -38,5 +38,6 @@ bind hl_msr_context hl_msr_context_checker u_hl_msr_context_checker (
   .run_end         (run_end),
   .snapshot        (snapshot_reg),
   .snapshot_pending(snapshot_pending_reg),
-  .acc_count       (acc_count)
+  .acc_count       (acc_count),
+  .idle            (idle)
 );

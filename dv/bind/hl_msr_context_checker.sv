@@ -29,7 +29,8 @@ module hl_msr_context_checker (
   input logic                               run_end,
   input logic                               snapshot,
   input logic                               snapshot_pending,
-  input logic [`HL_MSR_COUNT_WIDTH-1:0]     acc_count
+  input logic [`HL_MSR_COUNT_WIDTH-1:0]     acc_count,
+  input logic                               idle
 );
 
   localparam int TIME_WIDTH = `HL_TIME_WIDTH;
@@ -46,9 +47,13 @@ module hl_msr_context_checker (
       ordered_reg <= 1'b0;
       since_result_reg <= LATENCY;
     end else begin
+      // Forget the order while the context holds nothing. A counter load is
+      // accepted only then, and the times after a load may lie before it.
       if (order_valid) begin
         ordered_reg <= 1'b1;
         ordered_time_reg <= order_time;
+      end else if (idle) begin
+        ordered_reg <= 1'b0;
       end
       if (acc_valid || acc_clear) begin
         since_result_reg <= 0;
