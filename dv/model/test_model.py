@@ -9,7 +9,8 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from hl_model import capfile, capture, channel, histogram, measure, records, stream, timing, wander  # noqa: E402
+from hl_model import (calibration, capfile, capture, channel, guard, histogram, measure, records,  # noqa: E402
+                      stream, timing, wander)
 
 LINES = capture.LINES
 TAPS = capture.TAPS
@@ -1150,6 +1151,103 @@ def test_measure_results_and_snapshot():
     assert context(measure.PERIOD, limit=(1 << 24) + 1).count_limit == 1 << 24
     assert measure.run_context(events, context(measure.PERIOD, limit=2), 0, None).end == 30
 
+
+
+def test_calibration_start_while_busy():
+    busy, clearing, timeout = calibration.STATUS_BUSY, calibration.STATUS_CLEARING, 1 << 3
+    # The first START is taken, one while the run counts or clears is ignored
+    assert calibration.start_outcome(100, None, [], 1 << 62) == "taken"
+    assert calibration.start_outcome(5000, 5100, [], 1 << 62) == "ignored"
+    # Past the surely busy time, a read that still shows the clear proves the START came while it ran
+    reads = [(5150, busy | clearing | timeout), (5210, busy | clearing | timeout), (5260, timeout)]
+    assert calibration.start_outcome(5200, 5100, reads, 5240) == "ignored"
+    # A read that shows the unit idle before the START proves it taken
+    assert calibration.start_outcome(5300, 5100, reads, 1 << 62) == "taken"
+    # Neither read decides
+    assert calibration.start_outcome(5200, 5100, [(5150, busy), (5210, busy)], 1 << 62) is None
+
+
+# Counter load guard
+
+def host_write(edge, address, data, done=None):
+    return {"kind": "W", "edge": edge, "address": address, "data": data, "response": 0,
+            "done": edge + 3 if done is None else done}
+
+
+def host_read(edge, address, data):
+    return {"kind": "R", "edge": edge, "address": address, "data": data, "response": 0}
+
+
+def load_verdicts(accesses, origins=(0,)):
+    return [(load.edge, load.verdict, load.reasons) for load in guard.LoadGuard(origins).replay(accesses)]
+
+
+def test_load_guard_runs():
+    bank = guard.HST_BASE + 0x100
+    context = guard.MSR_BASE + 0x300
+    accesses = [
+        # Every unit idle after reset, the banks past their clear
+        host_write(9000, guard.REG_LOAD, 1),
+        # An open bank refuses, and its close leaves it busy until a status read shows it idle
+        host_write(9100, bank + guard.HB_CTRL, 0x0E01),
+        host_write(9200, guard.REG_LOAD, 1),
+        host_write(9300, bank + guard.HB_CTRL, 0x0E00),
+        host_write(9304, guard.REG_LOAD, 1),
+        host_read(9320, bank + guard.HB_STATUS, 0x2),
+        host_write(9400, guard.REG_LOAD, 1),
+        host_read(9500, bank + guard.HB_STATUS, 0x0),
+        host_write(9600, guard.REG_LOAD, 1),
+        # Coincidence counters and the wander run refuse while they run
+        host_write(9700, guard.CO_CTRL, 1),
+        host_write(9710, guard.WND_CTRL, 0x1031),
+        host_write(9720, guard.REG_LOAD, 1),
+        host_write(9730, guard.CO_CTRL, 0),
+        host_read(9740, guard.CO_STATUS, 0),
+        host_write(9750, guard.REG_LOAD, 1),
+        host_write(9760, guard.WND_CTRL, 0x1030),
+        host_read(9770, guard.WND_STATUS, 0),
+        host_write(9780, guard.REG_LOAD, 1),
+        # A context may end at its limit: a RUNNING read after the load proves it ran, a later start does not
+        host_write(9800, context + guard.CTX_CONTROL, 1),
+        host_write(9810, guard.REG_LOAD, 1),
+        host_read(9820, context + guard.CTX_STATUS, 0x1),
+        host_write(9830, guard.REG_LOAD, 1),
+        host_write(9840, context + guard.CTX_CONTROL, 2),
+        host_read(9850, context + guard.CTX_STATUS, 0x1),
+        host_write(9860, guard.REG_LOAD, 1),
+        host_read(9870, context + guard.CTX_STATUS, 0x2),
+        host_write(9880, guard.REG_LOAD, 1),
+    ]
+    verdicts = load_verdicts(accesses)
+    assert [verdict for _, verdict, _ in verdicts] == [
+        "idle", "refused", "refused", "unknown", "idle", "refused", "refused", "idle", "refused", "unknown",
+        "unknown", "idle"], verdicts
+    assert verdicts[1][2] == ["bank 1"] and verdicts[3][2] == ["bank 1"]
+    assert verdicts[5][2] == ["coincidence counters", "wander unit"] and verdicts[6][2] == ["wander unit"]
+
+
+def test_load_guard_clears_and_resets():
+    accesses = [
+        # A bank that is still clearing after reset ignores RUN, so the guard cannot tell
+        host_write(100, guard.HST_BASE + guard.HB_CTRL, 1),
+        host_write(200, guard.REG_LOAD, 1),
+        host_read(300, guard.HST_BASE + guard.HB_STATUS, 0x4),
+        host_write(400, guard.REG_LOAD, 1),
+        # The analysis soft reset ends every run, and a snapshot request keeps the wander unit busy for a while
+        host_write(500, guard.WND_CTRL, 1),
+        host_write(600, guard.REG_SOFT_RESET, guard.RESET_ANALYSIS),
+        host_write(700, guard.REG_LOAD, 1),
+        host_write(800, guard.WND_SNAPSHOT, 1),
+        host_write(810, guard.REG_LOAD, 1, done=820),
+        host_read(830, guard.WND_STATUS, 0x2),
+        host_write(900, guard.REG_LOAD, 1),
+        # rst_n ends everything
+        host_write(20000, guard.CO_CTRL, 1),
+        host_write(30010, guard.REG_LOAD, 1),
+    ]
+    verdicts = load_verdicts(accesses, origins=(0, 30000))
+    assert [verdict for _, verdict, _ in verdicts] == ["unknown", "idle", "idle", "refused", "unknown", "idle"], \
+        verdicts
 
 
 def main():

@@ -174,17 +174,46 @@ class CalRuns:
                              if address == REG_SOFT_RESET and data & ((1 << RESET_TABLES) | (1 << RESET_CALIBRATION)))
         aborts = registers.aborts()
         starts = registers.starts()
-        for index, start in enumerate(starts):
+        commands = sorted(cycle for cycle, _ in registers.commands)
+        status_reads = sorted((item["edge"], item["data"]) for item in events.accesses
+                              if item["kind"] == "R" and item["address"] == calibration.CAL_STATUS)
+        busy_until = None
+        previous = None
+        self.ignored_starts = []
+        for start in starts:
+            # A START while the unit is busy, the clear after a time-out or an abort included, is ignored
+            reads = [(edge, data) for edge, data in status_reads if previous is None or edge > previous]
+            following = min([cycle for cycle in commands if cycle > start], default=1 << 62)
+            outcome = calibration.start_outcome(start, busy_until, reads, following)
+            if outcome is None:
+                report.error("calibration", f"START at edge {start}: no CAL_STATUS read tells whether the unit was "
+                             "still busy")
+                continue
+            if outcome == "ignored":
+                self.ignored_starts.append(start)
+                report.note(f"calibration: START at edge {start} ignored, the unit is busy")
+                continue
+            previous = start
             config = registers.config(start)
-            stop = min([value for value in aborts + starts[index + 1:] + self.resets if value > start],
-                       default=self.last_sample)
+            stop = min([value for value in aborts + self.resets if value > start], default=self.last_sample)
             if config.background:
                 self.background(start, config, stop)
+                busy_until = stop
+                continue
+            begins = self.begin_range(config.channel, config, start, START_AFTER_WRITE)
+            run = self.run(config.channel, config, begins, stop)
+            if run is None:
+                busy_until = stop
+                continue
+            self.runs.append(run)
+            if run.outcome == "finished":
+                busy_until = run.end
+            elif run.outcome == "timeout":
+                busy_until = run.end + calibration.CLEAR_CLOCKS
+            elif stop in aborts:
+                busy_until = stop + calibration.CLEAR_CLOCKS
             else:
-                begins = self.begin_range(config.channel, config, start, START_AFTER_WRITE)
-                run = self.run(config.channel, config, begins, stop)
-                if run is not None:
-                    self.runs.append(run)
+                busy_until = stop
 
     def enabled(self, cycle):
         return [int(self.settings.control_at(number, cycle) & 1) for number in range(self.channels)]

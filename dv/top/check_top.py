@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import hl_check  # noqa: E402
 from hl_check import Report  # noqa: E402
-from hl_model import capture, records, stream, timing  # noqa: E402
+from hl_model import capture, guard, records, stream, timing  # noqa: E402
 
 LINES = capture.LINES
 TAPS = capture.TAPS
@@ -24,9 +24,13 @@ COUNTER_MASK = (1 << 48) - 1
 
 REG_APPLY = 0x00008
 REG_SOFT_RESET = 0x0000C
+REG_IRQ_STATUS = 0x00014
 REG_LOAD_LO = 0x00028
 REG_LOAD_HI = 0x0002C
 REG_LOAD = 0x00030
+REG_ERROR = 0x0003C
+ERROR_LOAD = 1 << 1
+IRQ_LOAD_ERROR = 1 << 5
 REG_CHANNEL_BASE = 0x00100
 REG_CHANNEL_STRIDE = 0x40
 CH_CTRL = 0x00
@@ -165,6 +169,7 @@ class EventLog:
                     self.end = (int(fields[1]), int(fields[2]))
                 elif kind == "CLOCKS":
                     self.clocks = int(fields[1])
+        self.accesses = hl_check.read_host_log(path)
 
     def edges_of(self, name):
         return [edge for edge, kind, _ in self.notes if kind == name]
@@ -217,9 +222,15 @@ class Settings:
                 soft_starts = {}
         self.clears.sort()
 
-        # A load the testbench expects refused, which it checks in ERROR, is noted after its write
+        # A load is refused while an analysis unit is busy, which the guard tells from the host's accesses, and
+        # when a channel or the stream writer holds a record, which the testbench arranges and notes after the write
         refused_notes = events.edges_of("LOAD_REFUSED")
+        verdicts = {load.edge: load for load in guard.LoadGuard(self.origins).replay(events.accesses)}
+        error_reads = sorted((item["edge"], item["data"]) for item in events.accesses
+                             if item["kind"] == "R" and item["address"] == REG_ERROR)
         self.refused_loads = []
+        self.load_verdicts = []
+        error_set = False
         writes = sorted(events.writes)
         for edge, address, data, strobe in writes:
             while origins and origins[0] <= edge:
@@ -229,6 +240,7 @@ class Settings:
                 control = [CTRL_RESET] * channels
                 offset = [0] * channels
                 load_value = [0, 0]
+                error_set = False
                 for channel in range(channels):
                     self.control[channel].append((start, CTRL_RESET))
                     self.offset[channel].append((start, 0))
@@ -257,16 +269,21 @@ class Settings:
                     if shadow_control[channel] != control[channel]:
                         control[channel] = shadow_control[channel]
                         self.control[channel].append((edge, control[channel]))
+            elif address == REG_ERROR and data & ERROR_LOAD and strobe & 1:
+                error_set = False
             elif address == REG_LOAD_LO:
                 load_value[0] = data
             elif address == REG_LOAD_HI:
                 load_value[1] = data & 0x3FFF
             elif address == REG_LOAD and data & 1:
-                refusal = [note for note in refused_notes if note >= edge and not any(
+                noted = any(note >= edge and not any(
                     edge < other <= note for other, other_address, other_data, _ in writes
-                    if other_address == REG_LOAD and other_data & 1)]
-                if refusal:
+                    if other_address == REG_LOAD and other_data & 1) for note in refused_notes)
+                verdict = verdicts.get(edge)
+                refused = self.load_refused(edge, verdict, noted, error_set, error_reads, report)
+                if refused:
                     self.refused_loads.append(edge)
+                    error_set = True
                 else:
                     self.loads.append((edge + 4, (load_value[1] << 32) | load_value[0]))
 
@@ -275,6 +292,32 @@ class Settings:
         starts = [(origin, 0, "origin") for origin in self.origins] + [(edge, value, "load") for edge, value in self.loads]
         for start, count, kind in sorted(starts):
             self.pieces.append((start, count, kind))
+
+    def load_refused(self, edge, verdict, noted, error_set, error_reads, report):
+        """Whether a load is refused: by the analysis guard, by the record the testbench left in the stream, or,
+        when the host's accesses cannot tell whether a unit was still busy, by the ERROR read after it."""
+        if verdict is None or verdict.done is None:
+            report.error("load", f"load at edge {edge} has no write response in the log")
+            return noted
+        self.load_verdicts.append((edge, verdict.verdict, verdict.reasons))
+        if verdict.verdict == "refused":
+            report.note(f"load at edge {edge}: refused, busy: {', '.join(verdict.reasons)}")
+            return True
+        if verdict.verdict == "idle":
+            outcome = "refused by the record in the stream" if noted else "accepted"
+            report.note(f"load at edge {edge}: analysis units idle, {outcome}")
+            return noted
+        if noted:
+            return True
+        following = [data for read_edge, data in error_reads if read_edge > verdict.done]
+        if error_set or not following:
+            report.error("load", f"load at edge {edge}: {', '.join(verdict.reasons)} may still be busy, and no ERROR "
+                         "read tells the outcome")
+            return False
+        refused = bool(following[0] & ERROR_LOAD)
+        report.note(f"load at edge {edge}: {', '.join(verdict.reasons)} may still be busy, "
+                    f"{'refused' if refused else 'accepted'} by the ERROR read after it")
+        return refused
 
     @staticmethod
     def value_at(history, sample):
@@ -781,6 +824,44 @@ def compare_counters(events, settings, expected, accepted, window_misses, summar
     report.note(f"{compared} counter reads compared")
 
 
+def compare_load_errors(events, settings, report):
+    """ERROR.LOAD and the LOAD_ERROR cause in every read against the loads the model refused.
+
+    A refused load sets both by its write response and a write of 1 clears them by its own. A read answered
+    between a change's write and its response is not compared."""
+    refused = set(settings.refused_loads)
+    changes = []
+    for item in events.accesses:
+        if item["kind"] != "W" or item["done"] is None:
+            continue
+        if item["address"] == REG_LOAD and item["data"] & 1 and item["edge"] in refused:
+            changes.append((item["edge"], item["done"], "set", (REG_ERROR, REG_IRQ_STATUS)))
+        elif item["address"] == REG_ERROR and item["data"] & ERROR_LOAD:
+            changes.append((item["edge"], item["done"], "clear", (REG_ERROR,)))
+        elif item["address"] == REG_IRQ_STATUS and item["data"] & IRQ_LOAD_ERROR:
+            changes.append((item["edge"], item["done"], "clear", (REG_IRQ_STATUS,)))
+    changes += [(origin, origin, "clear", (REG_ERROR, REG_IRQ_STATUS)) for origin in settings.origins]
+    changes.sort()
+    compared = 0
+    for item in events.accesses:
+        if item["kind"] != "R" or item["address"] not in (REG_ERROR, REG_IRQ_STATUS) or item["response"] != 0:
+            continue
+        address, edge = item["address"], item["edge"]
+        bit = ERROR_LOAD if address == REG_ERROR else IRQ_LOAD_ERROR
+        own = [change for change in changes if address in change[3] and change[0] < edge]
+        if not own or own[-1][1] >= edge:
+            continue
+        expected = own[-1][2] == "set"
+        compared += 1
+        if bool(item["data"] & bit) != expected:
+            name = "ERROR.LOAD" if address == REG_ERROR else "IRQ_STATUS.LOAD_ERROR"
+            report.error("load", f"{name} read {int(bool(item['data'] & bit))} at edge {edge}, the model gives "
+                         f"{int(expected)}")
+    if settings.loads or settings.refused_loads:
+        report.note(f"load: {len(settings.loads)} loads accepted, {len(settings.refused_loads)} refused, {compared} "
+                    "reads of ERROR.LOAD and LOAD_ERROR compared")
+
+
 def compare_errors(events, settings, report):
     refused = {edge for edge, _ in settings.refused}
     for edge, name, value in events.globals:
@@ -910,6 +991,7 @@ def main(argv=None):
     summary = compare_stream(events, settings, expected, alternatives, ring, memory, report)
     compare_counters(events, settings, expected, accepted, window_misses, summary, report)
     compare_errors(events, settings, report)
+    compare_load_errors(events, settings, report)
     accuracy(line_log, settings, expected, report)
 
     # Unit checks of the calibration, analysis and wander tests

@@ -506,3 +506,30 @@ class RegisterFile:
 
     def loads(self):
         return [cycle for cycle, command in self.commands if command & COMMAND_LOAD_OFFSETS]
+
+
+STATUS_BUSY = 1 << 0
+STATUS_CLEARING = 1 << 4
+
+
+def start_outcome(start, busy_until, status_reads, next_command):
+    """Whether a START written at edge start begins a run: "taken", "ignored", or None when the host's
+    accesses cannot tell.
+
+    busy_until is the edge before which the unit is surely busy with the run before (it counts, or clears
+    its histograms for CLEAR_CLOCKS after a time-out or an abort), None when no run came before.
+    status_reads are the (edge, data) of the CAL_STATUS reads since that run started. A read before the
+    START that shows BUSY clear proves the unit idle, because only a start makes it busy. A read after it,
+    before the next command, that shows CLEARING proves it busy, because the clear began before the START.
+    """
+    if busy_until is None:
+        return "taken"
+    if start < busy_until:
+        return "ignored"
+    before = [data for edge, data in status_reads if edge < start]
+    if before and not before[-1] & STATUS_BUSY:
+        return "taken"
+    after = [data for edge, data in status_reads if start < edge < next_command]
+    if after and after[0] & STATUS_CLEARING:
+        return "ignored"
+    return None

@@ -1,0 +1,209 @@
+"""Counter load guard of the analysis units, seen from the host."""
+
+from dataclasses import dataclass, field
+
+from . import wander
+from .histogram import BINS
+
+REG_SOFT_RESET = 0x0000C
+REG_LOAD = 0x00030
+RESET_ANALYSIS = 1 << 4
+MSR_BASE = 0x01000
+CONTEXTS = 8
+CTX_CONTROL = 0x00
+CTX_STATUS = 0x30
+HST_BASE = 0x02000
+BANKS = 4
+HB_CTRL = 0x00
+HB_COMMAND = 0x0C
+HB_STATUS = 0x10
+CO_CTRL = 0x02800
+CO_COMMAND = 0x02808
+CO_STATUS = 0x0280C
+WND_CTRL = wander.BASE + wander.CTRL
+WND_SNAPSHOT = wander.BASE + wander.SNAPSHOT
+WND_STATUS = wander.BASE + wander.STATUS
+
+# A clear runs BINS / 2 clocks from the clock after its request, which reaches the unit within the answer limit
+CLEAR_CLOCKS = BINS // 2
+ANSWER_LIMIT = 64
+
+IDLE = "idle"
+ACTIVE = "active"
+MAYBE = "maybe"
+
+
+@dataclass
+class Unit:
+    name: str
+    state: str = IDLE
+    # Banks only: the end of a clear that may still run, None when none does
+    clearing_until: int = None
+
+
+@dataclass
+class Load:
+    edge: int
+    done: int
+    states: dict
+    verdict: str = None
+    reasons: list = field(default_factory=list)
+
+
+class LoadGuard:
+    """Replays the host's accesses and tells for every counter load whether an analysis unit had a run in
+    progress or an event waiting.
+
+    The writes say when a run surely runs (an interval opened and not closed, a wander run enabled). A run
+    that the host ended, or a context that can end at its limit, may still be busy: a status read that shows
+    it idle settles it from then on, and a status read issued after the load that still shows it busy proves
+    it busy at the load, because only a host write makes a unit busy again.
+    """
+
+    def __init__(self, origins=()):
+        self.units = {}
+        for bank in range(BANKS):
+            self.units[("bank", bank)] = Unit(f"bank {bank}")
+        self.units[("co", 0)] = Unit("coincidence counters")
+        for index in range(CONTEXTS):
+            self.units[("context", index)] = Unit(f"context {index}")
+        self.units[("wander", 0)] = Unit("wander unit")
+        self.origins = sorted(origins)
+        self.loads = []
+
+    def reset(self, edge):
+        for key, unit in self.units.items():
+            unit.state = IDLE
+            unit.clearing_until = edge + CLEAR_CLOCKS if key[0] == "bank" else None
+
+    @staticmethod
+    def unit_of(address):
+        """The unit and kind of a control or status access, or None."""
+        if HST_BASE <= address < HST_BASE + 0x100 * BANKS:
+            bank, offset = (address - HST_BASE) >> 8, address & 0xFF
+            kind = {HB_CTRL: "control", HB_COMMAND: "command", HB_STATUS: "status"}.get(offset)
+            return (("bank", bank), kind) if kind else None
+        if address in (CO_CTRL, CO_COMMAND, CO_STATUS):
+            kind = {CO_CTRL: "control", CO_COMMAND: "command", CO_STATUS: "status"}[address]
+            return ("co", 0), kind
+        if MSR_BASE <= address < MSR_BASE + 0x100 * CONTEXTS:
+            index, offset = (address - MSR_BASE) >> 8, address & 0xFF
+            kind = {CTX_CONTROL: "control", CTX_STATUS: "status"}.get(offset)
+            return (("context", index), kind) if kind else None
+        if address in (WND_CTRL, WND_SNAPSHOT, WND_STATUS):
+            kind = {WND_CTRL: "control", WND_SNAPSHOT: "command", WND_STATUS: "status"}[address]
+            return ("wander", 0), kind
+        return None
+
+    @staticmethod
+    def busy_in(key, data):
+        """Whether a status word shows the unit busy in the sense of the load rule."""
+        if key[0] in ("bank", "co"):
+            return bool(data & 0x3)
+        if key[0] == "context":
+            return bool(data & 0x1)
+        return data != 0
+
+    def write(self, key, kind, edge, data):
+        unit = self.units[key]
+        if unit.clearing_until is not None and edge > unit.clearing_until:
+            unit.clearing_until = None
+        if key[0] in ("bank", "co") and kind == "control":
+            if data & 1:
+                # A write that sets RUN is taken only by an idle unit, and a bank that still clears ignores it
+                if unit.state == IDLE and unit.clearing_until is None:
+                    unit.state = ACTIVE
+                elif unit.state != ACTIVE:
+                    unit.state = MAYBE
+            elif unit.state != IDLE:
+                unit.state = MAYBE
+        elif key[0] == "bank" and kind == "command" and data & 1 and unit.state == IDLE:
+            unit.clearing_until = edge + ANSWER_LIMIT + CLEAR_CLOCKS
+        elif key[0] == "context" and kind == "control":
+            if data & 1 and unit.state == IDLE:
+                # A context ends by itself at its count limit
+                unit.state = MAYBE
+            elif data & 2 and unit.state != IDLE:
+                unit.state = MAYBE
+        elif key[0] == "wander" and kind == "control":
+            if data & 1:
+                unit.state = ACTIVE
+            elif unit.state != IDLE:
+                unit.state = MAYBE
+        elif key[0] == "wander" and kind == "command" and data & 1 and unit.state == IDLE:
+            unit.state = MAYBE
+
+    def status(self, key, edge, data):
+        """A status read: a unit that only the host can end is active while it shows a run, every other busy
+        state ends by itself."""
+        unit = self.units[key]
+        if not self.busy_in(key, data):
+            unit.state = IDLE
+        elif key[0] in ("bank", "co"):
+            unit.state = ACTIVE if data & 0x1 else MAYBE
+        elif key[0] == "wander":
+            unit.state = ACTIVE if data & wander.STATUS_RUNNING else MAYBE
+        else:
+            unit.state = MAYBE
+        if key[0] == "bank":
+            if not data & 0x4:
+                unit.clearing_until = None
+            elif unit.clearing_until is None:
+                unit.clearing_until = edge + CLEAR_CLOCKS
+
+    def replay(self, accesses):
+        """accesses: host log items (kind, edge, address, data and for writes done), in log order.
+        Returns the loads with their verdicts."""
+        origins = list(self.origins)
+        timeline = sorted(accesses, key=lambda item: item["edge"])
+        for position, item in enumerate(timeline):
+            while origins and origins[0] <= item["edge"]:
+                self.reset(origins.pop(0))
+            address, data = item["address"], item["data"]
+            if item["kind"] == "W":
+                if address == REG_SOFT_RESET and data & RESET_ANALYSIS:
+                    for unit in self.units.values():
+                        unit.state = IDLE
+                        unit.clearing_until = None
+                elif address == REG_LOAD and data & 1:
+                    load = Load(item["edge"], item["done"], {key: unit.state for key, unit in self.units.items()})
+                    self.settle(load, timeline[position + 1:])
+                    self.loads.append(load)
+                else:
+                    found = self.unit_of(address)
+                    if found:
+                        self.write(found[0], found[1], item["edge"], data)
+            elif item["kind"] == "R" and item["response"] == 0:
+                found = self.unit_of(address)
+                if found and found[1] == "status":
+                    self.status(found[0], item["edge"], data)
+        return self.loads
+
+    def settle(self, load, following):
+        """Decide the units that may have been busy at the load from the first status read issued after it."""
+        states = dict(load.states)
+        undecided = {key for key, state in states.items() if state == MAYBE}
+        for item in following:
+            if not undecided:
+                break
+            found = self.unit_of(item["address"])
+            if not found or found[0] not in undecided:
+                continue
+            key, kind = found
+            if item["kind"] == "W" and kind in ("control", "command"):
+                undecided.discard(key)
+            elif item["kind"] == "R" and kind == "status" and load.done is not None and item["edge"] > load.done:
+                if item["response"] == 0 and self.busy_in(key, item["data"]):
+                    states[key] = ACTIVE
+                undecided.discard(key)
+        busy = [self.units[key].name for key, state in states.items() if state == ACTIVE]
+        unsure = [self.units[key].name for key, state in states.items() if state == MAYBE]
+        if busy:
+            load.verdict = "refused"
+            load.reasons = busy
+        elif unsure:
+            load.verdict = "unknown"
+            load.reasons = unsure
+        else:
+            load.verdict = "idle"
+        load.states = states
