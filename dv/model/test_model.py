@@ -1250,6 +1250,26 @@ def test_load_guard_clears_and_resets():
         verdicts
 
 
+def test_load_guard_close_read_back():
+    bank = guard.HST_BASE + 0x200
+
+    def horizon(clock):
+        return ((clock - 1 - 32) * 4096 + 1) & records.TIME_MASK
+
+    close = horizon(10002) + histogram.INTERVAL_LEAD
+    accesses = [host_write(9900, bank + guard.HB_CTRL, 0x0A0D), host_write(10000, bank + guard.HB_CTRL, 0x0A0C),
+                host_write(10005, guard.REG_LOAD, 1), host_read(10040, bank + guard.HB_STATUS, 0),
+                host_read(10050, bank + guard.HB_CLOSE_LO, close & 0xFFFFFFFF),
+                host_read(10052, bank + guard.HB_CLOSE_HI, close >> 32)]
+    loads = guard.LoadGuard((0,)).replay(accesses)
+    assert loads[0].verdict == "unknown" and loads[0].closes
+    # The horizon reaches CLOSE eight clocks after the request at 10002, so a load up to 10007 finds the bank busy
+    checker = guard.LoadGuard((0,))
+    assert checker.finalize(loads[0], horizon).verdict == "refused" and loads[0].settled == ["bank 2"]
+    late = guard.LoadGuard((0,)).replay(accesses[:2] + [host_write(10008, guard.REG_LOAD, 1)] + accesses[3:])
+    assert guard.LoadGuard((0,)).finalize(late[0], horizon).verdict == "unknown"
+
+
 def main():
     import tempfile
     tests = [(name, value) for name, value in globals().items() if name.startswith("test_")]

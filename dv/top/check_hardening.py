@@ -10,7 +10,7 @@ sys.path.insert(0, str(TOP))
 import check_analysis  # noqa: E402
 from hl_model.histogram import COUNTER_MASK  # noqa: E402
 
-TESTS = ("load_back", "hst_close")
+TESTS = ("load_back", "hst_close", "load_guard")
 HST_BASE = 0x02000
 BIN_BASE = 0x40000
 REG_COARSE_LO = 0x00020
@@ -44,6 +44,24 @@ def coarse_reads(run, settings, report):
     report.note(f"load: {compared} coarse count reads compared")
 
 
+def guard_cases(settings, report):
+    """Every kind of busy unit refused a load of its own, and loads went both ways."""
+    alone = {tuple(reasons) for _, verdict, reasons, _ in settings.load_verdicts if verdict == "refused"}
+    proved = [reasons for _, verdict, reasons, settled in settings.load_verdicts
+              if verdict == "refused" and len(reasons) == 1 and reasons[0] in settled and reasons[0].startswith("bank")]
+    for kind in ("bank", "coincidence counters", "context", "wander unit"):
+        if not any(len(reasons) == 1 and reasons[0].startswith(kind) for reasons in alone):
+            report.error("coverage", f"load_guard: no load refused with the {kind} alone busy")
+    if not proved:
+        report.error("coverage", "load_guard: no load refused by a bank still busy after its close")
+    unsure = [edge for edge, verdict, _, _ in settings.load_verdicts if verdict == "unknown"]
+    if unsure:
+        report.error("load", f"load_guard: the loads at edges {unsure} are not decided by the host's accesses")
+    directions = {"back" if value < settings.count(start - 5)[0] else "forward" for start, value in settings.loads}
+    if directions != {"back", "forward"}:
+        report.error("coverage", f"load_guard: accepted loads go only {sorted(directions)}")
+
+
 def lost_in_reads(run, report):
     """Stops lost in every interval whose counters were read at the first access after the close."""
     items = check_analysis.read_log(run)
@@ -62,8 +80,10 @@ def lost_in_reads(run, report):
 
 def check(run, events, settings, expected, report):
     check_analysis.check(run, events, settings, expected, report)
-    if events.test == "load_back":
+    if events.test in ("load_back", "load_guard"):
         coarse_reads(run, settings, report)
+    if events.test == "load_guard":
+        guard_cases(settings, report)
     if events.test == "hst_close":
         lost_in_reads(run, report)
     return COUNTER_MASK

@@ -225,7 +225,8 @@ class Settings:
         # A load is refused while an analysis unit is busy, which the guard tells from the host's accesses, and
         # when a channel or the stream writer holds a record, which the testbench arranges and notes after the write
         refused_notes = events.edges_of("LOAD_REFUSED")
-        verdicts = {load.edge: load for load in guard.LoadGuard(self.origins).replay(events.accesses)}
+        load_guard = guard.LoadGuard(self.origins)
+        verdicts = {load.edge: load for load in load_guard.replay(events.accesses)}
         error_reads = sorted((item["edge"], item["data"]) for item in events.accesses
                              if item["kind"] == "R" and item["address"] == REG_ERROR)
         self.refused_loads = []
@@ -280,6 +281,8 @@ class Settings:
                     edge < other <= note for other, other_address, other_data, _ in writes
                     if other_address == REG_LOAD and other_data & 1) for note in refused_notes)
                 verdict = verdicts.get(edge)
+                if verdict is not None:
+                    load_guard.finalize(verdict, self.horizon_before)
                 refused = self.load_refused(edge, verdict, noted, error_set, error_reads, report)
                 if refused:
                     self.refused_loads.append(edge)
@@ -293,15 +296,25 @@ class Settings:
         for start, count, kind in sorted(starts):
             self.pieces.append((start, count, kind))
 
+    def horizon_before(self, clock):
+        """The bus horizon of a clock from the resets and the loads accepted so far."""
+        sample = clock - 1
+        starts = [(origin, 0) for origin in self.origins if origin <= sample]
+        starts += [(start, value) for start, value in self.loads if start <= sample]
+        start, value = max(starts) if starts else (0, 0)
+        count = (value + sample - start) & (COARSE_TOP - 1)
+        return ((count - 32) * PERIOD_LSB + 1) & TIME_MASK
+
     def load_refused(self, edge, verdict, noted, error_set, error_reads, report):
         """Whether a load is refused: by the analysis guard, by the record the testbench left in the stream, or,
         when the host's accesses cannot tell whether a unit was still busy, by the ERROR read after it."""
         if verdict is None or verdict.done is None:
             report.error("load", f"load at edge {edge} has no write response in the log")
             return noted
-        self.load_verdicts.append((edge, verdict.verdict, verdict.reasons))
+        self.load_verdicts.append((edge, verdict.verdict, verdict.reasons, verdict.settled))
         if verdict.verdict == "refused":
-            report.note(f"load at edge {edge}: refused, busy: {', '.join(verdict.reasons)}")
+            proof = f" ({', '.join(verdict.settled)} proved busy after the load)" if verdict.settled else ""
+            report.note(f"load at edge {edge}: refused, busy: {', '.join(verdict.reasons)}{proof}")
             return True
         if verdict.verdict == "idle":
             outcome = "refused by the record in the stream" if noted else "accepted"

@@ -8,7 +8,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from hl_check import read_host_log  # noqa: E402
 from hl_model import wander  # noqa: E402
 
-TESTS = ("wander", "wander-absent", "errors-wander")
+TESTS = ("wander", "wander-absent", "errors-wander", "load_guard")
 BASE = wander.BASE
 SPAN = 0x100
 REG_BUILD_ID = 0x00000

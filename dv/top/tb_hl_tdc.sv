@@ -118,6 +118,8 @@ module tb_hl_tdc;
   logic [19:0] monitor_read_address;
   bit          reset_seen = 0;
   longint      load_edge = -1;
+  // Coarse count minus edge number, which an accepted counter load changes
+  longint      count_offset = 0;
 
   always @(posedge clk) begin
     automatic longint number;

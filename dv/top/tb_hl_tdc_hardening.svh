@@ -369,6 +369,265 @@
     if (first - loaded < 16) fail("the segment after the load starts too close to it");
   endtask
 
+  // Analysis register reads captured in order, to compare results read before and after a load
+  bit          guard_capturing = 0;
+  logic [19:0] guard_read_address;
+  logic [31:0] guard_capture [$];
+
+  always @(posedge clk) begin
+    if (s_axil_arvalid && s_axil_arready) guard_read_address = s_axil_araddr;
+    if (s_axil_rvalid && s_axil_rready && guard_capturing && guard_read_address >= `HL_REG_MSR_BASE)
+      guard_capture.push_back(s_axil_rdata);
+  end
+
+  // Read back the results of the runs that ended before a load, coincidence counters included
+  task automatic guard_read_results(int bank, int index, output logic [31:0] values [$]);
+    logic [31:0] data;
+    guard_capture.delete();
+    guard_capturing = 1;
+    bank_read(bank, 0, 127);
+    context_read(index);
+    note("CO_READ");
+    for (int address = 'h02810; address <= 'h02824; address += 4) read_register(20'(address), data);
+    for (int counter = 0; counter < 16; counter++) begin
+      read_register(20'h02900 + 20'(8 * counter), data);
+      read_register(20'h02904 + 20'(8 * counter), data);
+    end
+    wnd_read_results();
+    guard_capturing = 0;
+    values = guard_capture;
+  endtask
+
+  task automatic guard_compare_results(logic [31:0] earlier [$], logic [31:0] later [$], string what);
+    int differ = 0;
+    if (earlier.size() != later.size()) begin
+      fail($sformatf("%s: %0d result words read before the load, %0d after", what, earlier.size(), later.size()));
+      return;
+    end
+    foreach (earlier[index]) if (earlier[index] !== later[index]) differ++;
+    $display("load_guard: %0d result words %s, %0d differ", earlier.size(), what, differ);
+    if (differ != 0) fail($sformatf("%s: %0d of %0d result words changed", what, differ, earlier.size()));
+  endtask
+
+  // Every channel idle and the stream empty, the state in which only an analysis unit can refuse a load
+  task automatic guard_quiet();
+    for (int channel = 0; channel < CHANNELS; channel++) wait_idle(channel);
+    expect_register(`HL_REG_STATUS, 32'h8, 32'h8, "STATUS every channel idle before a load");
+    expect_register(`HL_REG_RING_HEAD, '1, 32'(consumed), "RING_HEAD before a load");
+  endtask
+
+  // A load that a busy unit must refuse: the count goes on, ERROR.LOAD and LOAD_ERROR are set.
+  // The unit's status is read right after the load, which shows the unit still busy.
+  task automatic guard_refused(logic [63:0] value, logic [19:0] status_address, logic [31:0] busy_mask,
+                               longint count_before, longint edge_before, string what);
+    logic [31:0] data;
+    longint      count_after;
+    longint      edge_after;
+    write_register(`HL_REG_LOAD, 32'h1);
+    read_register(status_address, data);
+    u_host.random_delays = 1;
+    if ((data & busy_mask) == 0) fail($sformatf("%s: status 0x%08h right after the load, the unit no longer busy",
+                                                what, data));
+    expect_register(`HL_REG_ERROR, 32'h2, 32'h2, {"ERROR.LOAD after a load with ", what});
+    expect_irq(`HL_IRQ_LOAD_ERROR, 1, {"LOAD_ERROR after a load with ", what});
+    read_register(`HL_REG_COARSE_LO, data);
+    edge_after = edge_now();
+    count_after = longint'(data);
+    $display("load_guard: %s: count %0d at edge %0d after a load of %0d", what, count_after, edge_after, value);
+    if (count_after - count_before < edge_after - edge_before - 16 ||
+        count_after - count_before > edge_after - edge_before + 16)
+      fail($sformatf("%s: count %0d at edge %0d, %0d at edge %0d before the load of %0d", what, count_after,
+                     edge_after, count_before, edge_before, value));
+    write_register(`HL_REG_ERROR, 32'h2);
+    expect_register(`HL_REG_ERROR, 32'h2, 32'h0, "ERROR.LOAD after its clear");
+  endtask
+
+  task automatic guard_load_value(logic [63:0] value, output longint count, output longint edge_number);
+    logic [31:0] data;
+    write_register(`HL_REG_LOAD_LO, value[31:0]);
+    write_register(`HL_REG_LOAD_HI, value[63:32]);
+    read_register(`HL_REG_COARSE_LO, data);
+    count = longint'(data);
+    edge_number = edge_now();
+  endtask
+
+  task automatic guard_wander_idle();
+    logic [31:0] status;
+    int          polls = 0;
+    do begin
+      read_register(wnd_register(WND_STATUS), status);
+      polls++;
+    end while (status != 0 && polls < 200);
+    if (status != 0) fail($sformatf("WND_STATUS 0x%08h after the run was stopped", status));
+  endtask
+
+  // A load with every unit idle: taken, and the testbench's edge numbers follow the new count
+  task automatic guard_accepted(logic [63:0] value, string what);
+    guard_quiet();
+    $display("load_guard: %s load of %0d at edge %0d", what, value, edge_now());
+    write_register(`HL_REG_LOAD_LO, value[31:0]);
+    write_register(`HL_REG_LOAD_HI, value[63:32]);
+    write_register(`HL_REG_LOAD, 32'h1);
+    expect_register(`HL_REG_ERROR, 32'h2, 32'h0, {"ERROR.LOAD after the ", what, " load"});
+    expect_irq(`HL_IRQ_LOAD_ERROR, 0, {"LOAD_ERROR after the ", what, " load"});
+    expect_count_after_load(value);
+    expect_register(`HL_REG_EPOCH, '1, 32'h0, "EPOCH after a load");
+    count_offset = longint'(value) - load_edge - 4;
+  endtask
+
+  // Runs of a bank, a context, the coincidence counters and the wander unit on traffic, stopped and read
+  task automatic guard_runs(int bank, int index, int windows, bit coincidences, string what);
+    logic [31:0] masks [16];
+    longint      start;
+    $display("load_guard: %s: bank %0d, context %0d and %0d wander windows from edge %0d", what, bank, index,
+             windows, edge_now());
+    analysis_channels('1, 16'hFFFF);
+    bank_open(bank, 0, 0, 16'h0006, 1, 1, 10, 0);
+    context_setup(index, 0, 0, 1, 0, 0, 1, 0, 0);
+    write_register(msr_register(index, CTX_CONTROL), 32'h1);
+    if (coincidences) begin
+      foreach (masks[counter]) masks[counter] = 32'h0003_0000 | (32'h1 << counter);
+      masks[15] = 32'h0001_0007;
+      coincidence_open(masks, 16'd4000);
+    end
+    foreach (wnd_kind[window]) wnd_kind[window] = WND_VALID;
+    if (windows > 3) begin
+      wnd_kind[1] = WND_NO_REFERENCE;
+      wnd_kind[2] = WND_NO_TESTED;
+    end
+    interval_min = 6.0;
+    interval_max = 30.0;
+    for (int channel = 0; channel < CHANNELS; channel++)
+      if (channel != wnd_tested && channel != wnd_reference) traffic[channel] = TRAFFIC_RANDOM;
+    wnd_run(windows, start);
+    wnd_wait_until(wnd_tick(windows) + 600);
+    traffic_stop();
+    wnd_drive_on = 0;
+    wait_clocks(64);
+
+    // Stop every run, wait until each unit reads idle, then read the results
+    write_register(wnd_register(WND_CTRL), 32'(wnd_tested) << 4 | 32'h100 | 32'(wnd_reference) << 12);
+    write_register(msr_register(index, CTX_CONTROL), 32'h2);
+    bank_close(bank);
+    if (coincidences) write_register(20'h02800, 32'h0);
+    context_wait_done(index);
+    bank_wait_idle(bank);
+    guard_wander_idle();
+    wnd_snapshot();
+    context_read(index);
+    bank_read(bank, 0, 127);
+    if (coincidences) coincidence_close_read();
+    drain();
+    analysis_channels('0, '0);
+  endtask
+
+  // Counter loads refused while an analysis unit is busy, then loads back and forth with runs on both sides
+  task automatic test_load_guard();
+    int          offsets [CHANNELS];
+    logic [31:0] masks [16];
+    logic [31:0] earlier [$];
+    logic [31:0] later [$];
+    logic [63:0] value;
+    longint      count;
+    longint      counted;
+    longint      first;
+    longint      loaded;
+    longint      start;
+    foreach (offsets[channel]) offsets[channel] = int'($urandom % 8001) - 4000;
+    poll_min = 16;
+    poll_max = 64;
+    wnd_tested = 3 + $urandom % 4;
+    wnd_reference = 9 + $urandom % 4;
+    bring_up(15, '0, offsets);
+    write_register(wnd_register(WND_TAU0), 32'(WND_TAU0_MIN));
+    write_register(wnd_register(WND_PERIOD), 32'h0);
+    for (int bank = 0; bank < 4; bank++) bank_poll_idle(bank, 20000);
+
+    // A load far forward, so the times of each phase below lie apart
+    guard_accepted(64'h100_0000_0000 + 64'($urandom % 100000), "first");
+
+    // Each unit busy alone while every channel is idle and the stream is empty
+    guard_quiet();
+    consumer_pause();
+    $display("load_guard: load while bank 1 is open at edge %0d", edge_now());
+    bank_open(1, 0, 0, 16'h0006, 1, 1, 10, 0);
+    guard_load_value(64'd5000 + 64'($urandom % 1000), count, counted);
+    u_host.random_delays = 0;
+    guard_refused(64'd5000, hst_register(1, 8'h10), 32'h3, count, counted, "bank 1 open");
+    bank_close(1);
+    bank_wait_idle(1);
+    bank_read(1, 0, 63);
+
+    $display("load_guard: load while the coincidence counters run at edge %0d", edge_now());
+    foreach (masks[counter]) masks[counter] = 32'h0003_0000 | (32'h1 << counter);
+    coincidence_open(masks, 16'd100);
+    guard_load_value(64'd7000 + 64'($urandom % 1000), count, counted);
+    u_host.random_delays = 0;
+    guard_refused(64'd7000, 20'h0280C, 32'h3, count, counted, "the coincidence counters running");
+    coincidence_close_read();
+
+    $display("load_guard: load while context 1 runs at edge %0d", edge_now());
+    context_setup(1, 0, 0, 1, 0, 0, 1, 0, 0);
+    write_register(msr_register(1, CTX_CONTROL), 32'h1);
+    guard_load_value(64'd9000 + 64'($urandom % 1000), count, counted);
+    u_host.random_delays = 0;
+    guard_refused(64'd9000, msr_register(1, CTX_STATUS), 32'h1, count, counted, "context 1 running");
+    write_register(msr_register(1, CTX_CONTROL), 32'h2);
+    context_wait_done(1);
+    context_read(1);
+
+    $display("load_guard: load while a wander run is enabled at edge %0d", edge_now());
+    foreach (wnd_kind[window]) wnd_kind[window] = WND_EMPTY;
+    wnd_run(1, start);
+    wnd_drive_on = 0;
+    guard_load_value(64'd11000 + 64'($urandom % 1000), count, counted);
+    u_host.random_delays = 0;
+    guard_refused(64'd11000, wnd_register(WND_STATUS), 32'h7, count, counted, "a wander run enabled");
+    write_register(wnd_register(WND_CTRL), 32'(wnd_tested) << 4 | 32'h100 | 32'(wnd_reference) << 12);
+    guard_wander_idle();
+
+    // The load follows the close at once, while the bank finishes its interval
+    $display("load_guard: load right after bank 2 closed at edge %0d", edge_now());
+    bank_open(2, 0, 0, 16'h0006, 1, 1, 10, 0);
+    guard_load_value(64'd13000 + 64'($urandom % 1000), count, counted);
+    wait_clocks(20);
+    u_host.random_delays = 0;
+    write_register(hst_register(2, 8'h00), 32'h0000_0A0C);
+    guard_refused(64'd13000, hst_register(2, 8'h10), 32'h2, count, counted, "bank 2 busy after its close");
+    bank_wait_idle(2);
+    bank_read(2, 0, 63);
+    consumer_resume();
+
+    // Runs on traffic, stopped and read before the load back
+    first = edge_now();
+    guard_runs(0, 0, 5, 1, "before the loads");
+    guard_read_results(0, 0, earlier);
+    segment("before_load", first, edge_now() - 16, "exact", 0, 0);
+
+    // A load back with no analysis soft reset: the results read the same, and new runs start on the new count
+    guard_accepted(64'd1000 + 64'($urandom % 1000), "backward");
+    loaded = edge_now();
+    guard_read_results(0, 0, later);
+    guard_compare_results(earlier, later, "after the load back");
+    first = edge_now();
+    guard_runs(1, 1, 3, 0, "after the load back");
+    guard_read_results(1, 1, earlier);
+    segment("after_back", first, edge_now() - 16, "exact", 0, 0);
+    if (first - loaded < 16) fail("the segment after the load back starts too close to it");
+
+    // A load forward, and runs again
+    guard_accepted(64'h1000_0000_0000 + 64'($urandom % 100000), "forward");
+    loaded = edge_now();
+    guard_read_results(1, 1, later);
+    guard_compare_results(earlier, later, "after the load forward");
+    first = edge_now();
+    guard_runs(3, 2, 3, 1, "after the load forward");
+    drain();
+    log_counters("load_guard");
+    segment("after_forward", first, edge_now(), "exact", 0, 0);
+    if (first - loaded < 16) fail("the segment after the load forward starts too close to it");
+  endtask
+
   // Wait until a bank reads idle, polling without host delays
   task automatic bank_poll_idle(int bank, int limit);
     logic [31:0] status;
@@ -463,6 +722,7 @@
       "cal_reset_write": test_cal_reset_write();
       "offset_close": test_offset_close();
       "load_back": test_load_back();
+      "load_guard": test_load_guard();
       "hst_close": test_hst_close();
       default: found = 0;
     endcase

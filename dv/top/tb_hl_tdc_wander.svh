@@ -116,7 +116,7 @@
     read_register(wnd_register(WND_START_HI), high);
     start = longint'({high[13:0], low});
     $display("%s: run from START %0d at edge %0d, %0d windows", test_name, start, edge_now(), windows);
-    wnd_start = start;
+    wnd_start = start - count_offset;
     wnd_next = 0;
     wnd_windows = windows;
     wnd_drive_on = 1;

@@ -3,7 +3,8 @@
 from dataclasses import dataclass, field
 
 from . import wander
-from .histogram import BINS
+from .histogram import BINS, INTERVAL_LEAD
+from .records import TIME_MASK
 
 REG_SOFT_RESET = 0x0000C
 REG_LOAD = 0x00030
@@ -17,6 +18,8 @@ BANKS = 4
 HB_CTRL = 0x00
 HB_COMMAND = 0x0C
 HB_STATUS = 0x10
+HB_CLOSE_LO = 0x20
+HB_CLOSE_HI = 0x24
 CO_CTRL = 0x02800
 CO_COMMAND = 0x02808
 CO_STATUS = 0x0280C
@@ -27,6 +30,10 @@ WND_STATUS = wander.BASE + wander.STATUS
 # A clear runs BINS / 2 clocks from the clock after its request, which reaches the unit within the answer limit
 CLEAR_CLOCKS = BINS // 2
 ANSWER_LIMIT = 64
+# Clocks from the close request until the horizon passes CLOSE
+CLOSE_CLOCKS = INTERVAL_LEAD // 4096
+# Clocks after a load's write handshake that a design may take to sample the units' state
+DECISION_SLACK = 2
 
 IDLE = "idle"
 ACTIVE = "active"
@@ -39,6 +46,8 @@ class Unit:
     state: str = IDLE
     # Banks only: the end of a clear that may still run, None when none does
     clearing_until: int = None
+    # Banks only: the edge of the write that closed the interval, while the bank may still be busy
+    closed_edge: int = None
 
 
 @dataclass
@@ -48,6 +57,10 @@ class Load:
     states: dict
     verdict: str = None
     reasons: list = field(default_factory=list)
+    # Units that a status read or a CLOSE read back after the load proved busy
+    settled: list = field(default_factory=list)
+    # Banks closed before the load with their close write's edge and the CLOSE read back
+    closes: dict = field(default_factory=dict)
 
 
 class LoadGuard:
@@ -75,6 +88,7 @@ class LoadGuard:
         for key, unit in self.units.items():
             unit.state = IDLE
             unit.clearing_until = edge + CLEAR_CLOCKS if key[0] == "bank" else None
+            unit.closed_edge = None
 
     @staticmethod
     def unit_of(address):
@@ -115,8 +129,10 @@ class LoadGuard:
                     unit.state = ACTIVE
                 elif unit.state != ACTIVE:
                     unit.state = MAYBE
-            elif unit.state != IDLE:
+                unit.closed_edge = None
+            elif unit.state == ACTIVE:
                 unit.state = MAYBE
+                unit.closed_edge = edge
         elif key[0] == "bank" and kind == "command" and data & 1 and unit.state == IDLE:
             unit.clearing_until = edge + ANSWER_LIMIT + CLEAR_CLOCKS
         elif key[0] == "context" and kind == "control":
@@ -165,6 +181,7 @@ class LoadGuard:
                     for unit in self.units.values():
                         unit.state = IDLE
                         unit.clearing_until = None
+                        unit.closed_edge = None
                 elif address == REG_LOAD and data & 1:
                     load = Load(item["edge"], item["done"], {key: unit.state for key, unit in self.units.items()})
                     self.settle(load, timeline[position + 1:])
@@ -180,22 +197,57 @@ class LoadGuard:
         return self.loads
 
     def settle(self, load, following):
-        """Decide the units that may have been busy at the load from the first status read issued after it."""
+        """Gather what the accesses after a load tell about the units that may have been busy at it: the first
+        status read issued after the load, and for a bank closed before it, the CLOSE read back."""
         states = dict(load.states)
-        undecided = {key for key, state in states.items() if state == MAYBE}
+        by_status = {key for key, state in states.items() if state == MAYBE}
+        by_close = {key for key in by_status if self.units[key].closed_edge is not None}
+        close_words = {key: {} for key in by_close}
         for item in following:
-            if not undecided:
+            if not by_status and not by_close:
                 break
-            found = self.unit_of(item["address"])
-            if not found or found[0] not in undecided:
+            address = item["address"]
+            if HST_BASE <= address < HST_BASE + 0x100 * BANKS and address & 0xFF in (HB_CLOSE_LO, HB_CLOSE_HI):
+                key = ("bank", (address - HST_BASE) >> 8)
+                if key in by_close and item["kind"] == "R" and item["response"] == 0:
+                    close_words[key].setdefault(address & 0xFF, item["data"])
+                    if len(close_words[key]) == 2:
+                        load.closes[key] = (self.units[key].closed_edge,
+                                            close_words[key][HB_CLOSE_LO] | close_words[key][HB_CLOSE_HI] << 32)
+                        by_close.discard(key)
+                continue
+            found = self.unit_of(address)
+            if not found:
                 continue
             key, kind = found
             if item["kind"] == "W" and kind in ("control", "command"):
-                undecided.discard(key)
-            elif item["kind"] == "R" and kind == "status" and load.done is not None and item["edge"] > load.done:
+                by_status.discard(key)
+                by_close.discard(key)
+            elif (key in by_status and item["kind"] == "R" and kind == "status" and load.done is not None
+                  and item["edge"] > load.done):
                 if item["response"] == 0 and self.busy_in(key, item["data"]):
                     states[key] = ACTIVE
-                undecided.discard(key)
+                    load.settled.append(self.units[key].name)
+                by_status.discard(key)
+        load.states = states
+        self.finalize(load)
+
+    def finalize(self, load, horizon=None):
+        """The verdict of a load. With horizon (the bus horizon of a clock, from the counts before the load), a
+        bank whose CLOSE was read back is busy at least until the horizon has passed CLOSE: CLOSE lies
+        CLOSE_CLOCKS clocks of horizon past the clock of the close request, and an event of the interval can
+        reach the unit until then."""
+        states = dict(load.states)
+        for key, (closed_edge, close) in load.closes.items():
+            if horizon is None or states[key] != MAYBE:
+                continue
+            for clock in range(closed_edge, closed_edge + ANSWER_LIMIT + 1):
+                if (horizon(clock) + INTERVAL_LEAD) & TIME_MASK == close:
+                    if load.edge + DECISION_SLACK < clock + CLOSE_CLOCKS:
+                        states[key] = ACTIVE
+                        if self.units[key].name not in load.settled:
+                            load.settled.append(self.units[key].name)
+                    break
         busy = [self.units[key].name for key, state in states.items() if state == ACTIVE]
         unsure = [self.units[key].name for key, state in states.items() if state == MAYBE]
         if busy:
@@ -206,4 +258,5 @@ class LoadGuard:
             load.reasons = unsure
         else:
             load.verdict = "idle"
-        load.states = states
+            load.reasons = []
+        return load
