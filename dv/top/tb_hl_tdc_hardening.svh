@@ -292,7 +292,7 @@
     wait_clocks(20000);
     first = edge_now();
 
-    // Traffic into a bank and a context ahead of the load
+    // Traffic into a bank and a context ahead of the load, both stopped and idle before it
     bank_clear(4'h1);
     bank_open(0, 0, 0, 16'h0006, 1, 1, 10, 0);
     context_setup(0, 0, 0, 1, 0, 0, 1, 0, 0);
@@ -347,8 +347,8 @@
     expect_count_after_load(load);
     expect_register(`HL_REG_EPOCH, '1, 32'h0, "EPOCH after a load");
 
-    // The analysis units are cleared after a load, then run again on the new count
-    write_register(`HL_REG_SOFT_RESET, 32'h1 << `HL_RESET_ANALYSIS);
+    // The runs were stopped before the load, so the units run again on the new count with no soft reset,
+    // and the bank adds to its bins from before the load
     first = edge_now();
     analysis_channels('1, 16'hFFFF);
     bank_open(0, 0, 0, 16'h0006, 1, 1, 10, 0);
@@ -482,7 +482,7 @@
     $display("load_guard: %s: bank %0d, context %0d and %0d wander windows from edge %0d", what, bank, index,
              windows, edge_now());
     analysis_channels('1, 16'hFFFF);
-    bank_open(bank, 0, 0, 16'h0006, 1, 1, 10, 0);
+    bank_open(bank, 0, 0, 16'h0006, 1, 1, 12, 0);
     context_setup(index, 0, 0, 1, 0, 0, 1, 0, 0);
     write_register(msr_register(index, CTX_CONTROL), 32'h1);
     if (coincidences) begin
