@@ -49,7 +49,7 @@ SWAP_LAST = 24
 SWAP_TAIL = 200
 
 TESTS = ("filters", "cal_reset", "cal_drift", "cal_live", "cal_idle", "cal_source", "cal_swap", "accuracy",
-         "table_reset", "cal_reset_write", "offset_close")
+         "table_reset", "cal_reset_write", "offset_close", "cal_clear")
 # Tests whose mean interval error must meet its target whatever their length. The sigma target is for
 # tables from 2^18 hits, and these tests calibrate with fewer.
 MEAN_TESTS = ("offset_close",)

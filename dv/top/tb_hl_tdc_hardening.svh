@@ -4,6 +4,8 @@
   localparam logic [19:0] CAL_CLOSE_MASK = 20'h0083C;
   localparam int          CAL_STATUS_BUSY = 0;
   localparam int          CAL_STATUS_WRITING = 1;
+  localparam int          CAL_STATUS_TIMEOUT = 3;
+  localparam int          CAL_STATUS_CLEARING = 4;
   localparam int          CAL_STATUS_CLOSE = 5;
   localparam int          CAL_STATUS_STOPPED = 6;
   localparam int          IRQ_CAL_ERROR = 14;
@@ -180,6 +182,114 @@
     drain();
     log_counters("cal_reset_write");
     segment("cal_reset_write", first, edge_now(), "exact", 0, 0);
+  endtask
+
+  // Write START every few clocks while the unit clears its histograms, until the clear surely runs on;
+  // each START must be ignored, and BUSY falls only once CLEARING has
+  task automatic cal_clear_starts(int channel, int next_channel, bit timed_out, longint until, string what);
+    logic [31:0] status;
+    int          starts = 0;
+    int          clearing = 0;
+    int          polls = 0;
+    while (edge_now() < until) begin
+      write_register(CAL_CTRL, 32'h1);
+      starts++;
+      read_register(CAL_STATUS, status);
+      if (status[CAL_STATUS_CLEARING]) clearing++;
+      if (!status[CAL_STATUS_BUSY] || status[19:16] != 4'(channel) || status[CAL_STATUS_TIMEOUT] != timed_out)
+        fail($sformatf("%s: CAL_STATUS 0x%08h after START %0d, which the clear must ignore", what, status, starts));
+      if (cal_select[next_channel]) fail($sformatf("%s: START %0d selected the source of channel %0d", what, starts,
+                                                   next_channel));
+      wait_clocks(1 + $urandom % 3);
+    end
+    $display("cal_clear: %s: %0d starts ignored, %0d of them answered with CLEARING set", what, starts, clearing);
+    if (clearing < 8) fail($sformatf("%s: only %0d starts came while CLEARING was set", what, clearing));
+
+    // BUSY stays set while CLEARING is
+    do begin
+      read_register(CAL_STATUS, status);
+      polls++;
+      if (!status[CAL_STATUS_BUSY] && status[CAL_STATUS_CLEARING])
+        fail($sformatf("%s: CAL_STATUS 0x%08h, BUSY clear while the histograms clear", what, status));
+    end while (status[CAL_STATUS_BUSY] && polls < 200);
+    if (status[CAL_STATUS_BUSY]) fail($sformatf("%s: CAL_STATUS 0x%08h, still busy after the clear", what, status));
+    if (status[19:16] != 4'(channel)) fail($sformatf("%s: CAL_STATUS 0x%08h once idle", what, status));
+  endtask
+
+  // Starts during the clear after a time-out and after an abort, each followed by a run whose tables are checked
+  task automatic test_cal_clear();
+    localparam int IDLE_CHANNEL = 3;
+    localparam int ABORT_CHANNEL = 7;
+    int          next_channels [2] = '{5, 9};
+    logic [31:0] status;
+    longint      first;
+    longint      seen;
+    int          polls;
+    cal_bring_up(1.0, '1);
+    u_line.set_cal_rate(0.5, 1.0);
+    write_register(CAL_TIMEOUT_MASK, 32'hFFFF);
+    first = edge_now();
+    traffic_all(TRAFFIC_RANDOM);
+    traffic[IDLE_CHANNEL] = TRAFFIC_OFF;
+    foreach (next_channels[index]) traffic[next_channels[index]] = TRAFFIC_OFF;
+    traffic[ABORT_CHANNEL] = TRAFFIC_OFF;
+
+    for (int round = 0; round < 2; round++) begin
+      int next_channel = next_channels[round];
+      if (round == 0) begin
+        // A single run on a channel without hits times out
+        $display("cal_clear: single run on idle channel %0d with a limit of 2000 at edge %0d", IDLE_CHANNEL,
+                 edge_now());
+        cal_configure(IDLE_CHANNEL, 0, 0, 0, 14, 8, 16, 2000);
+        write_register(CAL_CTRL, 32'h1);
+        cal_configure(next_channel, round, 1, 0, 14);
+        consumer_pause();
+        u_host.random_delays = 0;
+        polls = 0;
+        do begin
+          read_register(CAL_STATUS, status);
+          polls++;
+        end while (!status[CAL_STATUS_TIMEOUT] && polls < 2000);
+        seen = edge_now();
+        if (!status[CAL_STATUS_TIMEOUT]) fail($sformatf("CAL_STATUS 0x%08h: no time-out", status));
+        cal_clear_starts(IDLE_CHANNEL, next_channel, 1, seen + 150, "after the time-out");
+        u_host.random_delays = 1;
+        consumer_resume();
+        cal_expect(32'h1 << `HL_IRQ_CAL_TIMEOUT, "idle channel");
+      end else begin
+        // A source run that counts far more hits than it gets is aborted while counting
+        $display("cal_clear: run on channel %0d aborted while counting at edge %0d", ABORT_CHANNEL, edge_now());
+        cal_configure(ABORT_CHANNEL, 0, 1, 0, 20);
+        write_register(CAL_CTRL, 32'h1);
+        cal_configure(next_channel, round, 1, 0, 14);
+        wait_clocks(1500);
+        read_register(CAL_LINE_COUNT0, status);
+        if (status == 0) fail("no hit counted before the abort");
+        consumer_pause();
+        u_host.random_delays = 0;
+        write_register(CAL_CTRL, 32'h2);
+        seen = edge_now();
+        cal_clear_starts(ABORT_CHANNEL, next_channel, 0, seen + 150, "after the abort");
+        u_host.random_delays = 1;
+        consumer_resume();
+        errors_cal_no_interrupt("abort while counting");
+      end
+
+      // The next START begins a run, whose tables the model predicts
+      write_register(CAL_CTRL, 32'h1);
+      read_register(CAL_STATUS, status);
+      if (!status[CAL_STATUS_BUSY] || status[19:16] != 4'(next_channel) || status[CAL_STATUS_TIMEOUT])
+        fail($sformatf("CAL_STATUS 0x%08h after the START that follows the clear", status));
+      cal_expect(32'h1 << `HL_IRQ_CAL_DONE, $sformatf("run of channel %0d", next_channel));
+      cal_wait_idle();
+      cal_log_status($sformatf("channel%0d", next_channel));
+      traffic[next_channel] = TRAFFIC_RANDOM;
+      wait_clocks(2000);
+    end
+    traffic_stop();
+    drain();
+    log_counters("cal_clear");
+    segment("cal_clear", first, edge_now(), "exact", 0, 0);
   endtask
 
   // One offset run and the registers that tell its outcome
@@ -720,6 +830,7 @@
     case (name)
       "table_reset": test_table_reset();
       "cal_reset_write": test_cal_reset_write();
+      "cal_clear": test_cal_clear();
       "offset_close": test_offset_close();
       "load_back": test_load_back();
       "load_guard": test_load_guard();
