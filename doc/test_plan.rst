@@ -115,8 +115,22 @@ close          which fails on close tags (close count, masks, interrupt, no
                on the two-channel build
 top-load-back  A load refused while the stream writer holds a record, then a
                counter load back to a count below every earlier tag, with
-               tags, a histogram bank and a context on both sides, the count
-               read back, and the analysis soft reset after the load
+               tags, a histogram bank and a context on both sides, stopped
+               before the load and started again after it without a soft
+               reset, and the count read back
+top-load-      Loads refused while a bank interval is open, the coincidence
+guard          counters run, a context runs, a wander run is enabled and a
+               bank is still busy after its close, each alone with every
+               channel idle (``ERROR.LOAD``, ``LOAD_ERROR``, the count going
+               on), then loads back and forward with a bank, a context, the
+               coincidence counters and a wander run on traffic on each side
+               and no soft reset, the results from before each load read
+               again unchanged
+top-cal-clear  START written every few clocks while the histograms clear
+               after a single run timed out and after an abort while
+               counting, each ignored (``BUSY`` set until ``CLEARING``
+               falls), then a run from the next START whose tables are
+               checked bit for bit
 top-hst-close  Histogram intervals closed while stops are lost at the
                capture limit: the counters read in the first access after
                the bank reads idle, and a clear taken in its first idle
@@ -162,11 +176,14 @@ Every test above runs under both simulators in the list. The sixteen-channel
 Verilator build is made once and shared by the Verilator halves. The Verilator
 halves of top-analysis, top-cal-live, top-cal-idle, top-accuracy-short,
 top-stream-analysis, top-cal-reset-write, top-hst-close, top-load-back,
-top-wander, top-offset-close, top-resets, top-stream and top-table-reset are
+top-load-guard, top-cal-clear, top-wander, top-offset-close, top-resets,
+top-stream and top-table-reset are
 listed apart (kind ``top-verilator-long``), so ``make test`` and
 ``make check-top-verilator-long`` run them and ``make check`` does not. Their
 simulator halves run the same tests with every assertion, and the coverage
-measured without them has the same lines, branches and cover points hit. The
+measured without them has the same lines, branches and cover points hit. That
+measurement was made before top-load-guard and top-cal-clear were added, and
+has not been repeated for them. The
 list also runs ``top-stream-analysis`` (the stream with every analysis unit loaded, at
 2^16 tags), ``top-no-hst`` and ``top-wander-absent`` (the builds without hl_hst
 and without hl_wnd), and ``top-check-faults``, which plants faults in a copy of

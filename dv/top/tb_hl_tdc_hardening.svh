@@ -186,12 +186,12 @@
 
   // Write START every few clocks while the unit clears its histograms, until the clear surely runs on;
   // each START must be ignored, and BUSY falls only once CLEARING has
-  task automatic cal_clear_starts(int channel, int next_channel, bit timed_out, longint until, string what);
+  task automatic cal_clear_starts(int channel, int next_channel, bit timed_out, longint deadline, string what);
     logic [31:0] status;
     int          starts = 0;
     int          clearing = 0;
     int          polls = 0;
-    while (edge_now() < until) begin
+    while (edge_now() < deadline) begin
       write_register(CAL_CTRL, 32'h1);
       starts++;
       read_register(CAL_STATUS, status);
@@ -212,8 +212,11 @@
       if (!status[CAL_STATUS_BUSY] && status[CAL_STATUS_CLEARING])
         fail($sformatf("%s: CAL_STATUS 0x%08h, BUSY clear while the histograms clear", what, status));
     end while (status[CAL_STATUS_BUSY] && polls < 200);
-    if (status[CAL_STATUS_BUSY]) fail($sformatf("%s: CAL_STATUS 0x%08h, still busy after the clear", what, status));
-    if (status[19:16] != 4'(channel)) fail($sformatf("%s: CAL_STATUS 0x%08h once idle", what, status));
+    if (status[19:16] == 4'(next_channel))
+      fail($sformatf("%s: CAL_STATUS 0x%08h, a START written while the histograms cleared began a run of channel %0d",
+                     what, status, next_channel));
+    else if (status[CAL_STATUS_BUSY] || status[19:16] != 4'(channel))
+      fail($sformatf("%s: CAL_STATUS 0x%08h, still busy after the clear", what, status));
   endtask
 
   // Starts during the clear after a time-out and after an abort, each followed by a run whose tables are checked
