@@ -1263,10 +1263,10 @@ def test_load_guard_close_read_back():
                 host_read(10052, bank + guard.HB_CLOSE_HI, close >> 32)]
     loads = guard.LoadGuard((0,)).replay(accesses)
     assert loads[0].verdict == "unknown" and loads[0].closes
-    # The horizon reaches CLOSE eight clocks after the request at 10002, so a load up to 10007 finds the bank busy
+    # The horizon reaches CLOSE eight clocks after the request at 10002, so a load up to 10009 finds the bank busy
     checker = guard.LoadGuard((0,))
     assert checker.finalize(loads[0], horizon).verdict == "refused" and loads[0].settled == ["bank 2"]
-    late = guard.LoadGuard((0,)).replay(accesses[:2] + [host_write(10008, guard.REG_LOAD, 1)] + accesses[3:])
+    late = guard.LoadGuard((0,)).replay(accesses[:2] + [host_write(10010, guard.REG_LOAD, 1)] + accesses[3:])
     assert guard.LoadGuard((0,)).finalize(late[0], horizon).verdict == "unknown"
 
 

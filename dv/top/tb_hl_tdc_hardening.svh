@@ -529,18 +529,20 @@
     expect_register(`HL_REG_RING_HEAD, '1, 32'(consumed), "RING_HEAD before a load");
   endtask
 
-  // A load that a busy unit must refuse: the count goes on, ERROR.LOAD and LOAD_ERROR are set.
-  // The unit's status is read right after the load, which shows the unit still busy.
+  // A load that a busy unit must refuse: the count goes on, ERROR.LOAD and LOAD_ERROR are set. The unit's
+  // status is read right after the load. A unit that only the host stops must still read busy; a bank that
+  // finishes its interval may already read idle, and then its CLOSE tells the checker how long it was busy.
   task automatic guard_refused(logic [63:0] value, logic [19:0] status_address, logic [31:0] busy_mask,
-                               longint count_before, longint edge_before, string what);
+                               bit still_busy, longint count_before, longint edge_before, string what);
     logic [31:0] data;
     longint      count_after;
     longint      edge_after;
     write_register(`HL_REG_LOAD, 32'h1);
     read_register(status_address, data);
     u_host.random_delays = 1;
-    if ((data & busy_mask) == 0) fail($sformatf("%s: status 0x%08h right after the load, the unit no longer busy",
-                                                what, data));
+    $display("load_guard: %s: status 0x%08h right after the load", what, data);
+    if (still_busy && (data & busy_mask) == 0)
+      fail($sformatf("%s: status 0x%08h right after the load, the unit no longer busy", what, data));
     expect_register(`HL_REG_ERROR, 32'h2, 32'h2, {"ERROR.LOAD after a load with ", what});
     expect_irq(`HL_IRQ_LOAD_ERROR, 1, {"LOAD_ERROR after a load with ", what});
     read_register(`HL_REG_COARSE_LO, data);
@@ -666,7 +668,7 @@
     bank_open(1, 0, 0, 16'h0006, 1, 1, 10, 0);
     guard_load_value(64'd5000 + 64'($urandom % 1000), count, counted);
     u_host.random_delays = 0;
-    guard_refused(64'd5000, hst_register(1, 8'h10), 32'h3, count, counted, "bank 1 open");
+    guard_refused(64'd5000, hst_register(1, 8'h10), 32'h3, 1, count, counted, "bank 1 open");
     bank_close(1);
     bank_wait_idle(1);
     bank_read(1, 0, 63);
@@ -676,7 +678,7 @@
     coincidence_open(masks, 16'd100);
     guard_load_value(64'd7000 + 64'($urandom % 1000), count, counted);
     u_host.random_delays = 0;
-    guard_refused(64'd7000, 20'h0280C, 32'h3, count, counted, "the coincidence counters running");
+    guard_refused(64'd7000, 20'h0280C, 32'h3, 1, count, counted, "the coincidence counters running");
     coincidence_close_read();
 
     $display("load_guard: load while context 1 runs at edge %0d", edge_now());
@@ -684,7 +686,7 @@
     write_register(msr_register(1, CTX_CONTROL), 32'h1);
     guard_load_value(64'd9000 + 64'($urandom % 1000), count, counted);
     u_host.random_delays = 0;
-    guard_refused(64'd9000, msr_register(1, CTX_STATUS), 32'h1, count, counted, "context 1 running");
+    guard_refused(64'd9000, msr_register(1, CTX_STATUS), 32'h1, 1, count, counted, "context 1 running");
     write_register(msr_register(1, CTX_CONTROL), 32'h2);
     context_wait_done(1);
     context_read(1);
@@ -695,7 +697,7 @@
     wnd_drive_on = 0;
     guard_load_value(64'd11000 + 64'($urandom % 1000), count, counted);
     u_host.random_delays = 0;
-    guard_refused(64'd11000, wnd_register(WND_STATUS), 32'h7, count, counted, "a wander run enabled");
+    guard_refused(64'd11000, wnd_register(WND_STATUS), 32'h7, 1, count, counted, "a wander run enabled");
     write_register(wnd_register(WND_CTRL), 32'(wnd_tested) << 4 | 32'h100 | 32'(wnd_reference) << 12);
     guard_wander_idle();
 
@@ -706,7 +708,7 @@
     wait_clocks(20);
     u_host.random_delays = 0;
     write_register(hst_register(2, 8'h00), 32'h0000_0A0C);
-    guard_refused(64'd13000, hst_register(2, 8'h10), 32'h2, count, counted, "bank 2 busy after its close");
+    guard_refused(64'd13000, hst_register(2, 8'h10), 32'h2, 0, count, counted, "bank 2 busy after its close");
     bank_wait_idle(2);
     bank_read(2, 0, 63);
     consumer_resume();

@@ -32,8 +32,8 @@ CLEAR_CLOCKS = BINS // 2
 ANSWER_LIMIT = 64
 # Clocks from the close request until the horizon passes CLOSE
 CLOSE_CLOCKS = INTERVAL_LEAD // 4096
-# Clocks after a load's write handshake that a design may take to sample the units' state
-DECISION_SLACK = 2
+# A load is decided on the units' state at the edge its write is accepted, edge n of the interface
+# specification's Coarse counter section
 
 IDLE = "idle"
 ACTIVE = "active"
@@ -70,7 +70,9 @@ class LoadGuard:
     The writes say when a run surely runs (an interval opened and not closed, a wander run enabled). A run
     that the host ended, or a context that can end at its limit, may still be busy: a status read that shows
     it idle settles it from then on, and a status read issued after the load that still shows it busy proves
-    it busy at the load, because only a host write makes a unit busy again.
+    it busy at the load, because only a host write makes a unit busy again. For a bank closed just before
+    the load, the CLOSE read back gives the clock of the close request, and with it the clocks in which
+    the bank is surely still busy (see finalize). A load that none of these decides is "unknown".
     """
 
     def __init__(self, origins=()):
@@ -243,7 +245,7 @@ class LoadGuard:
                 continue
             for clock in range(closed_edge, closed_edge + ANSWER_LIMIT + 1):
                 if (horizon(clock) + INTERVAL_LEAD) & TIME_MASK == close:
-                    if load.edge + DECISION_SLACK < clock + CLOSE_CLOCKS:
+                    if load.edge < clock + CLOSE_CLOCKS:
                         states[key] = ACTIVE
                         if self.units[key].name not in load.settled:
                             load.settled.append(self.units[key].name)
