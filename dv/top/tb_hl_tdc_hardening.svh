@@ -385,7 +385,7 @@
     read_edge = edge_now();
     read_register(`HL_REG_COARSE_HI, high);
     since = longint'({high[13:0], low}) - longint'(load);
-    $display("load_back: count %0d at edge %0d, %0d after the load value", {high[13:0], low}, read_edge, since);
+    $display("%s: count %0d at edge %0d, %0d after the load value", test_name, {high[13:0], low}, read_edge, since);
     if (since < 0 || since > read_edge - load_edge) fail($sformatf("count %0d after a load of %0d at edge %0d",
                                                                   {high[13:0], low}, load, load_edge));
   endtask
