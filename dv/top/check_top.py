@@ -875,6 +875,30 @@ def compare_load_errors(events, settings, report):
                     "reads of ERROR.LOAD and LOAD_ERROR compared")
 
 
+# An edge of sample n reaches the analysis units in clock n + 23 + d, d being its channel's lane delay
+LANE_LATENCY = 23
+# Samples before a load in which a tag can still wait for the units or for the horizon
+LOAD_REACH = 2000
+
+
+def check_load_clearance(settings, expected, report):
+    """A load is refused while a tag waits in an analysis lane or a context holds an edge the horizon has not
+    passed. The guard decides a load from the host's accesses alone, so every load it lets through must be
+    clear of both, with any context taking any channel: otherwise the model cannot tell the outcome."""
+    for start, _ in settings.loads:
+        edge = start - 4
+        horizon = settings.horizon_before(edge)
+        for entry in expected:
+            if not entry.selected or not edge - LOAD_REACH <= entry.sample < edge:
+                continue
+            arrival = entry.sample + LANE_LATENCY + timing.lane_delay(entry.offset) + entry.held
+            if arrival >= edge or not records.time_before(entry.time, horizon):
+                report.error("load", f"load at edge {edge}: the tag of channel {entry.channel} from sample "
+                             f"{entry.sample} reaches the units in clock {arrival} and is not past the horizon, "
+                             "which the model does not decide")
+                break
+
+
 def compare_errors(events, settings, report):
     refused = {edge for edge, _ in settings.refused}
     for edge, name, value in events.globals:
@@ -1005,6 +1029,7 @@ def main(argv=None):
     compare_counters(events, settings, expected, accepted, window_misses, summary, report)
     compare_errors(events, settings, report)
     compare_load_errors(events, settings, report)
+    check_load_clearance(settings, expected, report)
     accuracy(line_log, settings, expected, report)
 
     # Unit checks of the calibration, analysis and wander tests
