@@ -4,6 +4,8 @@
   localparam logic [19:0] CAL_CLOSE_MASK = 20'h0083C;
   localparam int          CAL_STATUS_BUSY = 0;
   localparam int          CAL_STATUS_WRITING = 1;
+  localparam int          CAL_STATUS_TIMEOUT = 3;
+  localparam int          CAL_STATUS_CLEARING = 4;
   localparam int          CAL_STATUS_CLOSE = 5;
   localparam int          CAL_STATUS_STOPPED = 6;
   localparam int          IRQ_CAL_ERROR = 14;
@@ -182,6 +184,117 @@
     segment("cal_reset_write", first, edge_now(), "exact", 0, 0);
   endtask
 
+  // Write START every few clocks while the unit clears its histograms, until the clear surely runs on;
+  // each START must be ignored, and BUSY falls only once CLEARING has
+  task automatic cal_clear_starts(int channel, int next_channel, bit timed_out, longint deadline, string what);
+    logic [31:0] status;
+    int          starts = 0;
+    int          clearing = 0;
+    int          polls = 0;
+    while (edge_now() < deadline) begin
+      write_register(CAL_CTRL, 32'h1);
+      starts++;
+      read_register(CAL_STATUS, status);
+      if (status[CAL_STATUS_CLEARING]) clearing++;
+      if (!status[CAL_STATUS_BUSY] || status[19:16] != 4'(channel) || status[CAL_STATUS_TIMEOUT] != timed_out)
+        fail($sformatf("%s: CAL_STATUS 0x%08h after START %0d, which the clear must ignore", what, status, starts));
+      if (cal_select[next_channel]) fail($sformatf("%s: START %0d selected the source of channel %0d", what, starts,
+                                                   next_channel));
+      wait_clocks(1 + $urandom % 3);
+    end
+    $display("cal_clear: %s: %0d starts ignored, %0d of them answered with CLEARING set", what, starts, clearing);
+    if (clearing < 8) fail($sformatf("%s: only %0d starts came while CLEARING was set", what, clearing));
+
+    // BUSY stays set while CLEARING is
+    do begin
+      read_register(CAL_STATUS, status);
+      polls++;
+      if (!status[CAL_STATUS_BUSY] && status[CAL_STATUS_CLEARING])
+        fail($sformatf("%s: CAL_STATUS 0x%08h, BUSY clear while the histograms clear", what, status));
+    end while (status[CAL_STATUS_BUSY] && polls < 200);
+    if (status[19:16] == 4'(next_channel))
+      fail($sformatf("%s: CAL_STATUS 0x%08h, a START written while the histograms cleared began a run of channel %0d",
+                     what, status, next_channel));
+    else if (status[CAL_STATUS_BUSY] || status[19:16] != 4'(channel))
+      fail($sformatf("%s: CAL_STATUS 0x%08h, still busy after the clear", what, status));
+  endtask
+
+  // Starts during the clear after a time-out and after an abort, each followed by a run whose tables are checked
+  task automatic test_cal_clear();
+    localparam int IDLE_CHANNEL = 3;
+    localparam int ABORT_CHANNEL = 7;
+    int          next_channels [2] = '{5, 9};
+    logic [31:0] status;
+    longint      first;
+    longint      seen;
+    int          polls;
+    cal_bring_up(1.0, '1);
+    u_line.set_cal_rate(0.5, 1.0);
+    write_register(CAL_TIMEOUT_MASK, 32'hFFFF);
+    first = edge_now();
+    traffic_all(TRAFFIC_RANDOM);
+    traffic[IDLE_CHANNEL] = TRAFFIC_OFF;
+    foreach (next_channels[index]) traffic[next_channels[index]] = TRAFFIC_OFF;
+    traffic[ABORT_CHANNEL] = TRAFFIC_OFF;
+
+    for (int round = 0; round < 2; round++) begin
+      int next_channel = next_channels[round];
+      if (round == 0) begin
+        // A single run on a channel without hits times out
+        $display("cal_clear: single run on idle channel %0d with a limit of 2000 at edge %0d", IDLE_CHANNEL,
+                 edge_now());
+        cal_configure(IDLE_CHANNEL, 0, 0, 0, 14, 8, 16, 2000);
+        write_register(CAL_CTRL, 32'h1);
+        cal_configure(next_channel, round, 1, 0, 14);
+        consumer_pause();
+        u_host.random_delays = 0;
+        polls = 0;
+        do begin
+          read_register(CAL_STATUS, status);
+          polls++;
+        end while (!status[CAL_STATUS_TIMEOUT] && polls < 2000);
+        seen = edge_now();
+        if (!status[CAL_STATUS_TIMEOUT]) fail($sformatf("CAL_STATUS 0x%08h: no time-out", status));
+        cal_clear_starts(IDLE_CHANNEL, next_channel, 1, seen + 150, "after the time-out");
+        u_host.random_delays = 1;
+        consumer_resume();
+        cal_expect(32'h1 << `HL_IRQ_CAL_TIMEOUT, "idle channel");
+      end else begin
+        // A source run that counts far more hits than it gets is aborted while counting
+        $display("cal_clear: run on channel %0d aborted while counting at edge %0d", ABORT_CHANNEL, edge_now());
+        cal_configure(ABORT_CHANNEL, 0, 1, 0, 20);
+        write_register(CAL_CTRL, 32'h1);
+        cal_configure(next_channel, round, 1, 0, 14);
+        wait_clocks(1500);
+        read_register(CAL_LINE_COUNT0, status);
+        if (status == 0) fail("no hit counted before the abort");
+        consumer_pause();
+        u_host.random_delays = 0;
+        write_register(CAL_CTRL, 32'h2);
+        seen = edge_now();
+        cal_clear_starts(ABORT_CHANNEL, next_channel, 0, seen + 150, "after the abort");
+        u_host.random_delays = 1;
+        consumer_resume();
+        errors_cal_no_interrupt("abort while counting");
+      end
+
+      // The next START begins a run, whose tables the model predicts
+      write_register(CAL_CTRL, 32'h1);
+      read_register(CAL_STATUS, status);
+      if (!status[CAL_STATUS_BUSY] || status[19:16] != 4'(next_channel) || status[CAL_STATUS_TIMEOUT])
+        fail($sformatf("CAL_STATUS 0x%08h after the START that follows the clear", status));
+      cal_expect(32'h1 << `HL_IRQ_CAL_DONE, $sformatf("run of channel %0d", next_channel));
+      cal_wait_idle();
+      cal_log_status($sformatf("channel%0d", next_channel));
+      traffic[next_channel] = TRAFFIC_RANDOM;
+      wait_clocks(2000);
+    end
+    traffic_stop();
+    drain();
+    log_counters("cal_clear");
+    segment("cal_clear", first, edge_now(), "exact", 0, 0);
+  endtask
+
   // One offset run and the registers that tell its outcome
   task automatic offset_close_run(int k, int m, string what, output logic [31:0] status);
     logic [31:0] data;
@@ -272,7 +385,7 @@
     read_edge = edge_now();
     read_register(`HL_REG_COARSE_HI, high);
     since = longint'({high[13:0], low}) - longint'(load);
-    $display("load_back: count %0d at edge %0d, %0d after the load value", {high[13:0], low}, read_edge, since);
+    $display("%s: count %0d at edge %0d, %0d after the load value", test_name, {high[13:0], low}, read_edge, since);
     if (since < 0 || since > read_edge - load_edge) fail($sformatf("count %0d after a load of %0d at edge %0d",
                                                                   {high[13:0], low}, load, load_edge));
   endtask
@@ -292,7 +405,7 @@
     wait_clocks(20000);
     first = edge_now();
 
-    // Traffic into a bank and a context ahead of the load
+    // Traffic into a bank and a context ahead of the load, both stopped and idle before it
     bank_clear(4'h1);
     bank_open(0, 0, 0, 16'h0006, 1, 1, 10, 0);
     context_setup(0, 0, 0, 1, 0, 0, 1, 0, 0);
@@ -347,8 +460,8 @@
     expect_count_after_load(load);
     expect_register(`HL_REG_EPOCH, '1, 32'h0, "EPOCH after a load");
 
-    // The analysis units are cleared after a load, then run again on the new count
-    write_register(`HL_REG_SOFT_RESET, 32'h1 << `HL_RESET_ANALYSIS);
+    // The runs were stopped before the load, so the units run again on the new count with no soft reset,
+    // and the bank adds to its bins from before the load
     first = edge_now();
     analysis_channels('1, 16'hFFFF);
     bank_open(0, 0, 0, 16'h0006, 1, 1, 10, 0);
@@ -367,6 +480,267 @@
     log_counters("load_back");
     segment("after_load", first, edge_now(), "exact", 0, 0);
     if (first - loaded < 16) fail("the segment after the load starts too close to it");
+  endtask
+
+  // Analysis register reads captured in order, to compare results read before and after a load
+  bit          guard_capturing = 0;
+  logic [19:0] guard_read_address;
+  logic [31:0] guard_capture [$];
+
+  always @(posedge clk) begin
+    if (s_axil_arvalid && s_axil_arready) guard_read_address = s_axil_araddr;
+    if (s_axil_rvalid && s_axil_rready && guard_capturing && guard_read_address >= `HL_REG_MSR_BASE)
+      guard_capture.push_back(s_axil_rdata);
+  end
+
+  // Read back the results of the runs that ended before a load, coincidence counters included
+  task automatic guard_read_results(int bank, int index, output logic [31:0] values [$]);
+    logic [31:0] data;
+    guard_capture.delete();
+    guard_capturing = 1;
+    bank_read(bank, 0, 127);
+    context_read(index);
+    note("CO_READ");
+    for (int address = 'h02810; address <= 'h02824; address += 4) read_register(20'(address), data);
+    for (int counter = 0; counter < 16; counter++) begin
+      read_register(20'h02900 + 20'(8 * counter), data);
+      read_register(20'h02904 + 20'(8 * counter), data);
+    end
+    wnd_read_results();
+    guard_capturing = 0;
+    values = guard_capture;
+  endtask
+
+  task automatic guard_compare_results(logic [31:0] earlier [$], logic [31:0] later [$], string what);
+    int differ = 0;
+    if (earlier.size() != later.size()) begin
+      fail($sformatf("%s: %0d result words read before the load, %0d after", what, earlier.size(), later.size()));
+      return;
+    end
+    foreach (earlier[index]) if (earlier[index] !== later[index]) differ++;
+    $display("load_guard: %0d result words %s, %0d differ", earlier.size(), what, differ);
+    if (differ != 0) fail($sformatf("%s: %0d of %0d result words changed", what, differ, earlier.size()));
+  endtask
+
+  // Every channel idle and the stream empty, the state in which only an analysis unit can refuse a load
+  task automatic guard_quiet();
+    for (int channel = 0; channel < CHANNELS; channel++) wait_idle(channel);
+    expect_register(`HL_REG_STATUS, 32'h8, 32'h8, "STATUS every channel idle before a load");
+    expect_register(`HL_REG_RING_HEAD, '1, 32'(consumed), "RING_HEAD before a load");
+  endtask
+
+  // A load that a busy unit must refuse: the count goes on, ERROR.LOAD and LOAD_ERROR are set. The unit's
+  // status is read right after the load. A unit that only the host stops must still read busy; a bank that
+  // finishes its interval may already read idle, and then its CLOSE tells the checker how long it was busy.
+  task automatic guard_refused(logic [63:0] value, logic [19:0] status_address, logic [31:0] busy_mask,
+                               bit still_busy, longint count_before, longint edge_before, string what);
+    logic [31:0] data;
+    longint      count_after;
+    longint      edge_after;
+    write_register(`HL_REG_LOAD, 32'h1);
+    read_register(status_address, data);
+    u_host.random_delays = 1;
+    $display("load_guard: %s: status 0x%08h right after the load", what, data);
+    if (still_busy && (data & busy_mask) == 0)
+      fail($sformatf("%s: status 0x%08h right after the load, the unit no longer busy", what, data));
+    expect_register(`HL_REG_ERROR, 32'h2, 32'h2, {"ERROR.LOAD after a load with ", what});
+    expect_irq(`HL_IRQ_LOAD_ERROR, 1, {"LOAD_ERROR after a load with ", what});
+    read_register(`HL_REG_COARSE_LO, data);
+    edge_after = edge_now();
+    count_after = longint'(data);
+    $display("load_guard: %s: count %0d at edge %0d after a load of %0d", what, count_after, edge_after, value);
+    if (count_after - count_before < edge_after - edge_before - 16 ||
+        count_after - count_before > edge_after - edge_before + 16)
+      fail($sformatf("%s: count %0d at edge %0d, %0d at edge %0d before the load of %0d", what, count_after,
+                     edge_after, count_before, edge_before, value));
+    write_register(`HL_REG_ERROR, 32'h2);
+    expect_register(`HL_REG_ERROR, 32'h2, 32'h0, "ERROR.LOAD after its clear");
+  endtask
+
+  task automatic guard_load_value(logic [63:0] value, output longint count, output longint edge_number);
+    logic [31:0] data;
+    write_register(`HL_REG_LOAD_LO, value[31:0]);
+    write_register(`HL_REG_LOAD_HI, value[63:32]);
+    read_register(`HL_REG_COARSE_LO, data);
+    count = longint'(data);
+    edge_number = edge_now();
+  endtask
+
+  task automatic guard_wander_idle();
+    logic [31:0] status;
+    int          polls = 0;
+    do begin
+      read_register(wnd_register(WND_STATUS), status);
+      polls++;
+    end while (status != 0 && polls < 200);
+    if (status != 0) fail($sformatf("WND_STATUS 0x%08h after the run was stopped", status));
+  endtask
+
+  // A load with every unit idle: taken, and the testbench's edge numbers follow the new count
+  task automatic guard_accepted(logic [63:0] value, string what);
+    guard_quiet();
+    $display("load_guard: %s load of %0d at edge %0d", what, value, edge_now());
+    write_register(`HL_REG_LOAD_LO, value[31:0]);
+    write_register(`HL_REG_LOAD_HI, value[63:32]);
+    write_register(`HL_REG_LOAD, 32'h1);
+    expect_register(`HL_REG_ERROR, 32'h2, 32'h0, {"ERROR.LOAD after the ", what, " load"});
+    expect_irq(`HL_IRQ_LOAD_ERROR, 0, {"LOAD_ERROR after the ", what, " load"});
+    expect_count_after_load(value);
+    expect_register(`HL_REG_EPOCH, '1, 32'h0, "EPOCH after a load");
+    count_offset = longint'(value) - load_edge - 4;
+  endtask
+
+  // Runs of a bank, a context, the coincidence counters and the wander unit on traffic, stopped and read
+  task automatic guard_runs(int bank, int index, int windows, bit coincidences, string what);
+    logic [31:0] masks [16];
+    longint      start;
+    $display("load_guard: %s: bank %0d, context %0d and %0d wander windows from edge %0d", what, bank, index,
+             windows, edge_now());
+    analysis_channels('1, 16'hFFFF);
+    bank_open(bank, 0, 0, 16'h0006, 1, 1, 12, 0);
+    context_setup(index, 0, 0, 1, 0, 0, 1, 0, 0);
+    write_register(msr_register(index, CTX_CONTROL), 32'h1);
+    if (coincidences) begin
+      foreach (masks[counter]) masks[counter] = 32'h0003_0000 | (32'h1 << counter);
+      masks[15] = 32'h0001_0007;
+      coincidence_open(masks, 16'd4000);
+    end
+    foreach (wnd_kind[window]) wnd_kind[window] = WND_VALID;
+    if (windows > 3) begin
+      wnd_kind[1] = WND_NO_REFERENCE;
+      wnd_kind[2] = WND_NO_TESTED;
+    end
+    interval_min = 6.0;
+    interval_max = 30.0;
+    for (int channel = 0; channel < CHANNELS; channel++)
+      if (channel != wnd_tested && channel != wnd_reference) traffic[channel] = TRAFFIC_RANDOM;
+    wnd_run(windows, start);
+    wnd_wait_until(wnd_tick(windows) + 600);
+    traffic_stop();
+    wnd_drive_on = 0;
+    wait_clocks(64);
+
+    // Stop every run, wait until each unit reads idle, then read the results
+    write_register(wnd_register(WND_CTRL), 32'(wnd_tested) << 4 | 32'h100 | 32'(wnd_reference) << 12);
+    write_register(msr_register(index, CTX_CONTROL), 32'h2);
+    bank_close(bank);
+    if (coincidences) write_register(20'h02800, 32'h0);
+    context_wait_done(index);
+    bank_wait_idle(bank);
+    guard_wander_idle();
+    wnd_snapshot();
+    context_read(index);
+    bank_read(bank, 0, 127);
+    if (coincidences) coincidence_close_read();
+    drain();
+    analysis_channels('0, '0);
+  endtask
+
+  // Counter loads refused while an analysis unit is busy, then loads back and forth with runs on both sides
+  task automatic test_load_guard();
+    int          offsets [CHANNELS];
+    logic [31:0] masks [16];
+    logic [31:0] earlier [$];
+    logic [31:0] later [$];
+    logic [63:0] value;
+    longint      count;
+    longint      counted;
+    longint      first;
+    longint      loaded;
+    longint      start;
+    foreach (offsets[channel]) offsets[channel] = int'($urandom % 8001) - 4000;
+    poll_min = 16;
+    poll_max = 64;
+    wnd_tested = 3 + $urandom % 4;
+    wnd_reference = 9 + $urandom % 4;
+    bring_up(15, '0, offsets);
+    write_register(wnd_register(WND_TAU0), 32'(WND_TAU0_MIN));
+    write_register(wnd_register(WND_PERIOD), 32'h0);
+    for (int bank = 0; bank < 4; bank++) bank_poll_idle(bank, 20000);
+
+    // A load far forward, so the times of each phase below lie apart
+    guard_accepted(64'h100_0000_0000 + 64'($urandom % 100000), "first");
+
+    // Each unit busy alone while every channel is idle and the stream is empty
+    guard_quiet();
+    consumer_pause();
+    $display("load_guard: load while bank 1 is open at edge %0d", edge_now());
+    bank_open(1, 0, 0, 16'h0006, 1, 1, 10, 0);
+    guard_load_value(64'd5000 + 64'($urandom % 1000), count, counted);
+    u_host.random_delays = 0;
+    guard_refused(64'd5000, hst_register(1, 8'h10), 32'h3, 1, count, counted, "bank 1 open");
+    bank_close(1);
+    bank_wait_idle(1);
+    bank_read(1, 0, 63);
+
+    $display("load_guard: load while the coincidence counters run at edge %0d", edge_now());
+    foreach (masks[counter]) masks[counter] = 32'h0003_0000 | (32'h1 << counter);
+    coincidence_open(masks, 16'd100);
+    guard_load_value(64'd7000 + 64'($urandom % 1000), count, counted);
+    u_host.random_delays = 0;
+    guard_refused(64'd7000, 20'h0280C, 32'h3, 1, count, counted, "the coincidence counters running");
+    coincidence_close_read();
+
+    $display("load_guard: load while context 1 runs at edge %0d", edge_now());
+    context_setup(1, 0, 0, 1, 0, 0, 1, 0, 0);
+    write_register(msr_register(1, CTX_CONTROL), 32'h1);
+    guard_load_value(64'd9000 + 64'($urandom % 1000), count, counted);
+    u_host.random_delays = 0;
+    guard_refused(64'd9000, msr_register(1, CTX_STATUS), 32'h1, 1, count, counted, "context 1 running");
+    write_register(msr_register(1, CTX_CONTROL), 32'h2);
+    context_wait_done(1);
+    context_read(1);
+
+    $display("load_guard: load while a wander run is enabled at edge %0d", edge_now());
+    foreach (wnd_kind[window]) wnd_kind[window] = WND_EMPTY;
+    wnd_run(1, start);
+    wnd_drive_on = 0;
+    guard_load_value(64'd11000 + 64'($urandom % 1000), count, counted);
+    u_host.random_delays = 0;
+    guard_refused(64'd11000, wnd_register(WND_STATUS), 32'h7, 1, count, counted, "a wander run enabled");
+    write_register(wnd_register(WND_CTRL), 32'(wnd_tested) << 4 | 32'h100 | 32'(wnd_reference) << 12);
+    guard_wander_idle();
+
+    // The load follows the close at once, while the bank finishes its interval
+    $display("load_guard: load right after bank 2 closed at edge %0d", edge_now());
+    bank_open(2, 0, 0, 16'h0006, 1, 1, 10, 0);
+    guard_load_value(64'd13000 + 64'($urandom % 1000), count, counted);
+    wait_clocks(20);
+    u_host.random_delays = 0;
+    write_register(hst_register(2, 8'h00), 32'h0000_0A0C);
+    guard_refused(64'd13000, hst_register(2, 8'h10), 32'h2, 0, count, counted, "bank 2 busy after its close");
+    bank_wait_idle(2);
+    bank_read(2, 0, 63);
+    consumer_resume();
+
+    // Runs on traffic, stopped and read before the load back
+    first = edge_now();
+    guard_runs(0, 0, 5, 1, "before the loads");
+    guard_read_results(0, 0, earlier);
+    segment("before_load", first, edge_now() - 16, "exact", 0, 0);
+
+    // A load back with no analysis soft reset: the results read the same, and new runs start on the new count
+    guard_accepted(64'd1000 + 64'($urandom % 1000), "backward");
+    loaded = edge_now();
+    guard_read_results(0, 0, later);
+    guard_compare_results(earlier, later, "after the load back");
+    first = edge_now();
+    guard_runs(1, 1, 3, 0, "after the load back");
+    guard_read_results(1, 1, earlier);
+    segment("after_back", first, edge_now() - 16, "exact", 0, 0);
+    if (first - loaded < 16) fail("the segment after the load back starts too close to it");
+
+    // A load forward, and runs again
+    guard_accepted(64'h1000_0000_0000 + 64'($urandom % 100000), "forward");
+    loaded = edge_now();
+    guard_read_results(1, 1, later);
+    guard_compare_results(earlier, later, "after the load forward");
+    first = edge_now();
+    guard_runs(3, 2, 3, 1, "after the load forward");
+    drain();
+    log_counters("load_guard");
+    segment("after_forward", first, edge_now(), "exact", 0, 0);
+    if (first - loaded < 16) fail("the segment after the load forward starts too close to it");
   endtask
 
   // Wait until a bank reads idle, polling without host delays
@@ -461,8 +835,10 @@
     case (name)
       "table_reset": test_table_reset();
       "cal_reset_write": test_cal_reset_write();
+      "cal_clear": test_cal_clear();
       "offset_close": test_offset_close();
       "load_back": test_load_back();
+      "load_guard": test_load_guard();
       "hst_close": test_hst_close();
       default: found = 0;
     endcase
