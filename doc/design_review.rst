@@ -175,9 +175,10 @@ The README's known-issues list names every test that fails.
      - high
      - A load is accepted only when every channel is idle and the merge and
        stream writer hold no record. Otherwise ``ERROR.LOAD`` is set.
-     - ``reg`` (a load accepted, and refused on each of the three conditions)
-       and ``top-load-back`` (a load refused with every channel idle and a
-       record in the stream writer, then accepted).
+     - ``reg`` (a load accepted, and refused on each condition) and
+       ``top-load-back`` (a load refused with every channel idle and a record
+       in the stream writer, then accepted). The simulator half of
+       ``top-load-back`` is marked ``known-fail`` in the list.
    * - DR16
      - A channel without signal stops background calibration of every other
        channel, because the unit waits for its hits forever.
@@ -230,8 +231,10 @@ of their own.
      - high
      - The clamp forgets the last time at an accepted counter load.
      - ``top-load-back`` (a load back below every earlier tag on sixteen
-       channels, every tag after it against the model). The ``chq`` unit test
-       ties the load input low and does not cover it.
+       channels, every tag after it against the model) and ``top-load-guard``
+       (loads back and forward with traffic on each side). The simulator
+       halves of both are marked ``known-fail`` in the list. The ``chq`` unit
+       test ties the load input low and does not cover it.
    * - An offset calibration run with a calibration source faster than the dead
        time pairs tags of different source edges, and biases the proposals.
      - medium
@@ -245,3 +248,30 @@ of their own.
        target), ``cdt`` and ``cdt-smoke`` (offset runs with close tags), and
        ``top-accuracy-short`` and ``make test-top-accuracy`` (a source that
        keeps the rule).
+   * - A counter load moves the horizon and the wander ticks at once. A
+       histogram interval, a coincidence run, a measurement run or a wander run
+       that is open across the load, or an event still waiting in a lane or a
+       context, then meets times from both counts, and its results mix them.
+     - high
+     - A load is also refused while a bank or the coincidence counters have
+       ``RUN`` or ``BUSY`` set, a context is running, ``WND_STATUS`` is not 0,
+       a tag is still in an analysis lane, or a context holds an edge the
+       horizon has not passed. The units then need no soft reset after a load.
+     - ``reg`` (a load refused with the analysis units busy) and
+       ``top-load-guard`` (a load refused by each busy unit alone with every
+       channel idle, then loads back and forward with runs on each side, the
+       earlier results read again unchanged). The simulator half of
+       ``top-load-guard`` is marked ``known-fail`` in the list.
+   * - After a single calibration run times out or is aborted while counting,
+       ``CAL_STATUS.BUSY`` falls while the histograms are still being cleared,
+       so a START in that window counts hits into a histogram that the clear
+       then zeroes in part, and the run's table is wrong.
+     - high
+     - ``BUSY`` stays set until the clear has ended, so such a START is
+       ignored.
+     - ``cdt`` (START in every clock of the clear after a time-out and a table
+       soft reset in that clear),
+       ``top-cal-clear`` (STARTs during the clear after a time-out and after an
+       abort, then a run whose tables are checked bit for bit) and
+       ``top-errors-cal`` (``BUSY`` and ``CLEARING`` read right after a
+       time-out).
