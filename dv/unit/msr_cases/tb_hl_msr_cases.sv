@@ -116,9 +116,43 @@ module tb_hl_msr_cases #(
     end
   end
 
+  // Settings of one context, in the order of its registers
+  typedef struct {
+    int     mode;
+    int     start;
+    int     stop;
+    int     ready;
+    int     limit;
+    int     periods;
+    longint window;
+    longint offset;
+  } context_setup_t;
+
+  // A rising edge a number of slots and LSB after the scenario's base
+  typedef struct {
+    int     channel;
+    int     slot;
+    longint extra;
+  } slot_edge_t;
+
   // Plan an edge a number of slots and LSB after the scenario's base
   function automatic void edge_at(int channel, bit falling, int slot, longint extra = 0);
     plan.push_back('{channel, falling, base + SLOT * slot + extra});
+  endfunction
+
+  // Plan rising edges in the order given, which keeps the order of equal times
+  function automatic void plan_edges(slot_edge_t edges [$]);
+    foreach (edges[index]) edge_at(edges[index].channel, 0, edges[index].slot, edges[index].extra);
+  endfunction
+
+  function automatic void plan_interval(int start_channel, int stop_channel, int slot, longint length);
+    edge_at(start_channel, 0, slot);
+    edge_at(stop_channel, 0, slot, length);
+  endfunction
+
+  function automatic void plan_pulse(int channel, int slot, longint width);
+    edge_at(channel, 0, slot);
+    edge_at(channel, 1, slot, width);
   endfunction
 
   function automatic void plan_sorted();
@@ -144,22 +178,33 @@ module tb_hl_msr_cases #(
     return `HL_REG_MSR_BASE + 20'h100 * 20'(index) + 20'(offset);
   endfunction
 
-  task automatic configure(int index, int mode, int start, int stop, int ready, int limit, int periods,
-                           longint window, longint offset);
-    unit_write_register(context_register(index, `HL_MSR_CTX_MODE), 32'(mode));
-    unit_write_register(context_register(index, `HL_MSR_CTX_START_SOURCE), 32'(start));
-    unit_write_register(context_register(index, `HL_MSR_CTX_STOP_SOURCE), 32'(stop));
-    unit_write_register(context_register(index, `HL_MSR_CTX_READY_SOURCE), 32'(ready));
-    unit_write_register(context_register(index, `HL_MSR_CTX_COUNT_LIMIT), 32'(limit));
-    unit_write_register(context_register(index, `HL_MSR_CTX_PERIODS), 32'(periods));
-    unit_write_register(context_register(index, `HL_MSR_CTX_WINDOW_LO), window[31:0]);
-    unit_write_register(context_register(index, `HL_MSR_CTX_WINDOW_HI), {16'h0, window[47:32]});
-    unit_write_register(context_register(index, `HL_MSR_CTX_OFFSET_LO), offset[31:0]);
-    unit_write_register(context_register(index, `HL_MSR_CTX_OFFSET_HI), {16'h0, offset[47:32]});
+  task automatic configure(int index, context_setup_t setup);
+    unit_write_register(context_register(index, `HL_MSR_CTX_MODE), 32'(setup.mode));
+    unit_write_register(context_register(index, `HL_MSR_CTX_START_SOURCE), 32'(setup.start));
+    unit_write_register(context_register(index, `HL_MSR_CTX_STOP_SOURCE), 32'(setup.stop));
+    unit_write_register(context_register(index, `HL_MSR_CTX_READY_SOURCE), 32'(setup.ready));
+    unit_write_register(context_register(index, `HL_MSR_CTX_COUNT_LIMIT), 32'(setup.limit));
+    unit_write_register(context_register(index, `HL_MSR_CTX_PERIODS), 32'(setup.periods));
+    unit_write_register(context_register(index, `HL_MSR_CTX_WINDOW_LO), setup.window[31:0]);
+    unit_write_register(context_register(index, `HL_MSR_CTX_WINDOW_HI), {16'h0, setup.window[47:32]});
+    unit_write_register(context_register(index, `HL_MSR_CTX_OFFSET_LO), setup.offset[31:0]);
+    unit_write_register(context_register(index, `HL_MSR_CTX_OFFSET_HI), {16'h0, setup.offset[47:32]});
   endtask
 
   task automatic control(int index, logic [31:0] value);
     unit_write_register(context_register(index, `HL_MSR_CTX_CONTROL), value);
+  endtask
+
+  // Configure contexts 0 upwards, then start them in the same order
+  task automatic start_contexts(context_setup_t setups [$]);
+    foreach (setups[index]) configure(index, setups[index]);
+    foreach (setups[index]) control(index, 32'h1);
+  endtask
+
+  // Stop a context from the host once the horizon has passed a slot
+  task automatic stop_at(int slot, int index);
+    wait_slot(slot);
+    control(index, 32'h2);
   endtask
 
   task automatic wait_done(int index);
@@ -170,6 +215,10 @@ module tb_hl_msr_cases #(
       polls++;
     end while (!status[`HL_MSR_STATUS_DONE] && polls < 400);
     if (!status[`HL_MSR_STATUS_DONE]) fail($sformatf("context %0d not done", index));
+  endtask
+
+  task automatic wait_contexts(int count);
+    for (int index = 0; index < count; index++) wait_done(index);
   endtask
 
   // Read every register of a context; the log block is checked against the model afterwards
@@ -190,26 +239,28 @@ module tb_hl_msr_cases #(
   endfunction
 
   // Expect 0 in every status, counter and snapshot register
-  function automatic void expect_cleared(string what);
+  task automatic check_cleared(int index, string what);
+    read_context(index);
     for (int offset = 'h30; offset <= 'h88; offset += 4) expect_word(what, offset, 32'h0);
     $display("tb_hl_msr_cases: %s: cleared", what);
-  endfunction
+  endtask
 
-  // Compare the snapshot just read with the accepted results worked out by hand
-  function automatic void expect_run(string what, longint results [$], int overrange, logic [31:0] status);
+  // Compare a context with the accepted results worked out by hand
+  task automatic check_run(int index, string what, longint results [$], int overrange, logic [31:0] status);
     logic signed [71:0]  total = '0;
     logic [119:0]        squares = '0;
     logic signed [127:0] value;
     logic [127:0]        square;
     longint              minimum = RESULT_MAX;
     longint              maximum = RESULT_MIN;
-    foreach (results[index]) begin
-      value = results[index];
+    read_context(index);
+    foreach (results[position]) begin
+      value = results[position];
       square = value * value;
       total += value[71:0];
       squares += square[119:0];
-      if (results[index] < minimum) minimum = results[index];
-      if (results[index] > maximum) maximum = results[index];
+      if (results[position] < minimum) minimum = results[position];
+      if (results[position] > maximum) maximum = results[position];
     end
     expect_word(what, `HL_MSR_CTX_STATUS, status);
     expect_word(what, `HL_MSR_CTX_LIVE_COUNT, 32'(results.size()));
@@ -228,107 +279,62 @@ module tb_hl_msr_cases #(
     expect_word(what, `HL_MSR_SNAP_MAX_HI, {{16{maximum[47]}}, maximum[47:32]});
     expect_word(what, `HL_MSR_SNAP_OVERRANGE, 32'(overrange));
     $display("tb_hl_msr_cases: %s: %0d results as expected", what, results.size());
-  endfunction
+  endtask
+
+  // Pulse the soft reset and return in the first clock after it
+  task automatic soft_reset_first_clock(output longint start, output longint finish);
+    soft_reset_pulse(start, finish);
+    if (bus_clock != finish || clk !== 1'b0) fail("the first access after the reset is late");
+  endtask
 
   // Check arming, N = 1 and runs ended by the host
   task automatic scenario_roles();
     note("armed intervals, N = 1 and runs ended by the host");
-    configure(0, ARMED, 0, 1, 2, 3, 0, 0, 0);
-    configure(1, INTERVAL, 3, 4, 0, 1, 0, 0, 0);
-    configure(2, PERIOD, 3, 0, 0, 1, 0, 0, 0);
-    configure(3, FREQUENCY, 3, 0, 0, 1, 0, 0, 0);
-    configure(4, INTERVAL, 6, 7, 0, 0, 0, 0, 0);
-    configure(5, TOTAL_WINDOW, 6, 0, 8, 0, 0, 50 * SLOT, 0);
-    configure(6, ARMED, 9, 10, 11, 0, 0, 0, 0);
-    configure(7, INTERVAL, 3, 4, 0, 0, 0, 0, 0);
-    for (int index = 0; index < 7; index++) control(index, 32'h1);
+    start_contexts('{'{ARMED, 0, 1, 2, 3, 0, 0, 0},
+                     '{INTERVAL, 3, 4, 0, 1, 0, 0, 0},
+                     '{PERIOD, 3, 0, 0, 1, 0, 0, 0},
+                     '{FREQUENCY, 3, 0, 0, 1, 0, 0, 0},
+                     '{INTERVAL, 6, 7, 0, 0, 0, 0, 0},
+                     '{TOTAL_WINDOW, 6, 0, 8, 0, 0, 50 * SLOT, 0},
+                     '{ARMED, 9, 10, 11, 0, 0, 0, 0},
+                     '{INTERVAL, 3, 4, 0, 0, 0, 0, 0}});
 
     // Stop context 7 before its start time has passed
-    control(7, 32'h1);
     control(7, 32'h2);
     new_base();
 
     // Plan context 0, whose start 2, stops 1 3 6 and readies while armed or started are ignored
-    edge_at(1, 0, 1);
-    edge_at(0, 0, 2);
-    edge_at(1, 0, 3);
-    edge_at(2, 0, 4);
-    edge_at(2, 0, 5);
-    edge_at(1, 0, 6);
-    edge_at(0, 0, 7, 100);
-    edge_at(2, 0, 8);
-    edge_at(0, 0, 9, 300);
-    edge_at(1, 0, 10, 1000);
-    edge_at(0, 0, 11);
-    edge_at(1, 0, 12);
+    plan_edges('{'{1, 1, 0}, '{0, 2, 0}, '{1, 3, 0}, '{2, 4, 0}, '{2, 5, 0}, '{1, 6, 0}, '{0, 7, 100},
+                 '{2, 8, 0}, '{0, 9, 300}, '{1, 10, 1000}, '{0, 11, 0}, '{1, 12, 0}});
 
     // Put a stop, a ready and a start at one time, so the stop comes first and is ignored
-    edge_at(0, 0, 13);
-    edge_at(1, 0, 13);
-    edge_at(2, 0, 13);
-    edge_at(1, 0, 15, 5);
-    edge_at(2, 0, 16);
-    edge_at(2, 0, 17);
-    edge_at(0, 0, 18, 7);
-    edge_at(2, 0, 18, 500);
-    edge_at(1, 0, 19, 17);
-    edge_at(0, 0, 20);
-    edge_at(2, 0, 20);
-    edge_at(1, 0, 21);
+    plan_edges('{'{0, 13, 0}, '{1, 13, 0}, '{2, 13, 0}, '{1, 15, 5}, '{2, 16, 0}, '{2, 17, 0}, '{0, 18, 7},
+                 '{2, 18, 500}, '{1, 19, 17}, '{0, 20, 0}, '{2, 20, 0}, '{1, 21, 0}});
 
     // Plan contexts 1 to 3 and 7
-    edge_at(4, 0, 1);
-    edge_at(3, 0, 2, 50);
-    edge_at(3, 0, 3, 60);
-    edge_at(4, 0, 4, 61);
-    edge_at(3, 0, 5);
-    edge_at(4, 0, 6);
+    plan_edges('{'{4, 1, 0}, '{3, 2, 50}, '{3, 3, 60}, '{4, 4, 61}, '{3, 5, 0}, '{4, 6, 0}});
 
     // Plan contexts 4 to 6, stopped at slots 38 and 70
-    edge_at(6, 0, 2);
-    edge_at(6, 0, 4);
-    edge_at(6, 0, 6);
-    edge_at(6, 0, 52);
-    edge_at(6, 0, 80);
-    edge_at(7, 0, 3, 1);
-    edge_at(7, 0, 5, 2);
-    edge_at(7, 0, 45);
-    edge_at(8, 0, 1);
-    edge_at(8, 0, 3);
-    edge_at(8, 0, 51);
-    edge_at(9, 0, 2);
-    edge_at(9, 0, 5);
-    edge_at(10, 0, 3, 9);
-    edge_at(10, 0, 85);
-    edge_at(11, 0, 1);
-    edge_at(11, 0, 4);
+    plan_edges('{'{6, 2, 0}, '{6, 4, 0}, '{6, 6, 0}, '{6, 52, 0}, '{6, 80, 0}, '{7, 3, 1}, '{7, 5, 2}, '{7, 45, 0},
+                 '{8, 1, 0}, '{8, 3, 0}, '{8, 51, 0}, '{9, 2, 0}, '{9, 5, 0}, '{10, 3, 9}, '{10, 85, 0},
+                 '{11, 1, 0}, '{11, 4, 0}});
     plan_sorted();
 
-    wait_slot(38);
-    control(4, 32'h2);
-    wait_slot(70);
-    control(5, 32'h2);
-    control(6, 32'h2);
+    stop_at(38, 4);
+    stop_at(70, 5);
+    stop_at(70, 6);
     wait_plan();
-    for (int index = 0; index < 8; index++) wait_done(index);
+    wait_contexts(8);
 
-    read_context(0);
-    expect_run("armed interval", '{SLOT + 700, 2 * SLOT + 5, SLOT + 10}, 0, DONE | LIMIT);
-    read_context(1);
-    expect_run("interval, N = 1", '{SLOT + 1}, 0, DONE | LIMIT);
-    read_context(2);
-    expect_run("period, N = 1", '{SLOT + 10}, 0, DONE | LIMIT);
-    read_context(3);
-    expect_run("frequency, M = 0, N = 1", '{SLOT + 10}, 0, DONE | LIMIT);
-    read_context(4);
-    expect_run("interval ended by the host", '{SLOT + 1, SLOT + 2}, 0, DONE | HOST);
-    read_context(5);
-    expect_run("window ended by the host", '{3}, 0, DONE | HOST);
-    read_context(6);
-    expect_run("armed interval ended by the host", '{SLOT + 9}, 0, DONE | HOST);
+    check_run(0, "armed interval", '{SLOT + 700, 2 * SLOT + 5, SLOT + 10}, 0, DONE | LIMIT);
+    check_run(1, "interval, N = 1", '{SLOT + 1}, 0, DONE | LIMIT);
+    check_run(2, "period, N = 1", '{SLOT + 10}, 0, DONE | LIMIT);
+    check_run(3, "frequency, M = 0, N = 1", '{SLOT + 10}, 0, DONE | LIMIT);
+    check_run(4, "interval ended by the host", '{SLOT + 1, SLOT + 2}, 0, DONE | HOST);
+    check_run(5, "window ended by the host", '{3}, 0, DONE | HOST);
+    check_run(6, "armed interval ended by the host", '{SLOT + 9}, 0, DONE | HOST);
 
-    read_context(7);
-    expect_run("stop before the start time", none, 0, DONE | HOST);
+    check_run(7, "stop before the start time", none, 0, DONE | HOST);
     if (snap[`HL_MSR_SNAP_START_LO] !== snap[`HL_MSR_SNAP_END_LO] ||
         snap[`HL_MSR_SNAP_START_HI] !== snap[`HL_MSR_SNAP_END_HI])
       fail("a stop before the start time did not end the run at its start time");
@@ -338,135 +344,87 @@ module tb_hl_msr_cases #(
   task automatic scenario_limits();
     longint width = SLOT + 100;
     note("results at the 48-bit limit");
-    configure(0, INTERVAL, 0, 1, 0, 4, 0, 0, width - RESULT_MAX);
-    configure(1, TOTAL_WINDOW, 2, 0, 3, 3, 0, 3 * SLOT, RESULT_MAX);
-    configure(2, INTERVAL, 0, 1, 0, 0, 0, 0, RESULT_MIN);
-    configure(3, PULSE_WIDTH, 4, 0, 0, 2, 0, 0, width - RESULT_MAX);
-    for (int index = 0; index < 4; index++) control(index, 32'h1);
+    start_contexts('{'{INTERVAL, 0, 1, 0, 4, 0, 0, width - RESULT_MAX},
+                     '{TOTAL_WINDOW, 2, 0, 3, 3, 0, 3 * SLOT, RESULT_MAX},
+                     '{INTERVAL, 0, 1, 0, 0, 0, 0, RESULT_MIN},
+                     '{PULSE_WIDTH, 4, 0, 0, 2, 0, 0, width - RESULT_MAX}});
     new_base();
 
     // Plan intervals of width, width + 1, width - 3, width, width + 5, width and width
     for (int pair = 0; pair < 7; pair++) begin
-      longint extra [7] = '{100, 101, 97, 100, 105, 100, 100};
-      edge_at(0, 0, 2 + 3 * pair);
-      edge_at(1, 0, 3 + 3 * pair, extra[pair]);
+      longint change [7] = '{0, 1, -3, 0, 5, 0, 0};
+      plan_interval(0, 1, 2 + 3 * pair, width + change[pair]);
     end
 
     // Plan windows with no, one and two starts
-    edge_at(3, 0, 1);
-    edge_at(3, 0, 5);
-    edge_at(2, 0, 6);
-    edge_at(3, 0, 9);
-    edge_at(2, 0, 10);
-    edge_at(2, 0, 11, 10);
-    edge_at(3, 0, 13);
-    edge_at(2, 0, 14);
+    plan_edges('{'{3, 1, 0}, '{3, 5, 0}, '{2, 6, 0}, '{3, 9, 0}, '{2, 10, 0}, '{2, 11, 10}, '{3, 13, 0},
+                 '{2, 14, 0}});
 
     // Plan pulses of width
-    edge_at(4, 0, 2);
-    edge_at(4, 1, 3, 100);
-    edge_at(4, 0, 5);
-    edge_at(4, 1, 6, 100);
-    edge_at(4, 0, 8);
-    edge_at(4, 1, 9, 50);
+    plan_pulse(4, 2, width);
+    plan_pulse(4, 5, width);
+    plan_pulse(4, 8, SLOT + 50);
     plan_sorted();
 
     wait_plan();
-    wait_slot(30);
-    control(2, 32'h2);
-    for (int index = 0; index < 4; index++) wait_done(index);
+    stop_at(30, 2);
+    wait_contexts(4);
 
-    read_context(0);
-    expect_run("interval at the upper limit", '{RESULT_MAX, RESULT_MAX - 3, RESULT_MAX, RESULT_MAX}, 2,
-               DONE | LIMIT | OVERRANGE);
-    read_context(1);
-    expect_run("window counts at the lower limit", '{-RESULT_MAX, 1 - RESULT_MAX, 2 - RESULT_MAX}, 0, DONE | LIMIT);
-    read_context(2);
-    expect_run("every result above the limit", none, 7, DONE | HOST | OVERRANGE);
-    read_context(3);
-    expect_run("pulse width at the upper limit", '{RESULT_MAX, RESULT_MAX}, 0, DONE | LIMIT);
+    check_run(0, "interval at the upper limit", '{RESULT_MAX, RESULT_MAX - 3, RESULT_MAX, RESULT_MAX}, 2,
+              DONE | LIMIT | OVERRANGE);
+    check_run(1, "window counts at the lower limit", '{-RESULT_MAX, 1 - RESULT_MAX, 2 - RESULT_MAX}, 0, DONE | LIMIT);
+    check_run(2, "every result above the limit", none, 7, DONE | HOST | OVERRANGE);
+    check_run(3, "pulse width at the upper limit", '{RESULT_MAX, RESULT_MAX}, 0, DONE | LIMIT);
   endtask
 
   // Check windows longer than the reach of the low time bits, and windows closed by the host or the limit
   task automatic scenario_windows();
     longint far = 300 * SLOT;
     note("long windows and closed windows");
-    configure(0, TOTAL_WINDOW, 0, 0, 1, 2, 0, far + 123, 0);
-    configure(1, TOTAL_WINDOW, 2, 0, 3, 0, 0, 10 * SLOT, 0);
-    configure(2, TOTAL_WINDOW, 4, 0, 5, 0, 0, far, 0);
-    for (int index = 0; index < 3; index++) control(index, 32'h1);
+    start_contexts('{'{TOTAL_WINDOW, 0, 0, 1, 2, 0, far + 123, 0},
+                     '{TOTAL_WINDOW, 2, 0, 3, 0, 0, 10 * SLOT, 0},
+                     '{TOTAL_WINDOW, 4, 0, 5, 0, 0, far, 0}});
     new_base();
 
     // Plan two long windows, the second ended by the limit with a trigger at its end
-    edge_at(1, 0, 1);
-    edge_at(0, 0, 2);
-    edge_at(0, 0, 50);
-    edge_at(0, 0, 150);
-    edge_at(0, 0, 300);
-    edge_at(0, 0, 301);
-    edge_at(0, 0, 302);
-    edge_at(1, 0, 305);
-    edge_at(0, 0, 310);
-    edge_at(1, 0, 320);
-    edge_at(0, 0, 605);
-    edge_at(1, 0, 605, 123);
-    edge_at(0, 0, 606);
+    plan_edges('{'{1, 1, 0}, '{0, 2, 0}, '{0, 50, 0}, '{0, 150, 0}, '{0, 300, 0}, '{0, 301, 0}, '{0, 302, 0},
+                 '{1, 305, 0}, '{0, 310, 0}, '{1, 320, 0}, '{0, 605, 0}, '{1, 605, 123}, '{0, 606, 0}});
 
     // Plan a short window and one left open at the stop
-    edge_at(3, 0, 1);
-    edge_at(2, 0, 2);
-    edge_at(2, 0, 5);
-    edge_at(3, 0, 12);
-    edge_at(2, 0, 14);
-    edge_at(2, 0, 19);
+    plan_edges('{'{3, 1, 0}, '{2, 2, 0}, '{2, 5, 0}, '{3, 12, 0}, '{2, 14, 0}, '{2, 19, 0}});
 
     // Plan a long window stopped while still far from its end
-    edge_at(5, 0, 1);
-    edge_at(4, 0, 3);
-    edge_at(4, 0, 30);
+    plan_edges('{'{5, 1, 0}, '{4, 3, 0}, '{4, 30, 0}});
     plan_sorted();
 
-    wait_slot(17);
-    control(1, 32'h2);
-    control(2, 32'h2);
+    stop_at(17, 1);
+    stop_at(17, 2);
     wait_plan();
-    for (int index = 0; index < 3; index++) wait_done(index);
-    read_context(0);
-    expect_run("two long windows", '{5, 2}, 0, DONE | LIMIT);
-    read_context(1);
-    expect_run("short window open at the stop", '{2}, 0, DONE | HOST);
-    read_context(2);
-    expect_run("long window open at the stop", none, 0, DONE | HOST);
+    wait_contexts(3);
+    check_run(0, "two long windows", '{5, 2}, 0, DONE | LIMIT);
+    check_run(1, "short window open at the stop", '{2}, 0, DONE | HOST);
+    check_run(2, "long window open at the stop", none, 0, DONE | HOST);
 
     // Stop a long window after it has come near its end
     unit_write_register(context_register(1, `HL_MSR_CTX_WINDOW_LO), 32'(far));
     control(1, 32'h1);
     new_base();
-    edge_at(3, 0, 1);
-    edge_at(2, 0, 3);
-    edge_at(2, 0, 60);
-    edge_at(2, 0, 290);
+    plan_edges('{'{3, 1, 0}, '{2, 3, 0}, '{2, 60, 0}, '{2, 290, 0}});
     plan_sorted();
-    wait_slot(280);
-    control(1, 32'h2);
+    stop_at(280, 1);
     wait_plan();
     wait_done(1);
-    read_context(1);
-    expect_run("long window near its end at the stop", none, 0, DONE | HOST);
+    check_run(1, "long window near its end at the stop", none, 0, DONE | HOST);
 
     // Open the next long window after that stop
     unit_write_register(context_register(1, `HL_MSR_CTX_COUNT_LIMIT), 32'd1);
     control(1, 32'h1);
     new_base();
-    edge_at(3, 0, 1);
-    edge_at(2, 0, 3);
-    edge_at(2, 0, 300);
-    edge_at(2, 0, 301);
+    plan_edges('{'{3, 1, 0}, '{2, 3, 0}, '{2, 300, 0}, '{2, 301, 0}});
     plan_sorted();
     wait_plan();
     wait_done(1);
-    read_context(1);
-    expect_run("long window after a stopped one", '{2}, 0, DONE | LIMIT);
+    check_run(1, "long window after a stopped one", '{2}, 0, DONE | LIMIT);
   endtask
 
   // Reset in mid-run with an access waiting, then access in the first clock after the reset
@@ -476,18 +434,11 @@ module tb_hl_msr_cases #(
     longint      asked;
     logic [31:0] data;
     note("soft reset in mid-run");
-    configure(0, INTERVAL, 0, 1, 0, 0, 0, 0, 0);
-    configure(1, PERIOD, 2, 0, 0, 2, 0, 0, 0);
-    control(0, 32'h1);
-    control(1, 32'h1);
+    start_contexts('{'{INTERVAL, 0, 1, 0, 0, 0, 0, 0},
+                     '{PERIOD, 2, 0, 0, 2, 0, 0, 0}});
     new_base();
-    for (int slot = 1; slot < 60; slot += 2) begin
-      edge_at(0, 0, slot);
-      edge_at(1, 0, slot + 1, 33);
-    end
-    edge_at(2, 0, 2);
-    edge_at(2, 0, 3);
-    edge_at(2, 0, 4, 5);
+    for (int slot = 1; slot < 60; slot += 2) plan_interval(0, 1, slot, SLOT + 33);
+    plan_edges('{'{2, 2, 0}, '{2, 3, 0}, '{2, 4, 5}});
     plan_sorted();
     wait_done(1);
     wait_slot(20);
@@ -504,37 +455,27 @@ module tb_hl_msr_cases #(
       end
     join
     note($sformatf("soft reset from clock %0d to %0d, read asked in clock %0d", start, finish, asked));
-    read_context(0);
-    expect_cleared("running context after the reset");
-    read_context(1);
-    expect_cleared("finished context after the reset");
+    check_cleared(0, "running context after the reset");
+    check_cleared(1, "finished context after the reset");
     wait_plan();
 
     // Read in the first clock after the reset
-    soft_reset_pulse(start, finish);
-    if (bus_clock != finish || clk !== 1'b0) fail("the first access after the reset is late");
+    soft_reset_first_clock(start, finish);
     unit_read_register(context_register(0, `HL_MSR_CTX_STATUS), data);
     note($sformatf("soft reset from clock %0d to %0d, read in the first clock after it", start, finish));
     if (data !== 32'h0) fail($sformatf("status 0x%08h in the first clock after the reset", data));
 
     // Start a run in the first clock after the reset
     unit_write_register(context_register(0, `HL_MSR_CTX_COUNT_LIMIT), 32'd2);
-    soft_reset_pulse(start, finish);
-    if (bus_clock != finish || clk !== 1'b0) fail("the first access after the reset is late");
+    soft_reset_first_clock(start, finish);
     control(0, 32'h1);
     note($sformatf("soft reset from clock %0d to %0d, start in the first clock after it", start, finish));
     new_base();
-    edge_at(0, 0, 1);
-    edge_at(1, 0, 2, 40);
-    edge_at(0, 0, 3);
-    edge_at(1, 0, 4, 41);
-    edge_at(0, 0, 5);
-    edge_at(1, 0, 6, 42);
+    for (int run = 0; run < 3; run++) plan_interval(0, 1, 1 + 2 * run, SLOT + 40 + run);
     plan_sorted();
     wait_plan();
     wait_done(0);
-    read_context(0);
-    expect_run("start in the first clock after the reset", '{SLOT + 40, SLOT + 41}, 0, DONE | LIMIT);
+    check_run(0, "start in the first clock after the reset", '{SLOT + 40, SLOT + 41}, 0, DONE | LIMIT);
   endtask
 
   initial begin
