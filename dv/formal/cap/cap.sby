@@ -18,4 +18,5 @@ rtl/include/hl_defs.vh
 rtl/hl_priority_encoder.v
 rtl/hl_cap_line.v
 rtl/hl_cap.v
+dv/unit/cap/hl_cap_instance.svh
 dv/formal/cap/cap_harness.sv

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/cap
 -y rtl
 +libext+.v
 dv/unit/cap/tb_hl_cap.sv

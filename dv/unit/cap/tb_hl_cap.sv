@@ -2,6 +2,8 @@
 
 `timescale 1ns / 1ps
 
+`include "hl_defs.vh"
+
 module tb_hl_cap;
 
   localparam int LINES = 4;
@@ -33,53 +35,11 @@ module tb_hl_cap;
   logic                 cal_enable;
   logic                 cal_falling;
 
-  logic                 edge_valid;
-  logic                 edge_falling;
-  logic                 edge_held;
-  logic                 edge_version;
-  logic [31:0]          edge_code;
-  logic [3:0]           edge_late;
-  logic [7:0]           edge_source;
-  logic                 edge_missing;
-  logic                 token_out;
-  logic                 active_enable;
-  logic [1:0]           miss_count;
-  logic [3:0]           cal_hit_valid;
-  logic [31:0]          cal_hit_code;
-  logic                 busy;
-
   int errors = 0;
 
   always #1 clk = ~clk;
 
-  hl_cap u_dut (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .flush         (flush),
-    .tap_data      (tap_data),
-    .apply_token   (apply_token),
-    .pending_enable(pending_enable),
-    .table_ready   (table_ready),
-    .active_version(active_version),
-    .active_window (active_window),
-    .active_guard  (active_guard),
-    .cal_enable    (cal_enable),
-    .cal_falling   (cal_falling),
-    .edge_valid    (edge_valid),
-    .edge_falling  (edge_falling),
-    .edge_held     (edge_held),
-    .edge_version  (edge_version),
-    .edge_code     (edge_code),
-    .edge_late     (edge_late),
-    .edge_source   (edge_source),
-    .edge_missing  (edge_missing),
-    .token_out     (token_out),
-    .active_enable (active_enable),
-    .miss_count    (miss_count),
-    .cal_hit_valid (cal_hit_valid),
-    .cal_hit_code  (cal_hit_code),
-    .busy          (busy)
-  );
+  `include "hl_cap_instance.svh"
 
   // Output protocol
   held_follows_first: assert property (@(posedge clk) disable iff (!rst_n || flush)

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/cap
 rtl/hl_priority_encoder.v
 rtl/hl_cap_line.v
 rtl/hl_cap.v
