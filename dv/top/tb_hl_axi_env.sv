@@ -38,78 +38,11 @@ module tb_hl_axi_env;
   logic [31:0] s_axil_rdata;
   logic [1:0]  s_axil_rresp;
 
-  // AXI4 write
-  logic         m_axi_awvalid = 0;
-  logic         m_axi_awready;
-  logic [3:0]   m_axi_awid = '0;
-  logic [63:0]  m_axi_awaddr = '0;
-  logic [7:0]   m_axi_awlen = '0;
-  logic [2:0]   m_axi_awsize = 3'b100;
-  logic [1:0]   m_axi_awburst = 2'b01;
-  logic         m_axi_awlock = 0;
-  logic [3:0]   m_axi_awcache = 4'b0011;
-  logic [2:0]   m_axi_awprot = '0;
-  logic [3:0]   m_axi_awqos = '0;
-  logic         m_axi_wvalid = 0;
-  logic         m_axi_wready;
-  logic [127:0] m_axi_wdata = '0;
-  logic [15:0]  m_axi_wstrb = '0;
-  logic         m_axi_wlast = 0;
-  logic         m_axi_bvalid;
-  logic         m_axi_bready = 1;
-  logic [3:0]   m_axi_bid;
-  logic [1:0]   m_axi_bresp;
-
   int errors = 0;
 
-  hl_axil_host u_host (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_awprot (s_axil_awprot),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_wstrb  (s_axil_wstrb),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_arprot (s_axil_arprot),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp)
-  );
+  `include "hl_axil_host_instance.svh"
 
-  hl_axi_mem u_memory (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_axi_awvalid(m_axi_awvalid),
-    .s_axi_awready(m_axi_awready),
-    .s_axi_awid   (m_axi_awid),
-    .s_axi_awaddr (m_axi_awaddr),
-    .s_axi_awlen  (m_axi_awlen),
-    .s_axi_awsize (m_axi_awsize),
-    .s_axi_awburst(m_axi_awburst),
-    .s_axi_awlock (m_axi_awlock),
-    .s_axi_awcache(m_axi_awcache),
-    .s_axi_awprot (m_axi_awprot),
-    .s_axi_awqos  (m_axi_awqos),
-    .s_axi_wvalid (m_axi_wvalid),
-    .s_axi_wready (m_axi_wready),
-    .s_axi_wdata  (m_axi_wdata),
-    .s_axi_wstrb  (m_axi_wstrb),
-    .s_axi_wlast  (m_axi_wlast),
-    .s_axi_bvalid (m_axi_bvalid),
-    .s_axi_bready (m_axi_bready),
-    .s_axi_bid    (m_axi_bid),
-    .s_axi_bresp  (m_axi_bresp)
-  );
+  `include "hl_axi_mem_instance.svh"
 
   // Register responder with random stalls
   logic [31:0] registers [REGISTERS];
@@ -236,6 +169,23 @@ module tb_hl_axi_env;
     void'($value$plusargs("SEED=%d", seed));
     void'($urandom(seed));
     $display("axi env: self-check, seed %0d", seed);
+
+    // Hold the write bus idle until the burst writer drives it
+    m_axi_awvalid = 0;
+    m_axi_awid = '0;
+    m_axi_awaddr = '0;
+    m_axi_awlen = '0;
+    m_axi_awsize = 3'b100;
+    m_axi_awburst = 2'b01;
+    m_axi_awlock = 0;
+    m_axi_awcache = 4'b0011;
+    m_axi_awprot = '0;
+    m_axi_awqos = '0;
+    m_axi_wvalid = 0;
+    m_axi_wdata = '0;
+    m_axi_wstrb = '0;
+    m_axi_wlast = 0;
+    m_axi_bready = 1;
 
     repeat (4) @(negedge clk);
     rst_n = 1;

@@ -1,4 +1,5 @@
 +incdir+dv/top
++incdir+dv/axi
 +incdir+rtl/include
 +define+HL_TB_NETLIST
 -f

@@ -39,7 +39,7 @@ TOP_SIM = mkdir -p $(TOP_LEVEL_BUILD)/$(2)-sim-$(SEED) && rm -f $(TOP_LEVEL_BUIL
 # One Verilator build of the sixteen-channel testbench serves every top-level
 # test. It is a file target, so tests that run side by side never rebuild it.
 TOP_VERILATOR_BIN := $(TOP_LEVEL_VERILATOR)/tb_hl_tdc
-TOP_VERILATOR_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh dv/bind/*.sv dv/models/*.v dv/axi/*.sv \
+TOP_VERILATOR_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh dv/bind/*.sv dv/models/*.v dv/axi/*.sv dv/axi/*.svh \
 	dv/top/*.sv dv/top/*.svh dv/top/*.f dv/sim_models.f dv/verilator_top.vlt)
 
 .PHONY: build-top-verilator

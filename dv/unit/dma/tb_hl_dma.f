@@ -1,3 +1,4 @@
++incdir+dv/axi
 -f
 dv/unit/dma/hl_dma.f
 -f

@@ -20,26 +20,6 @@ module tb_hl_dma;
   logic                          in_valid;
   logic                          in_ready;
   logic [`HL_MREC_WIDTH-1:0]     in_record;
-  logic                          awvalid;
-  logic                          awready;
-  logic [3:0]                    awid;
-  logic [63:0]                   awaddr;
-  logic [7:0]                    awlen;
-  logic [2:0]                    awsize;
-  logic [1:0]                    awburst;
-  logic                          awlock;
-  logic [3:0]                    awcache;
-  logic [2:0]                    awprot;
-  logic [3:0]                    awqos;
-  logic                          wvalid;
-  logic                          wready;
-  logic [127:0]                  wdata;
-  logic [15:0]                   wstrb;
-  logic                          wlast;
-  logic                          bvalid;
-  logic                          bready;
-  logic [3:0]                    bid;
-  logic [1:0]                    bresp;
   logic                          enable;
   logic                          flush;
   logic [63:0]                   ring_base;
@@ -61,32 +41,34 @@ module tb_hl_dma;
   logic                          timer_event;
   logic                          error_event;
 
+  `include "hl_axi_mem_instance.svh"
+
   hl_dma u_dut (
     .clk             (clk),
     .rst_n           (rst_n),
     .in_valid        (in_valid),
     .in_ready        (in_ready),
     .in_record       (in_record),
-    .m_axi_awvalid   (awvalid),
-    .m_axi_awready   (awready),
-    .m_axi_awid      (awid),
-    .m_axi_awaddr    (awaddr),
-    .m_axi_awlen     (awlen),
-    .m_axi_awsize    (awsize),
-    .m_axi_awburst   (awburst),
-    .m_axi_awlock    (awlock),
-    .m_axi_awcache   (awcache),
-    .m_axi_awprot    (awprot),
-    .m_axi_awqos     (awqos),
-    .m_axi_wvalid    (wvalid),
-    .m_axi_wready    (wready),
-    .m_axi_wdata     (wdata),
-    .m_axi_wstrb     (wstrb),
-    .m_axi_wlast     (wlast),
-    .m_axi_bvalid    (bvalid),
-    .m_axi_bready    (bready),
-    .m_axi_bid       (bid),
-    .m_axi_bresp     (bresp),
+    .m_axi_awvalid   (m_axi_awvalid),
+    .m_axi_awready   (m_axi_awready),
+    .m_axi_awid      (m_axi_awid),
+    .m_axi_awaddr    (m_axi_awaddr),
+    .m_axi_awlen     (m_axi_awlen),
+    .m_axi_awsize    (m_axi_awsize),
+    .m_axi_awburst   (m_axi_awburst),
+    .m_axi_awlock    (m_axi_awlock),
+    .m_axi_awcache   (m_axi_awcache),
+    .m_axi_awprot    (m_axi_awprot),
+    .m_axi_awqos     (m_axi_awqos),
+    .m_axi_wvalid    (m_axi_wvalid),
+    .m_axi_wready    (m_axi_wready),
+    .m_axi_wdata     (m_axi_wdata),
+    .m_axi_wstrb     (m_axi_wstrb),
+    .m_axi_wlast     (m_axi_wlast),
+    .m_axi_bvalid    (m_axi_bvalid),
+    .m_axi_bready    (m_axi_bready),
+    .m_axi_bid       (m_axi_bid),
+    .m_axi_bresp     (m_axi_bresp),
     .enable          (enable),
     .flush           (flush),
     .ring_base       (ring_base),
@@ -107,31 +89,6 @@ module tb_hl_dma;
     .threshold_event (threshold_event),
     .timer_event     (timer_event),
     .error_event     (error_event)
-  );
-
-  hl_axi_mem u_memory (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_axi_awvalid(awvalid),
-    .s_axi_awready(awready),
-    .s_axi_awid   (awid),
-    .s_axi_awaddr (awaddr),
-    .s_axi_awlen  (awlen),
-    .s_axi_awsize (awsize),
-    .s_axi_awburst(awburst),
-    .s_axi_awlock (awlock),
-    .s_axi_awcache(awcache),
-    .s_axi_awprot (awprot),
-    .s_axi_awqos  (awqos),
-    .s_axi_wvalid (wvalid),
-    .s_axi_wready (wready),
-    .s_axi_wdata  (wdata),
-    .s_axi_wstrb  (wstrb),
-    .s_axi_wlast  (wlast),
-    .s_axi_bvalid (bvalid),
-    .s_axi_bready (bready),
-    .s_axi_bid    (bid),
-    .s_axi_bresp  (bresp)
   );
 
   // Reference model of the ring, numbered from the last soft reset
@@ -298,7 +255,7 @@ module tb_hl_dma;
 
   // Bursts: head steps, partial bursts and the flush timeout
   always @(posedge clk) begin
-    if (rst_n && awvalid && awready) begin
+    if (rst_n && m_axi_awvalid && m_axi_awready) begin
       aw_cycle.push_back(cycle);
     end
     while (u_memory.burst_log.size() > 0) begin
@@ -335,7 +292,7 @@ module tb_hl_dma;
 
   // Head: advances only over acknowledged bursts, in order
   always @(posedge clk) begin
-    if (rst_n && bvalid && bready) response_count++;
+    if (rst_n && m_axi_bvalid && m_axi_bready) response_count++;
     if (rst_n && !resetting && ring_head != head_seen) begin
       if (acked_head.size() == 0) begin
         fail($sformatf("head moved to %0d with no acknowledged burst", ring_head));
@@ -393,10 +350,10 @@ module tb_hl_dma;
   always @(posedge clk) begin
     if (rst_n && error_event) error_events++;
     if (rst_n && stopped) stop_seen = 1'b1;
-    if (rst_n && stop_seen && !resetting && awvalid && !awvalid_before) begin
+    if (rst_n && stop_seen && !resetting && m_axi_awvalid && !awvalid_before) begin
       fail("burst issued after the writer stopped");
     end
-    awvalid_before <= awvalid;
+    awvalid_before <= m_axi_awvalid;
   end
 
   // Tasks
@@ -762,7 +719,7 @@ module tb_hl_dma;
     set_ring(5'd16, RING_BASE);
     start_epoch();
     clocks(5);
-    if (awvalid || wvalid || in_ready) fail("valid or ready driven during reset");
+    if (m_axi_awvalid || m_axi_wvalid || in_ready) fail("valid or ready driven during reset");
     @(negedge clk);
     rst_n = 1'b1;
 

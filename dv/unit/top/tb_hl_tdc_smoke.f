@@ -1,4 +1,5 @@
 +incdir+dv/top
++incdir+dv/axi
 -f rtl/hl_tdc.f
 -f dv/sim_models.f
 dv/bind/hl_cap_checker.sv
