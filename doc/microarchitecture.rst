@@ -319,7 +319,21 @@ code, value, window and guard), ``table_swap`` per channel, ``table_reset``,
 ``flush``, the counter read bus (``counter_select`` to every channel and a
 registered channel mux), ``load_valid``, the DMA settings and ``cal_select``. It
 returns the write response of ``APPLY`` when ``token_out`` of every channel has
-been seen after the token was sent.
+been seen after the token was sent. Its parts are these modules:
+
+==================  ==============================================================
+Module              Contents
+==================  ==============================================================
+``hl_reg_write``    Write channel, address decode, write sequence, load response
+                    count and token collection
+``hl_reg_global``   Global settings and the command pulses
+``hl_reg_table``    Host table port
+``hl_reg_irq``      Interrupt status, enables and ``ERROR``
+``hl_reg_reset``    Soft reset sequence
+``hl_reg_channel``  Shadow and pending set of one channel
+``hl_reg_read``     Read channel
+``hl_reg_unit``     Unit register port
+==================  ==============================================================
 
 Calibration and analysis units
 ------------------------------

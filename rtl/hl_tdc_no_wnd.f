@@ -23,6 +23,10 @@ rtl/hl_reg_channel.v
 rtl/hl_reg_read.v
 rtl/hl_reg_reset.v
 rtl/hl_reg_unit.v
+rtl/hl_reg_write.v
+rtl/hl_reg_global.v
+rtl/hl_reg_table.v
+rtl/hl_reg_irq.v
 rtl/hl_reg.v
 -f rtl/hl_cdt.f
 -f rtl/hl_lane.f

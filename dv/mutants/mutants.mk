@@ -12,7 +12,7 @@ MUTANT_UNITS := \
 	chq:test-chq-sim:hl_chq:rtl/hl_chq.v,rtl/hl_chq_queue.v,rtl/hl_chq_count_fifo.v,rtl/hl_chq_counter.v:$(MUTANT_RAM) \
 	mrg:test-mrg-sim:hl_mrg:rtl/hl_mrg.v,rtl/hl_mrg_node.v: \
 	dma:test-dma-sim:hl_dma:rtl/hl_dma.v,rtl/hl_dma_data.v,rtl/hl_dma_irq.v:$(MUTANT_RAM) \
-	reg:test-reg-sim:hl_reg:rtl/hl_reg.v,rtl/hl_reg_read.v,rtl/hl_reg_channel.v,rtl/hl_reg_unit.v,rtl/hl_reg_reset.v: \
+	reg:test-reg-sim:hl_reg:rtl/hl_reg.v,rtl/hl_reg_write.v,rtl/hl_reg_global.v,rtl/hl_reg_table.v,rtl/hl_reg_irq.v,rtl/hl_reg_read.v,rtl/hl_reg_channel.v,rtl/hl_reg_unit.v,rtl/hl_reg_reset.v: \
 	lane:test-lane-sim:hl_lane:rtl/hl_lane.v:$(MUTANT_RAM) \
 	cdt:test-cdt-sim:hl_cdt:rtl/hl_cdt_histogram.v,rtl/hl_cdt_count.v,rtl/hl_cdt_build.v,rtl/hl_cdt_offset.v,rtl/hl_cdt.v:$(MUTANT_RAM) \
 	hst:test-hst-sim:hl_hst:rtl/hl_hst_fifo.v,rtl/hl_hst_counter.v,rtl/hl_hst_intake.v,rtl/hl_hst_pair.v,rtl/hl_hst_rmw.v,rtl/hl_hst_bin.v,rtl/hl_hst_bank.v,rtl/hl_hst_step.v,rtl/hl_hst_coinc.v,rtl/hl_hst_regs.v,rtl/hl_hst.v:$(MUTANT_RAM) \

@@ -485,7 +485,7 @@ module tb_hl_reg #(
     fork
       write(`HL_REG_IRQ_STATUS, 32'h008);
       begin
-        wait (u_dut.write_state_reg == 3'd1);
+        wait (u_dut.u_write.write_state_reg == 3'd1);
         loss_event <= 1;
         @(posedge clk);
         loss_event <= 0;
@@ -505,7 +505,7 @@ module tb_hl_reg #(
     fork
       write(`HL_REG_ERROR, 32'h1);
       begin
-        wait (u_dut.write_state_reg == 3'd1);
+        wait (u_dut.u_write.write_state_reg == 3'd1);
         offset_error <= CHANNELS'(1) << (CHANNELS / 2);
         @(posedge clk);
         offset_error <= 0;
