@@ -177,8 +177,7 @@ The README's known-issues list names every test that fails.
        stream writer hold no record. Otherwise ``ERROR.LOAD`` is set.
      - ``reg`` (a load accepted, and refused on each condition) and
        ``top-load-back`` (a load refused with every channel idle and a record
-       in the stream writer, then accepted). The simulator half of
-       ``top-load-back`` is marked ``known-fail`` in the list.
+       in the stream writer, then accepted).
    * - DR16
      - A channel without signal stops background calibration of every other
        channel, because the unit waits for its hits forever.
@@ -232,8 +231,7 @@ of their own.
      - The clamp forgets the last time at an accepted counter load.
      - ``top-load-back`` (a load back below every earlier tag on sixteen
        channels, every tag after it against the model) and ``top-load-guard``
-       (loads back and forward with traffic on each side). The simulator
-       halves of both are marked ``known-fail`` in the list. The ``chq`` unit
+       (loads back and forward with traffic on each side). The ``chq`` unit
        test ties the load input low and does not cover it.
    * - An offset calibration run with a calibration source faster than the dead
        time pairs tags of different source edges, and biases the proposals.
@@ -260,8 +258,7 @@ of their own.
      - ``reg`` (a load refused with the analysis units busy) and
        ``top-load-guard`` (a load refused by each busy unit alone with every
        channel idle, then loads back and forward with runs on each side, the
-       earlier results read again unchanged). The simulator half of
-       ``top-load-guard`` is marked ``known-fail`` in the list.
+       earlier results read again unchanged).
    * - After a single calibration run times out or is aborted while counting,
        ``CAL_STATUS.BUSY`` falls while the histograms are still being cleared,
        so a START in that window counts hits into a histogram that the clear

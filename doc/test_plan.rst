@@ -267,8 +267,7 @@ top-table-reset are listed apart (kind ``top-verilator-long``), so
 does not. Their simulator halves run the same tests with every assertion, and
 the coverage measured without them has the same lines, branches and cover
 points hit. That measurement was made before top-load-guard and top-cal-clear
-were added, and has not been repeated for them. The simulator halves of
-top-load-back and top-load-guard are marked ``known-fail`` in the list.
+were added, and has not been repeated for them.
 
 A saturated histogram bin is not reached in simulation. It needs 2^32 hits on
 one bin, about nine seconds of traffic at one hit per clock, and the
