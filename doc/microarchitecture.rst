@@ -595,6 +595,19 @@ on ``cal_tag_*`` in cycle ``j + 17``.
 channel with ``cal_source`` set leaves ``hl_chq`` on ``cal_tag_*`` after the order
 clamp and never reaches the filters, the lane or the queue.
 
+``hl_cdt`` connects these modules and passes the table port to the channels from
+the host or from the write phase:
+
+* ``hl_cdt_control`` decodes the unit register port, keeps the status, masks
+  and events, and sequences the runs (clear, channel choice, count, drain, write
+  phase, swap and offset run). ``hl_cdt_settings`` inside it holds the settings
+  registers and the copy that a start takes.
+* ``hl_cdt_count`` counts the hits of a run into one ``hl_cdt_histogram`` per
+  line.
+* ``hl_cdt_build`` walks the histograms and issues the table and window writes.
+* ``hl_cdt_offset`` pairs the tags of an offset run with the reference and
+  forms the proposals.
+
 ``hl_cdt`` takes ``table_reset`` as its own soft reset while it is busy, in the
 clock the channels see it, and ``hl_reg`` answers a table soft reset once the
 tables are ready and no unit reset is busy. The calibration unit drops its write

@@ -369,7 +369,9 @@ function, which removed their lines, and two more ``hl_mrg`` rows, M64 and
 M65, were drawn in their place. Rows M45 and M46 follow their lines into
 ``hl_cdt_count``, where the hit counting of the calibration unit moved, and
 M46's text follows the rename of ``run_channel_reg`` to the port
-``run_channel`` there.
+``run_channel`` there. Rows M31, M42, M43 and M44 follow their lines into
+``hl_cdt_control``, where the register port and the run sequencing of the
+calibration unit moved.
 The table ``dv/mutants/mutants.tsv`` keeps the old text, the new text and the
 test that must catch each fault. ``make mutants`` applies each fault to a copy
 of the tree and runs its test. A unit's rows run once its own tests pass

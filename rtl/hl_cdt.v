@@ -74,7 +74,6 @@ module hl_cdt #(
   localparam integer DATA_WIDTH = `HL_AXIL_DATA_WIDTH;
   localparam integer CHANNEL_WIDTH = `HL_CHANNEL_WIDTH;
   localparam integer CODE_WIDTH = `HL_CODE_WIDTH;
-  localparam integer OFFSET_WIDTH = `HL_OFFSET_WIDTH;
   localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
   localparam integer BIN_WIDTH = `HL_CDT_BIN_WIDTH;
   localparam integer ADDR_WIDTH = `HL_CDT_BIN_ADDR_WIDTH;
@@ -83,499 +82,134 @@ module hl_cdt #(
   localparam integer SETTLE_WIDTH = `HL_CDT_SETTLE_WIDTH;
   localparam integer LIMIT_WIDTH = `HL_CDT_LIMIT_WIDTH;
   localparam integer RAW_WIDTH = `HL_CDT_RAW_WIDTH;
-  localparam integer DRAIN_WIDTH = 3;
-  localparam integer LAST_INDEX = CHANNELS - 1;
-  localparam [CHANNEL_WIDTH-1:0] LAST_CHANNEL = LAST_INDEX[CHANNEL_WIDTH-1:0];
-  localparam [CHANNEL_WIDTH:0] CHANNEL_COUNT = CHANNELS[CHANNEL_WIDTH:0];
-  localparam [ADDR_WIDTH-1:0] LAST_CODE = `HL_CODES - 1;
-  localparam [DRAIN_WIDTH-1:0] DRAIN_CLOCKS = 3'd4;
-
-  // The hits of sample b + LIMIT - 1 are counted by b + LIMIT + 9
-  localparam [LIMIT_WIDTH:0] TIMEOUT_MARGIN = 16;
-
-  localparam [3:0] STATE_IDLE = 4'd0;
-  localparam [3:0] STATE_CLEAR = 4'd1;
-  localparam [3:0] STATE_CHOOSE = 4'd2;
-  localparam [3:0] STATE_COUNT = 4'd3;
-  localparam [3:0] STATE_DRAIN = 4'd4;
-  localparam [3:0] STATE_PORT = 4'd5;
-  localparam [3:0] STATE_BUILD = 4'd6;
-  localparam [3:0] STATE_SWAP = 4'd7;
-  localparam [3:0] STATE_OFFSET = 4'd8;
-
-  // Register port
-  reg                          request_pending_reg;
-  reg                          unit_done_reg;
-  reg                          unit_error_reg;
-  reg  [       DATA_WIDTH-1:0] unit_read_data_reg;
-  wire                         answer;
-  wire [                  7:0] register_offset;
-  wire [       DATA_WIDTH-1:0] write_mask;
-  wire [       DATA_WIDTH-1:0] write_bits;
-  reg  [       DATA_WIDTH-1:0] read_value;
-  reg                          read_error;
-  wire                         access_write;
-  wire                         proposed_hit;
-  wire [    CHANNEL_WIDTH-1:0] proposed_channel;
-  wire [DATA_WIDTH-1:0] proposed_value;
-  wire                         command_start;
-  wire                         command_abort;
-  wire                         command_offset;
-  wire                         command_load;
-
-  // Settings
-  reg  [       DATA_WIDTH-1:0] config_reg;
-  reg  [     SETTLE_WIDTH-1:0] settle_reg;
-  reg  [      LIMIT_WIDTH-1:0] limit_reg;
-  reg  [       DATA_WIDTH-1:0] offset_config_reg;
-  wire [          K_WIDTH-1:0] config_k;
-  wire [          M_WIDTH-1:0] config_m;
-
-  // Settings of the run
-  reg  [    CHANNEL_WIDTH-1:0] run_channel_reg;
-  reg                          run_falling_reg;
-  reg                          run_source_reg;
-  reg                          run_background_reg;
-  reg  [          K_WIDTH-1:0] run_k_reg;
-  reg  [  `HL_GUARD_WIDTH-1:0] run_guard_reg;
-  reg  [     SETTLE_WIDTH-1:0] run_settle_reg;
-  reg  [      LIMIT_WIDTH-1:0] run_limit_reg;
-  reg  [    CHANNEL_WIDTH-1:0] run_reference_reg;
-  reg  [          M_WIDTH-1:0] run_m_reg;
-  reg                          run_auto_load_reg;
 
   // Control
-  reg  [                  3:0] state_reg;
-  reg  [                  3:0] state_next;
-  reg                          busy_reg;
-  reg                          offset_mode_reg;
-  reg                          stop_reg;
-  reg                          reset_active_reg;
-  reg  [       ADDR_WIDTH-1:0] clear_code_reg;
-  reg  [      DRAIN_WIDTH-1:0] drain_reg;
-  reg  [    CHANNEL_WIDTH-1:0] next_channel_reg;
-  reg  [         CHANNELS-1:0] cal_enable_reg;
-  reg  [         CHANNELS-1:0] select_reg;
-  reg  [         CHANNELS-1:0] cal_select_reg;
-  reg  [         CHANNELS-1:0] select_next;
-  reg  [         CHANNELS-1:0] enable_next;
-  reg                          found;
-  reg  [    CHANNEL_WIDTH-1:0] chosen;
-  reg  [    CHANNEL_WIDTH-1:0] candidate;
-  reg                          found_reg;
-  reg  [    CHANNEL_WIDTH-1:0] chosen_reg;
-  reg  [      LIMIT_WIDTH:0] timeout_at_reg;
-  wire [         CHANNELS-1:0] chosen_mask;
-  wire                         enter_count;
-  wire                         enter_offset;
-  wire                         run_done;
-  wire                         run_timeout;
-  wire                         run_abandon;
-  wire                         host_waiting;
-  wire                         build_start;
-  wire                         build_finished;
-  wire                         stop_now;
+  wire                          stop_now;
+  wire                          take_settings;
+  wire [           K_WIDTH-1:0] config_k;
+  wire                          run_falling;
+  wire                          run_source;
+  wire [           K_WIDTH-1:0] run_k;
+  wire [   `HL_GUARD_WIDTH-1:0] run_guard;
+  wire [      SETTLE_WIDTH-1:0] run_settle;
+  wire [       LIMIT_WIDTH-1:0] run_limit;
+  wire [     CHANNEL_WIDTH-1:0] run_reference;
+  wire [           M_WIDTH-1:0] run_m;
+  wire [     CHANNEL_WIDTH-1:0] run_channel;
+  wire [          CHANNELS-1:0] run_mask;
+  wire                          enter_count;
+  wire                          counting;
+  wire                          clearing;
+  wire [        ADDR_WIDTH-1:0] clear_code;
+  wire                          clear_write;
+  wire                          build_start;
+  wire                          swapping;
+  wire                          own_swap;
+  wire                          host_waiting;
+  wire                          enter_offset;
+  wire                          offset_running;
 
   // Hit counting
-  wire [      LIMIT_WIDTH-1:0] elapsed;
-  wire [ LINES*BIN_WIDTH-1:0] line_count;
-  wire [            LINES-1:0] line_done;
-  wire                         histogram_busy;
-  wire                         count_pending;
-  wire [            LINES-1:0] walk_read;
-  wire [       ADDR_WIDTH-1:0] walk_code;
-  wire [ LINES*BIN_WIDTH-1:0] walk_data;
-  wire                         clearing;
-  wire                         clear_write;
+  wire [       LIMIT_WIDTH-1:0] elapsed;
+  wire [   LINES*BIN_WIDTH-1:0] line_count;
+  wire [             LINES-1:0] line_done;
+  wire                          histogram_busy;
+  wire                          count_pending;
+  wire [             LINES-1:0] walk_read;
+  wire [        ADDR_WIDTH-1:0] walk_code;
+  wire [   LINES*BIN_WIDTH-1:0] walk_data;
 
   // Table port
-  reg                          own_port_reg;
-  reg                          swap_hold_reg;
-  reg                          done_event_reg;
-  reg                          timeout_event_reg;
-  reg                          offset_load_reg;
-  reg                          timeout_flag_reg;
-  reg                          close_flag_reg;
-  reg                          stopped_reg;
-  reg  [      DATA_WIDTH-1:0] run_count_reg;
-  reg  [         CHANNELS-1:0] done_mask_reg;
-  reg  [         CHANNELS-1:0] timeout_mask_reg;
-  wire                         build_table_valid;
-  wire                         build_window_valid;
-  wire [                  1:0] build_line;
-  wire [       CODE_WIDTH-1:0] build_code;
-  wire [  `HL_TABLE_WIDTH-1:0] build_value;
-  wire [       CODE_WIDTH-1:0] build_window;
-  wire [  `HL_GUARD_WIDTH-1:0] build_guard;
-  wire                         own_ready;
-  wire                         own_swap;
-  wire                         swap_release;
-  wire [         CHANNELS-1:0] run_mask;
+  reg                           own_port_reg;
+  reg                           swap_hold_reg;
+  wire                          build_table_valid;
+  wire                          build_window_valid;
+  wire [                   1:0] build_line;
+  wire [        CODE_WIDTH-1:0] build_code;
+  wire [   `HL_TABLE_WIDTH-1:0] build_value;
+  wire [        CODE_WIDTH-1:0] build_window;
+  wire [   `HL_GUARD_WIDTH-1:0] build_guard;
+  wire                          build_finished;
+  wire                          own_ready;
+  wire                          swap_release;
 
   // Offsets
-  wire                         offset_finished;
-  wire                         offset_timed_out;
-  wire [         CHANNELS-1:0] offset_missing;
-  wire [         CHANNELS-1:0] offset_failed;
-  wire                         offset_fail_event;
-  wire [       DATA_WIDTH-1:0] offset_close_count;
-  wire [         CHANNELS-1:0] offset_mask;
+  wire                          offset_finished;
+  wire                          offset_timed_out;
+  wire [          CHANNELS-1:0] offset_missing;
+  wire [          CHANNELS-1:0] offset_failed;
+  wire                          offset_fail_event;
+  wire [        DATA_WIDTH-1:0] offset_close_count;
+  wire [          CHANNELS-1:0] offset_mask;
   wire [CHANNELS*RAW_WIDTH-1:0] tag_raw_time;
 
-  integer index;
   genvar channel;
 
-  // Stop at once on the calibration soft reset, and on a table soft reset
-  // while busy, so that the table reset never meets a write phase
-  assign stop_now = soft_reset || (table_reset && busy_reg);
-
-  // Decode the register port
-  assign answer = (unit_request || request_pending_reg) && !reset_active_reg;
-  assign register_offset = unit_address[7:0];
-  assign access_write = answer && unit_write;
-  assign write_mask = {{8{unit_write_strobe[3]}}, {8{unit_write_strobe[2]}}, {8{unit_write_strobe[1]}},
-                       {8{unit_write_strobe[0]}}};
-  assign write_bits = unit_write_data & write_mask;
-  assign proposed_hit = (register_offset >= `HL_CDT_REG_PROPOSED) && (register_offset <= `HL_CDT_REG_PROPOSED_LAST)
-                        && ({1'b0, register_offset[5:2]} < CHANNEL_COUNT);
-  assign proposed_channel = register_offset[5:2];
-
-  assign command_start = access_write && (register_offset == `HL_CDT_REG_CTRL) && unit_write_strobe[0]
-                         && unit_write_data[`HL_CDT_CTRL_START];
-  assign command_abort = access_write && (register_offset == `HL_CDT_REG_CTRL) && unit_write_strobe[0]
-                         && unit_write_data[`HL_CDT_CTRL_ABORT];
-  assign command_offset = access_write && (register_offset == `HL_CDT_REG_CTRL) && unit_write_strobe[0]
-                          && unit_write_data[`HL_CDT_CTRL_OFFSET_START] && !unit_write_data[`HL_CDT_CTRL_START];
-  assign command_load = access_write && (register_offset == `HL_CDT_REG_CTRL) && unit_write_strobe[0]
-                        && unit_write_data[`HL_CDT_CTRL_LOAD_OFFSETS];
-
-  // Hold a request that arrives during the soft reset
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      request_pending_reg <= 1'b0;
-      unit_done_reg <= 1'b0;
-      unit_error_reg <= 1'b0;
-    end else begin
-      request_pending_reg <= (unit_request || request_pending_reg) && reset_active_reg;
-      unit_done_reg <= answer;
-      unit_error_reg <= answer && read_error;
-    end
-  end
-
-  // Read the registers
-  assign proposed_value = {{(DATA_WIDTH - OFFSET_WIDTH) {1'b0}},
-                           proposed_offset[proposed_channel*OFFSET_WIDTH+:OFFSET_WIDTH]};
-
-  always @* begin
-    read_value = {DATA_WIDTH{1'b0}};
-    read_error = 1'b0;
-    case (register_offset)
-      `HL_CDT_REG_CTRL: read_value = {DATA_WIDTH{1'b0}};
-      `HL_CDT_REG_CONFIG: read_value = config_reg;
-      `HL_CDT_REG_SETTLE: read_value = {{(DATA_WIDTH - SETTLE_WIDTH) {1'b0}}, settle_reg};
-      `HL_CDT_REG_TIME_LIMIT: read_value = limit_reg;
-      `HL_CDT_REG_OFFSET_CONFIG: read_value = offset_config_reg;
-      `HL_CDT_REG_STATUS: begin
-        read_value[`HL_CDT_STATUS_BUSY] = busy_reg;
-        read_value[`HL_CDT_STATUS_WRITING] = own_port_reg;
-        read_value[`HL_CDT_STATUS_OFFSET] = (state_reg == STATE_OFFSET);
-        read_value[`HL_CDT_STATUS_TIMEOUT] = timeout_flag_reg;
-        read_value[`HL_CDT_STATUS_CLEARING] = clearing;
-        read_value[`HL_CDT_STATUS_CLOSE] = close_flag_reg;
-        read_value[`HL_CDT_STATUS_STOPPED] = stopped_reg;
-        read_value[`HL_CDT_STATUS_LINES_LSB+:LINES] = line_done;
-        read_value[`HL_CDT_STATUS_CHANNEL_LSB+:CHANNEL_WIDTH] = run_channel_reg;
-      end
-      `HL_CDT_REG_LINE_COUNT0: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count[0*BIN_WIDTH+:BIN_WIDTH]};
-      `HL_CDT_REG_LINE_COUNT1: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count[1*BIN_WIDTH+:BIN_WIDTH]};
-      `HL_CDT_REG_LINE_COUNT2: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count[2*BIN_WIDTH+:BIN_WIDTH]};
-      `HL_CDT_REG_LINE_COUNT3: read_value = {{(DATA_WIDTH - BIN_WIDTH) {1'b0}}, line_count[3*BIN_WIDTH+:BIN_WIDTH]};
-      `HL_CDT_REG_RUN_COUNT: read_value = run_count_reg;
-      `HL_CDT_REG_DONE_MASK: read_value[CHANNELS-1:0] = done_mask_reg;
-      `HL_CDT_REG_TIMEOUT_MASK: read_value[CHANNELS-1:0] = timeout_mask_reg;
-      `HL_CDT_REG_OFFSET_MASK: read_value[CHANNELS-1:0] = offset_mask;
-      `HL_CDT_REG_CLOSE_COUNT: read_value = offset_close_count;
-      `HL_CDT_REG_CLOSE_MASK: read_value[CHANNELS-1:0] = offset_failed;
-      default: begin
-        if (proposed_hit) begin
-          read_value = proposed_value;
-        end else begin
-          read_error = 1'b1;
-        end
-      end
-    endcase
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      unit_read_data_reg <= {DATA_WIDTH{1'b0}};
-    end else if (answer) begin
-      unit_read_data_reg <= unit_write ? {DATA_WIDTH{1'b0}} : read_value;
-    end
-  end
-
-  // Write the settings
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      config_reg <= `HL_CDT_CONFIG_RESET;
-      settle_reg <= `HL_CDT_SETTLE_RESET;
-      limit_reg <= {LIMIT_WIDTH{1'b0}};
-      offset_config_reg <= `HL_CDT_OFFSET_CONFIG_RESET;
-    end else if (access_write) begin
-      case (register_offset)
-        `HL_CDT_REG_CONFIG: config_reg <= ((config_reg & ~write_mask) | write_bits) & `HL_CDT_CONFIG_MASK;
-        `HL_CDT_REG_SETTLE: settle_reg <= (settle_reg & ~write_mask[SETTLE_WIDTH-1:0]) | write_bits[SETTLE_WIDTH-1:0];
-        `HL_CDT_REG_TIME_LIMIT: limit_reg <= (limit_reg & ~write_mask) | write_bits;
-        `HL_CDT_REG_OFFSET_CONFIG:
-        offset_config_reg <= ((offset_config_reg & ~write_mask) | write_bits) & `HL_CDT_OFFSET_CONFIG_MASK;
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // Clamp K and M to their ranges
-  assign config_k = (config_reg[`HL_CDT_CONFIG_K_MSB:`HL_CDT_CONFIG_K_LSB] < `HL_CDT_K_MIN) ? `HL_CDT_K_MIN
-                    : (config_reg[`HL_CDT_CONFIG_K_MSB:`HL_CDT_CONFIG_K_LSB] > `HL_CDT_K_MAX) ? `HL_CDT_K_MAX
-                    : config_reg[`HL_CDT_CONFIG_K_MSB:`HL_CDT_CONFIG_K_LSB];
-  assign config_m = (offset_config_reg[`HL_CDT_OFFSET_M_MSB:`HL_CDT_OFFSET_M_LSB] > `HL_CDT_M_MAX) ? `HL_CDT_M_MAX
-                    : offset_config_reg[`HL_CDT_OFFSET_M_MSB:`HL_CDT_OFFSET_M_LSB];
-
-  // Take the settings with a start command
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      run_falling_reg <= 1'b0;
-      run_source_reg <= 1'b0;
-      run_background_reg <= 1'b0;
-      run_k_reg <= `HL_CDT_K_MIN;
-      run_guard_reg <= `HL_GUARD_DEFAULT;
-      run_settle_reg <= `HL_CDT_SETTLE_RESET;
-      run_limit_reg <= {LIMIT_WIDTH{1'b0}};
-      run_reference_reg <= {CHANNEL_WIDTH{1'b0}};
-      run_m_reg <= {M_WIDTH{1'b0}};
-      run_auto_load_reg <= 1'b0;
-      timeout_at_reg <= {(LIMIT_WIDTH + 1) {1'b0}};
-    end else if ((command_start || command_offset) && !busy_reg) begin
-      run_falling_reg <= config_reg[`HL_CDT_CONFIG_FALLING];
-      run_source_reg <= config_reg[`HL_CDT_CONFIG_SOURCE];
-      run_background_reg <= config_reg[`HL_CDT_CONFIG_BACKGROUND];
-      run_k_reg <= config_k;
-      run_guard_reg <= config_reg[`HL_CDT_CONFIG_GUARD_MSB:`HL_CDT_CONFIG_GUARD_LSB];
-      run_settle_reg <= settle_reg;
-      run_limit_reg <= limit_reg;
-      run_reference_reg <= offset_config_reg[`HL_CDT_OFFSET_REFERENCE_MSB:0];
-      run_m_reg <= config_m;
-      run_auto_load_reg <= offset_config_reg[`HL_CDT_OFFSET_AUTO_LOAD];
-      timeout_at_reg <= {1'b0, limit_reg} + TIMEOUT_MARGIN;
-    end
-  end
-
-  // Pick the channel of the next run: the configured one, or in background
-  // mode the first enabled channel from the pointer on
-  always @* begin
-    found = 1'b0;
-    chosen = next_channel_reg;
-    candidate = next_channel_reg;
-    if (!run_background_reg) begin
-      found = 1'b1;
-    end else begin
-      for (index = 0; index < CHANNELS; index = index + 1) begin
-        candidate = (index[CHANNEL_WIDTH-1:0] > LAST_CHANNEL - next_channel_reg)
-                    ? next_channel_reg + index[CHANNEL_WIDTH-1:0] - LAST_CHANNEL - 1'b1
-                    : next_channel_reg + index[CHANNEL_WIDTH-1:0];
-        if (!found && |(channel_enabled & ({{(CHANNELS - 1) {1'b0}}, 1'b1} << candidate))) begin
-          found = 1'b1;
-          chosen = candidate;
-        end
-      end
-    end
-  end
-
-  // Register the choice, which is only used a clock or more after the pointer moves
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      found_reg <= 1'b0;
-      chosen_reg <= {CHANNEL_WIDTH{1'b0}};
-    end else begin
-      found_reg <= found;
-      chosen_reg <= chosen;
-    end
-  end
-
-  assign chosen_mask = {{(CHANNELS - 1) {1'b0}}, 1'b1} << chosen_reg;
-  assign run_mask = {{(CHANNELS - 1) {1'b0}}, 1'b1} << run_channel_reg;
-
-  // Judge the counting run
-  assign run_done = &line_done;
-  assign run_timeout = (run_limit_reg != {LIMIT_WIDTH{1'b0}}) && ({1'b0, elapsed} == timeout_at_reg);
-  assign run_abandon = run_background_reg && !(|(channel_enabled & run_mask));
-  assign host_waiting = |{host_table_write_valid, host_window_write_valid};
-
-  // Sequence the runs
-  always @* begin
-    state_next = state_reg;
-    select_next = select_reg;
-    enable_next = cal_enable_reg;
-    case (state_reg)
-      STATE_IDLE: begin
-        if (busy_reg && offset_mode_reg) begin
-          state_next = STATE_OFFSET;
-          select_next = {CHANNELS{1'b1}};
-        end else if (busy_reg) begin
-          state_next = STATE_CHOOSE;
-        end
-      end
-      STATE_CLEAR: begin
-        if (clear_write && (clear_code_reg == LAST_CODE)) begin
-          state_next = STATE_IDLE;
-        end
-      end
-      STATE_CHOOSE: begin
-        if (!busy_reg || command_abort) begin
-          state_next = STATE_IDLE;
-        end else if (found_reg) begin
-          state_next = STATE_COUNT;
-          enable_next = chosen_mask;
-          select_next = run_source_reg ? chosen_mask : {CHANNELS{1'b0}};
-        end
-      end
-      STATE_COUNT: begin
-        if (run_done) begin
-          state_next = STATE_DRAIN;
-          enable_next = {CHANNELS{1'b0}};
-          select_next = {CHANNELS{1'b0}};
-        end else if (run_timeout || run_abandon || command_abort) begin
-          state_next = STATE_CLEAR;
-          enable_next = {CHANNELS{1'b0}};
-          select_next = {CHANNELS{1'b0}};
-        end
-      end
-      STATE_DRAIN: begin
-        if ((drain_reg == {DRAIN_WIDTH{1'b0}}) && !histogram_busy) begin
-          state_next = STATE_PORT;
-        end
-      end
-      STATE_PORT: begin
-        if (!host_waiting && !(|(table_busy & run_mask))) begin
-          state_next = STATE_BUILD;
-        end
-      end
-      STATE_BUILD: begin
-        if (build_finished) begin
-          state_next = STATE_SWAP;
-        end
-      end
-      STATE_SWAP: begin
-        state_next = (run_background_reg && busy_reg && !stop_reg) ? STATE_CHOOSE : STATE_IDLE;
-      end
-      STATE_OFFSET: begin
-        if (offset_finished || offset_timed_out || command_abort) begin
-          state_next = STATE_IDLE;
-          select_next = {CHANNELS{1'b0}};
-        end
-      end
-      default: begin
-        state_next = STATE_IDLE;
-      end
-    endcase
-
-    // Begin nothing in the clock of an abort
-    if (command_abort && (state_reg == STATE_IDLE)) begin
-      state_next = STATE_IDLE;
-      select_next = select_reg;
-    end
-
-    if (stop_now) begin
-      state_next = STATE_CLEAR;
-      select_next = {CHANNELS{1'b0}};
-      enable_next = {CHANNELS{1'b0}};
-    end
-  end
-
-  assign enter_count = (state_reg == STATE_CHOOSE) && (state_next == STATE_COUNT);
-  assign enter_offset = (state_reg == STATE_IDLE) && (state_next == STATE_OFFSET);
-  assign build_start = (state_reg == STATE_PORT) && (state_next == STATE_BUILD);
-  assign own_swap = (state_reg == STATE_SWAP) && !stop_now;
-  assign clearing = (state_reg == STATE_CLEAR);
-
-  // Clear only once the increments still in flight have been written, since
-  // they share the RAM write port
-  assign clear_write = clearing && !histogram_busy && !count_pending;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg <= STATE_CLEAR;
-      cal_enable_reg <= {CHANNELS{1'b0}};
-      select_reg <= {CHANNELS{1'b0}};
-      cal_select_reg <= {CHANNELS{1'b0}};
-      clear_code_reg <= {ADDR_WIDTH{1'b0}};
-      drain_reg <= {DRAIN_WIDTH{1'b0}};
-      reset_active_reg <= 1'b0;
-    end else begin
-      state_reg <= state_next;
-      cal_enable_reg <= enable_next;
-      select_reg <= select_next;
-      cal_select_reg <= host_cal_select | select_next;
-      if (stop_now || (state_reg != STATE_CLEAR)) begin
-        clear_code_reg <= {ADDR_WIDTH{1'b0}};
-      end else if (clear_write) begin
-        clear_code_reg <= clear_code_reg + 1'b1;
-      end
-      drain_reg <= (state_reg == STATE_DRAIN) ? drain_reg - {{(DRAIN_WIDTH - 1) {1'b0}}, (drain_reg != 0)}
-                   : DRAIN_CLOCKS;
-      if (stop_now) begin
-        reset_active_reg <= 1'b1;
-      end else if ((state_reg == STATE_CLEAR) && (state_next == STATE_IDLE)) begin
-        reset_active_reg <= 1'b0;
-      end
-    end
-  end
-
-  // Keep the busy flag, the mode and a pending stop
-  always @(posedge clk) begin
-    if (!rst_n || stop_now) begin
-      busy_reg <= 1'b0;
-      offset_mode_reg <= 1'b0;
-      stop_reg <= 1'b0;
-      next_channel_reg <= {CHANNEL_WIDTH{1'b0}};
-      run_channel_reg <= {CHANNEL_WIDTH{1'b0}};
-    end else begin
-      if ((command_start || command_offset) && !busy_reg) begin
-        busy_reg <= 1'b1;
-        offset_mode_reg <= command_offset;
-        stop_reg <= 1'b0;
-        next_channel_reg <= config_reg[`HL_CDT_CONFIG_CHANNEL_MSB:0];
-      end else begin
-        if (command_abort) begin
-          stop_reg <= 1'b1;
-          if ((state_reg == STATE_IDLE) || (state_reg == STATE_CHOOSE) || (state_reg == STATE_OFFSET)) begin
-            busy_reg <= 1'b0;
-          end
-        end
-        if ((state_reg == STATE_SWAP) && (state_next == STATE_IDLE)) begin
-          busy_reg <= 1'b0;
-        end
-
-        // Hold BUSY over the clear that follows a discarded run, so that no
-        // START counts into a histogram that is still being cleared
-        if ((state_reg == STATE_COUNT) && (state_next == STATE_CLEAR) && !run_background_reg) begin
-          stop_reg <= 1'b1;
-        end
-        if ((state_reg == STATE_CLEAR) && (state_next == STATE_IDLE) && (stop_reg || command_abort)) begin
-          busy_reg <= 1'b0;
-        end
-        if ((state_reg == STATE_OFFSET) && (state_next == STATE_IDLE)) begin
-          busy_reg <= 1'b0;
-        end
-      end
-      if (enter_count) begin
-        run_channel_reg <= chosen_reg;
-      end
-      if ((state_reg == STATE_COUNT) && (state_next != STATE_COUNT)) begin
-        next_channel_reg <= (run_channel_reg == LAST_CHANNEL) ? {CHANNEL_WIDTH{1'b0}} : run_channel_reg + 1'b1;
-      end
-    end
-  end
+  // Decode registers and sequence the runs
+  hl_cdt_control #(
+      .CHANNELS(CHANNELS)
+  ) u_control (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .unit_request      (unit_request),
+      .unit_write        (unit_write),
+      .unit_address      (unit_address),
+      .unit_write_data   (unit_write_data),
+      .unit_write_strobe (unit_write_strobe),
+      .unit_done         (unit_done),
+      .unit_read_data    (unit_read_data),
+      .unit_error        (unit_error),
+      .soft_reset        (soft_reset),
+      .table_reset       (table_reset),
+      .reset_busy        (reset_busy),
+      .done_event        (done_event),
+      .timeout_event     (timeout_event),
+      .offset_load       (offset_load),
+      .stop_now          (stop_now),
+      .take_settings     (take_settings),
+      .config_k          (config_k),
+      .run_falling       (run_falling),
+      .run_source        (run_source),
+      .run_k             (run_k),
+      .run_guard         (run_guard),
+      .run_settle        (run_settle),
+      .run_limit         (run_limit),
+      .run_reference     (run_reference),
+      .run_m             (run_m),
+      .run_channel       (run_channel),
+      .run_mask          (run_mask),
+      .channel_enabled   (channel_enabled),
+      .cal_enable        (cal_enable),
+      .host_cal_select   (host_cal_select),
+      .cal_select        (cal_select),
+      .enter_count       (enter_count),
+      .counting          (counting),
+      .clearing          (clearing),
+      .clear_code        (clear_code),
+      .clear_write       (clear_write),
+      .elapsed           (elapsed),
+      .line_count        (line_count),
+      .line_done         (line_done),
+      .histogram_busy    (histogram_busy),
+      .count_pending     (count_pending),
+      .build_start       (build_start),
+      .build_finished    (build_finished),
+      .swapping          (swapping),
+      .own_swap          (own_swap),
+      .own_port          (own_port_reg),
+      .host_waiting      (host_waiting),
+      .table_busy        (table_busy),
+      .enter_offset      (enter_offset),
+      .offset_running    (offset_running),
+      .offset_finished   (offset_finished),
+      .offset_timed_out  (offset_timed_out),
+      .offset_missing    (offset_missing),
+      .offset_failed     (offset_failed),
+      .offset_fail_event (offset_fail_event),
+      .offset_close_count(offset_close_count),
+      .offset_mask       (offset_mask),
+      .proposed_offset   (proposed_offset)
+  );
 
   // Count the hits of the run into the histograms
   hl_cdt_count #(
@@ -585,18 +219,18 @@ module hl_cdt #(
       .rst_n         (rst_n),
       .flush         (stop_now),
       .start         (enter_count),
-      .counting      (state_reg == STATE_COUNT),
-      .run_channel   (run_channel_reg),
-      .run_source    (run_source_reg),
-      .run_settle    (run_settle_reg),
-      .run_limit     (run_limit_reg),
-      .take_settings ((command_start || command_offset) && !busy_reg),
+      .counting      (counting),
+      .run_channel   (run_channel),
+      .run_source    (run_source),
+      .run_settle    (run_settle),
+      .run_limit     (run_limit),
+      .take_settings (take_settings),
       .k             (config_k),
-      .cal_select    (cal_select_reg),
+      .cal_select    (cal_select),
       .cal_hit_valid (cal_hit_valid),
       .cal_hit_code  (cal_hit_code),
       .clearing      (clearing),
-      .clear_code    (clear_code_reg),
+      .clear_code    (clear_code),
       .clear_write   (clear_write),
       .walk_read     (walk_read),
       .walk_code     (walk_code),
@@ -614,8 +248,8 @@ module hl_cdt #(
       .rst_n       (rst_n),
       .flush       (stop_now),
       .start       (build_start),
-      .k           (run_k_reg),
-      .guard       (run_guard_reg),
+      .k           (run_k),
+      .guard       (run_guard),
       .walk_read   (walk_read),
       .walk_code   (walk_code),
       .walk_data   (walk_data),
@@ -637,7 +271,7 @@ module hl_cdt #(
       own_port_reg <= 1'b0;
     end else if (build_start) begin
       own_port_reg <= 1'b1;
-    end else if (state_reg == STATE_SWAP) begin
+    end else if (swapping) begin
       own_port_reg <= 1'b0;
     end
   end
@@ -652,6 +286,7 @@ module hl_cdt #(
     end
   end
 
+  assign host_waiting = |{host_table_write_valid, host_window_write_valid};
   assign swap_release = swap_hold_reg && !own_port_reg;
   assign own_ready = |(table_write_ready & run_mask);
 
@@ -666,57 +301,6 @@ module hl_cdt #(
   assign table_swap = (host_table_swap & ~(run_mask & {CHANNELS{own_port_reg}}))
                       | (run_mask & {CHANNELS{own_swap || swap_release}});
 
-  // Raise events and keep the status
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      done_event_reg <= 1'b0;
-      timeout_event_reg <= 1'b0;
-      offset_load_reg <= 1'b0;
-      timeout_flag_reg <= 1'b0;
-      close_flag_reg <= 1'b0;
-      stopped_reg <= 1'b0;
-      run_count_reg <= {DATA_WIDTH{1'b0}};
-      done_mask_reg <= {CHANNELS{1'b0}};
-      timeout_mask_reg <= {CHANNELS{1'b0}};
-    end else begin
-      done_event_reg <= own_swap || ((state_reg == STATE_OFFSET) && offset_finished && !stop_now);
-      timeout_event_reg <= !stop_now && (((state_reg == STATE_COUNT) && !run_done && run_timeout)
-                                           || ((state_reg == STATE_OFFSET) && !offset_finished && offset_timed_out));
-      offset_load_reg <= command_load
-                         || ((state_reg == STATE_OFFSET) && offset_finished && run_auto_load_reg && !stop_now
-                             && !(|offset_failed));
-      if (stop_now || enter_count || enter_offset) begin
-        timeout_flag_reg <= 1'b0;
-      end else if ((state_reg == STATE_COUNT) && !run_done && run_timeout) begin
-        timeout_flag_reg <= 1'b1;
-      end else if ((state_reg == STATE_OFFSET) && !offset_finished && offset_timed_out) begin
-        timeout_flag_reg <= 1'b1;
-      end
-      if (stop_now || enter_count || enter_offset) begin
-        close_flag_reg <= 1'b0;
-      end else if (offset_fail_event) begin
-        close_flag_reg <= 1'b1;
-      end
-      if (stop_now) begin
-        stopped_reg <= busy_reg;
-      end else if (enter_count || enter_offset) begin
-        stopped_reg <= 1'b0;
-      end
-      if (own_swap) begin
-        run_count_reg <= run_count_reg + 1'b1;
-      end
-      done_mask_reg <= (done_mask_reg & ~((access_write && (register_offset == `HL_CDT_REG_DONE_MASK))
-                                          ? write_bits[CHANNELS-1:0] : {CHANNELS{1'b0}}))
-                       | (run_mask & {CHANNELS{own_swap}});
-      timeout_mask_reg <= (timeout_mask_reg & ~((access_write && (register_offset == `HL_CDT_REG_TIMEOUT_MASK))
-                                                ? write_bits[CHANNELS-1:0] : {CHANNELS{1'b0}}))
-                          | (run_mask & {CHANNELS{(state_reg == STATE_COUNT) && !run_done && run_timeout
-                                                  && !stop_now}})
-                          | (offset_missing & {CHANNELS{(state_reg == STATE_OFFSET) && !offset_finished
-                                                        && offset_timed_out && !stop_now}});
-    end
-  end
-
   // Pair channel tags with the reference on raw time
   generate
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_raw
@@ -730,12 +314,12 @@ module hl_cdt #(
       .clk              (clk),
       .rst_n            (rst_n),
       .start            (enter_offset),
-      .run              (state_reg == STATE_OFFSET),
-      .reference_channel(run_reference_reg),
-      .m                (run_m_reg),
-      .falling          (run_falling_reg),
-      .settle           (run_settle_reg),
-      .limit            (run_limit_reg),
+      .run              (offset_running),
+      .reference_channel(run_reference),
+      .m                (run_m),
+      .falling          (run_falling),
+      .settle           (run_settle),
+      .limit            (run_limit),
       .channel_enabled  (channel_enabled),
       .active_offset    (active_offset),
       .cal_tag_valid    (cal_tag_valid),
@@ -751,21 +335,12 @@ module hl_cdt #(
       .proposed_offset  (proposed_offset)
   );
 
-  assign unit_done = unit_done_reg;
-  assign unit_read_data = unit_read_data_reg;
-  assign unit_error = unit_error_reg;
-  assign reset_busy = reset_active_reg;
-  assign done_event = done_event_reg;
-  assign timeout_event = timeout_event_reg;
   assign error_event = offset_fail_event;
-  assign cal_enable = cal_enable_reg;
-  assign cal_falling = run_falling_reg;
-  assign cal_select = cal_select_reg;
-  assign cal_source = cal_select_reg;
-  assign offset_load = offset_load_reg;
+  assign cal_falling = run_falling;
+  assign cal_source = cal_select;
   assign offset_load_mask = offset_mask;
 
-  // The unit sees only its own range, and the active version is for the bound checker
-  wire unused_inputs = ^{unit_address[`HL_AXIL_ADDR_WIDTH-1:8], cal_tag_time, active_version};
+  // The active version is for the bound checker
+  wire unused_inputs = ^{cal_tag_time, active_version};
 
 endmodule

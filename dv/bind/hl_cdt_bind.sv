@@ -30,10 +30,10 @@ bind hl_cdt hl_cdt_checker #(
                             u_count.g_line[1].u_histogram.write_valid_reg, u_count.g_line[0].u_histogram.write_valid_reg}),
   .bin_value              ({u_count.g_line[3].u_histogram.write_value_reg, u_count.g_line[2].u_histogram.write_value_reg,
                             u_count.g_line[1].u_histogram.write_value_reg, u_count.g_line[0].u_histogram.write_value_reg}),
-  .offset_run             (state_reg == STATE_OFFSET),
+  .offset_run             (offset_running),
   .error_event            (error_event),
   .offset_load            (offset_load),
-  .command_load           (command_load),
+  .command_load           (u_control.command_load),
   .offset_complete        (u_offset.complete_reg),
   .offset_failed          (u_offset.failed_reg)
 );

@@ -14,7 +14,7 @@ MUTANT_UNITS := \
 	dma:test-dma-sim:hl_dma:rtl/hl_dma.v,rtl/hl_dma_data.v,rtl/hl_dma_irq.v:$(MUTANT_RAM) \
 	reg:test-reg-sim:hl_reg:rtl/hl_reg.v,rtl/hl_reg_read.v,rtl/hl_reg_channel.v,rtl/hl_reg_unit.v,rtl/hl_reg_reset.v: \
 	lane:test-lane-sim:hl_lane:rtl/hl_lane.v:$(MUTANT_RAM) \
-	cdt:test-cdt-sim:hl_cdt:rtl/hl_cdt_histogram.v,rtl/hl_cdt_count.v,rtl/hl_cdt_build.v,rtl/hl_cdt_offset.v,rtl/hl_cdt.v:$(MUTANT_RAM) \
+	cdt:test-cdt-sim:hl_cdt:rtl/hl_cdt_histogram.v,rtl/hl_cdt_count.v,rtl/hl_cdt_build.v,rtl/hl_cdt_offset.v,rtl/hl_cdt_settings.v,rtl/hl_cdt_control.v,rtl/hl_cdt.v:$(MUTANT_RAM) \
 	hst:test-hst-sim:hl_hst:rtl/hl_hst_fifo.v,rtl/hl_hst_counter.v,rtl/hl_hst_intake.v,rtl/hl_hst_pair.v,rtl/hl_hst_rmw.v,rtl/hl_hst_bin.v,rtl/hl_hst_bank.v,rtl/hl_hst_step.v,rtl/hl_hst_coinc.v,rtl/hl_hst_regs.v,rtl/hl_hst.v:$(MUTANT_RAM) \
 	msr:test-msr-bus-sim:hl_msr:rtl/hl_msr_square.v,rtl/hl_msr_acc.v,rtl/hl_msr_buffer.v,rtl/hl_msr_order.v,rtl/hl_msr_mode.v,rtl/hl_msr_context.v,rtl/hl_msr_regs.v,rtl/hl_msr.v:$(MUTANT_RAM) \
 	wnd:test-wnd-sim:hl_wnd:rtl/hl_wnd_sampler.v,rtl/hl_wnd_ring.v,rtl/hl_wnd_deque.v,rtl/hl_wnd_tdev.v,rtl/hl_wnd_engine.v,rtl/hl_wnd_regs.v,rtl/hl_wnd.v:$(MUTANT_RAM)

@@ -693,7 +693,7 @@ module tb_hl_cdt_smoke;
     finished = cycle + 120000;
     while (events.len() < 4 && cycle < finished) begin
       @(posedge clk);
-      if (cdt.done_event) events = {events, $sformatf("%0d", u_harness.u_dut.run_channel_reg)};
+      if (cdt.done_event) events = {events, $sformatf("%0d", u_harness.u_dut.run_channel)};
       if (cdt.timeout_event) events = {events, "t"};
     end
     write_register(`HL_CDT_REG_CTRL, 32'h2);
