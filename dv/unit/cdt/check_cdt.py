@@ -12,34 +12,20 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 import hl_check  # noqa: E402
 from hl_model import calibration  # noqa: E402
+from hl_model.calibration import (CAL_CLOSE_COUNT, CAL_CLOSE_MASK, CAL_CONFIG, CAL_CTRL, CAL_DONE_MASK,  # noqa: E402
+                                  CAL_LINE_COUNT0, CAL_OFFSET_CONFIG, CAL_OFFSET_MASK, CAL_PROPOSED, CAL_RUN_COUNT,
+                                  CAL_SETTLE, CAL_STATUS, CAL_TIME_LIMIT, CAL_TIMEOUT_MASK)
 
 LINES = calibration.LINES
 CODES = calibration.CODES
 
-CAL_CTRL = 0x800
-CAL_CONFIG = 0x804
-CAL_SETTLE = 0x808
-CAL_TIME_LIMIT = 0x80C
-CAL_OFFSET_CONFIG = 0x810
-CAL_STATUS = 0x814
-CAL_LINE_COUNT0 = 0x818
-CAL_RUN_COUNT = 0x828
-CAL_DONE_MASK = 0x82C
-CAL_TIMEOUT_MASK = 0x830
-CAL_OFFSET_MASK = 0x834
-CAL_CLOSE_COUNT = 0x838
-CAL_CLOSE_MASK = 0x83C
-CLOSE_DISTANCE = 16384
-CAL_PROPOSED = 0x840
+MASKS = calibration.SETTING_MASKS
+RESETS = calibration.SETTING_RESETS
 
-MASKS = {CAL_CONFIG: 0x001F1F7F, CAL_SETTLE: 0xFFFF, CAL_TIME_LIMIT: 0xFFFFFFFF, CAL_OFFSET_CONFIG: 0x00011F0F}
-RESETS = {CAL_CONFIG: calibration.CONFIG_RESET, CAL_SETTLE: calibration.SETTLE_RESET, CAL_TIME_LIMIT: 0,
-          CAL_OFFSET_CONFIG: calibration.OFFSET_CONFIG_RESET}
-
-START = 1
-ABORT = 2
-OFFSET_START = 4
-LOAD_OFFSETS = 8
+START = calibration.COMMAND_START
+ABORT = calibration.COMMAND_ABORT
+OFFSET_START = calibration.COMMAND_OFFSET_START
+LOAD_OFFSETS = calibration.COMMAND_LOAD_OFFSETS
 
 PATTERN_NONE = 0
 PATTERN_RANDOM = 1
@@ -560,78 +546,6 @@ def check_events(runs, offsets, log, report):
 
 # Offset runs
 
-def close_tags(tags, config, begin):
-    """Tags of the calibrated polarity from capture cycle begin on that lie less than four periods from
-    the previous or next such tag of their channel, by (channel, cycle)."""
-    close = set()
-    by_channel = defaultdict(list)
-    for tag in tags:
-        if tag.falling == config.falling and tag.cycle >= begin:
-            by_channel[tag.channel].append(tag)
-    for items in by_channel.values():
-        items.sort(key=lambda item: item.cycle)
-        for first, second in zip(items, items[1:]):
-            if abs(calibration.signed_time(second.time - first.time)) < CLOSE_DISTANCE:
-                close.add((first.channel, first.cycle))
-                close.add((second.channel, second.cycle))
-    return close
-
-
-def offset_run(config, begin, participants, tags, offsets, stop=None):
-    """Pairs, sums and proposals of an offset run, leaving out pairs with a close tag."""
-    needed = 1 << config.m
-    mask = (1 << 58) - 1
-    close = close_tags(tags, config, begin)
-
-    def usable(tag):
-        if tag.falling != config.falling or tag.cycle < begin + config.settle:
-            return False
-        if config.limit and tag.cycle >= begin + config.limit:
-            return False
-        return stop is None or tag.cycle < stop
-
-    reference = sorted([tag for tag in tags if tag.channel == config.reference and usable(tag)],
-                       key=lambda tag: tag.cycle)
-    reference_cycles = [tag.cycle for tag in reference]
-    sums = {number: 0 for number in participants}
-    pairs = {number: 0 for number in participants}
-    left = {number: 0 for number in participants}
-    completed = {}
-    failed = {}
-    for tag in sorted(tags, key=lambda item: item.cycle):
-        number = tag.channel
-        if number not in participants or number in completed or number in failed or not usable(tag):
-            continue
-        raw = (tag.time - offsets[number]) & mask
-        low = bisect.bisect_left(reference_cycles, tag.cycle - calibration.PAIR_CYCLES)
-        high = bisect.bisect_right(reference_cycles, tag.cycle + calibration.PAIR_CYCLES)
-        for candidate in reference[low:high]:
-            raw_reference = (candidate.time - offsets[config.reference]) & mask
-            if abs(calibration.signed_time(raw - raw_reference)) <= calibration.PAIR_DISTANCE:
-                if (number, tag.cycle) in close or (candidate.channel, candidate.cycle) in close:
-                    left[number] += 1
-                    if left[number] == needed:
-                        failed[number] = tag.cycle
-                else:
-                    sums[number] += calibration.signed_time(tag.time - candidate.time)
-                    pairs[number] += 1
-                    if pairs[number] == needed:
-                        completed[number] = tag.cycle
-                break
-
-    proposals = {}
-    for number in completed:
-        total = sums[number]
-        mean = total if config.m == 0 else (total + (1 << (config.m - 1))) >> config.m
-        proposals[number] = min(max(offsets[number] - mean, calibration.OFFSET_MIN), calibration.OFFSET_MAX)
-    ended = {**completed, **failed}
-    end = max(ended.values()) if len(ended) == len(participants) and ended else None
-    if not participants:
-        end = begin
-    timed_out = end is None and bool(config.limit) and (stop is None or stop >= begin + config.limit)
-    return proposals, completed, failed, timed_out, end, pairs, sum(left.values())
-
-
 def offset_runs(log, registers, report):
     runs = []
     everything = (1 << log.channels) - 1
@@ -650,17 +564,17 @@ def offset_runs(log, registers, report):
         offsets = {number: log.offsets[number].at(begin) if number in log.offsets else 0 for number in range(log.channels)}
         stops = [cycle for cycle, command_value in registers.commands if command_value & ABORT and cycle > begin]
         stop = stops[0] - log.tag_latency if stops else None
-        proposals, completed, failed, timed_out, end, pairs, left = offset_run(config, begin, participants, log.tags,
-                                                                              offsets, stop)
+        detail = calibration.offset_run_detail(config, begin, participants, log.tags, offsets, stop)
+        completed, failed, pairs, left = detail.completed, detail.failed, detail.pairs, detail.close_count
         run = Run("offset", None, begin, config)
         run.participants = participants
-        run.proposals = proposals
+        run.proposals = detail.proposals
         run.completed = completed
         run.failed = failed
         run.left = left
         run.offsets = offsets
-        run.end = end
-        run.outcome = "finished" if end is not None else "timeout" if timed_out else "stopped"
+        run.end = detail.end
+        run.outcome = "finished" if detail.end is not None else "timeout" if detail.timed_out else "stopped"
         run.command = command_cycle
         runs.append(run)
         report.note(f"offset run from cycle {begin} (reference {config.reference}, M {config.m}, settle {config.settle}, "
