@@ -9,8 +9,8 @@ counting clock and the AXI clock. This document specifies what you see at the
 ports and registers, with every rule that a reference model needs to predict
 the tags, the stream and the counters bit for bit.
 
-Units that are not built yet (calibration, measurement, histograms and wander)
-are specified at the level of their registers and results in `Analysis units`_.
+The calibration, measurement, histogram and wander units are specified at the
+level of their registers and results in `Analysis units`_.
 
 Build parameters
 ----------------
@@ -640,7 +640,8 @@ TABLES         Rewrites both versions of every table with the linear table,
                edge until it ends. It stops a busy calibration unit as the
                calibration soft reset does.
 CALIBRATION    Stops calibration and clears its histograms, see `Ending a run`_.
-ANALYSIS       Clears measurement, histogram and wander state (not built yet).
+ANALYSIS       Clears measurement, histogram and wander state, see the units'
+               own soft reset paragraphs.
 =============  ==============================================================
 
 A channel soft reset whose write is accepted at edge ``n`` discards every edge
