@@ -450,9 +450,11 @@ runs in the simulator tests. An unbounded proof is by k-induction or PDR. A
 bounded proof holds from reset up to the depth given, and its covers show that
 the case it is written for falls within that depth.
 
-``make formal-msr-near`` is the one proof outside ``make formal``. It is an
-equivalence proof in Yosys, which reads the earlier version of the module from
-the git history and so needs a full clone, and it has no bound checker.
+``make formal-msr-near`` and ``make formal-split`` (``formal-split-reg``,
+``formal-split-cdt`` and ``formal-split-dma``) are outside ``make formal``.
+They are equivalence proofs in Yosys, which read the earlier versions of the
+modules from the git history and so need a full clone, and they have no bound
+checker.
 
 ===============  ==========================================  ==============  ========================================
 Proof            Property                                    Depth           Size
@@ -487,6 +489,8 @@ formal-pair      Every time in a start or stop buffer of a   24              2 c
                                                                              compares (the bound is 16 clocks)
 formal-msr-near  hl_msr_order equals its version before      Complete        Full size
                  the window-near clears were removed         (equivalence)
+formal-split     hl_reg, hl_cdt and hl_dma each equal their  Complete        Full size, hl_reg also at 2 channels
+                 version before their split into files       (equivalence)   and without hl_hst and hl_wnd
 ===============  ==========================================  ==============  ========================================
 
 The buffered compares of hl_hst use the low 24 time bits, which order two
