@@ -7,6 +7,7 @@ bind hl_cdt hl_cdt_checker #(
   .rst_n                  (rst_n),
   .unit_request           (unit_request),
   .unit_done              (unit_done),
+  .unit_error             (unit_error),
   .soft_reset             (stop_now),
   .reset_busy             (reset_busy),
   .cal_enable             (cal_enable),

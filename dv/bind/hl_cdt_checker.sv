@@ -10,6 +10,7 @@ module hl_cdt_checker #(
   input logic                                          rst_n,
   input logic                                          unit_request,
   input logic                                          unit_done,
+  input logic                                          unit_error,
   input logic                                          soft_reset,
   input logic                                          reset_busy,
   input logic [CHANNELS-1:0]                           cal_enable,
@@ -41,37 +42,18 @@ module hl_cdt_checker #(
 
   localparam int BIN_WIDTH = `HL_CDT_BIN_WIDTH;
 
-  int unsigned waiting;
-  logic        request_open;
-
-  // Follow the open register request
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      request_open <= 1'b0;
-      waiting <= 0;
-    end else begin
-      if (unit_request) begin
-        request_open <= 1'b1;
-        waiting <= 0;
-      end else if (unit_done) begin
-        request_open <= 1'b0;
-      end else if (request_open && !reset_busy) begin
-        waiting <= waiting + 1;
-      end
-    end
-  end
-
-  a_done_answers: assert property (@(posedge clk) disable iff (!rst_n)
-    unit_done |-> request_open)
-    else $error("hl_cdt: unit_done without a request");
-
-  a_answer_limit: assert property (@(posedge clk) disable iff (!rst_n)
-    request_open |-> (waiting < `HL_UNIT_ANSWER_LIMIT))
-    else $error("hl_cdt: request not answered within the limit");
-
-  a_reset_busy_rises: assert property (@(posedge clk) disable iff (!rst_n)
-    soft_reset |=> reset_busy)
-    else $error("hl_cdt: reset_busy not raised after the soft reset");
+  // Register port and soft reset
+  hl_unit_port_checker #(
+    .UNIT("hl_cdt")
+  ) u_port (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .unit_request(unit_request),
+    .unit_done   (unit_done),
+    .unit_error  (unit_error),
+    .soft_reset  (soft_reset),
+    .reset_busy  (reset_busy)
+  );
 
   a_enable_one_hot: assert property (@(posedge clk) disable iff (!rst_n)
     $onehot0(cal_enable))

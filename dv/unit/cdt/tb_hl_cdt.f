@@ -4,6 +4,7 @@ rtl/hl_ram_1r1w.v
 rtl/hl_cdt.f
 -f
 dv/sim_models.f
+dv/bind/hl_unit_port_checker.sv
 dv/bind/hl_cdt_checker.sv
 dv/bind/hl_cdt_bind.sv
 dv/unit/cdt/hl_cdt_ports.sv
