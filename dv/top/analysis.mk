@@ -63,5 +63,6 @@ test-top-no-hst-verilator: no-hst-files
 	$(call VERILATOR_RUN,$(TOP_NO_HST_TB),tb_hl_tdc,$(TOP_NO_HST_BUILD)/verilator,--assert -GCHANNELS=2 -GHAS_HST=0 \
 		$(call VERILATOR_TOP_OPTIONS,tb_hl_tdc)) \
 		+TEST=no-hst +SEED=$(SEED) +verilator+error+limit+1000 +OUT=$(TOP_NO_HST_BUILD)/verilator-$(SEED) \
-		+TARGET=test-top-no-hst-verilator
+		+TARGET=test-top-no-hst-verilator 2>&1 | tee $(TOP_NO_HST_BUILD)/verilator-$(SEED)/output.txt
+	$(call VERILATOR_NO_ERRORS,$(TOP_NO_HST_BUILD)/verilator-$(SEED)/output.txt)
 	python3 dv/top/check_top.py --channels 2 --simulator Verilator $(TOP_NO_HST_BUILD)/verilator-$(SEED)

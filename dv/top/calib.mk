@@ -21,7 +21,9 @@ CAL_TOP_SIM = mkdir -p $(CAL_TOP_BUILD)/$(2)-sim-$(SEED) && \
 
 CAL_TOP_VERILATE = mkdir -p $(CAL_TOP_BUILD)/$(2)-verilator-$(SEED) && \
 	$(call VERILATOR_EXEC,$(CAL_TOP_VERILATOR),tb_hl_tdc) +TEST=$(1) +SEED=$(SEED) \
-		+verilator+error+limit+1000 +OUT=$(CAL_TOP_BUILD)/$(2)-verilator-$(SEED) $(3) && \
+		+verilator+error+limit+1000 +OUT=$(CAL_TOP_BUILD)/$(2)-verilator-$(SEED) $(3) \
+		2>&1 | tee $(CAL_TOP_BUILD)/$(2)-verilator-$(SEED)/output.txt && \
+	$(call VERILATOR_NO_ERRORS,$(CAL_TOP_BUILD)/$(2)-verilator-$(SEED)/output.txt) && \
 	python3 dv/top/check_cal.py --simulator Verilator $(CAL_TOP_BUILD)/$(2)-verilator-$(SEED)
 
 # $(call CAL_TOP_RULES,target name,test name,plusargs)
@@ -64,7 +66,9 @@ test-top-accuracy-short-verilator:
 	mkdir -p $(CAL_TOP_BUILD)/accuracy-short-verilator-$(SEED)
 	$(call VERILATOR_EXEC,$(TOP_TWO_VERILATOR),tb_hl_tdc) +TEST=accuracy +SEED=$(SEED) \
 		+verilator+error+limit+1000 +OUT=$(CAL_TOP_BUILD)/accuracy-short-verilator-$(SEED) \
-		+TARGET=test-top-accuracy-short-verilator +SCALE=-1 +K=14 +M=6 +INTERVALS=300 +TIMEOUT=300000
+		+TARGET=test-top-accuracy-short-verilator +SCALE=-1 +K=14 +M=6 +INTERVALS=300 +TIMEOUT=300000 \
+		2>&1 | tee $(CAL_TOP_BUILD)/accuracy-short-verilator-$(SEED)/output.txt
+	$(call VERILATOR_NO_ERRORS,$(CAL_TOP_BUILD)/accuracy-short-verilator-$(SEED)/output.txt)
 	python3 dv/top/check_cal.py --channels 2 --simulator Verilator $(CAL_TOP_BUILD)/accuracy-short-verilator-$(SEED)
 
 # The accuracy target: 2^18 hits per line, offsets from 2^10 pairs, 20,000 intervals per PVT scale (-1 draws one)

@@ -49,5 +49,7 @@ test-top-offset-close-verilator:
 	mkdir -p $(CAL_TOP_BUILD)/offset-close-verilator-$(SEED)
 	$(call VERILATOR_EXEC,$(TOP_TWO_VERILATOR),tb_hl_tdc) +TEST=offset_close +SEED=$(SEED) \
 		+verilator+error+limit+1000 +OUT=$(CAL_TOP_BUILD)/offset-close-verilator-$(SEED) \
-		+TARGET=test-top-offset-close-verilator $(HARDENING_OFFSET_ARGS)
+		+TARGET=test-top-offset-close-verilator $(HARDENING_OFFSET_ARGS) \
+		2>&1 | tee $(CAL_TOP_BUILD)/offset-close-verilator-$(SEED)/output.txt
+	$(call VERILATOR_NO_ERRORS,$(CAL_TOP_BUILD)/offset-close-verilator-$(SEED)/output.txt)
 	python3 dv/top/check_cal.py --channels 2 --simulator Verilator $(CAL_TOP_BUILD)/offset-close-verilator-$(SEED)

@@ -79,7 +79,9 @@ TOP_UNIT_LIST = mkdir -p $(dir $(1)) && \
 
 TOP_VERILATE = mkdir -p $(TOP_LEVEL_BUILD)/$(2)-verilator-$(SEED) && \
 	$(call VERILATOR_EXEC,$(TOP_LEVEL_VERILATOR),tb_hl_tdc) +TEST=$(1) +SEED=$(SEED) \
-		+verilator+error+limit+1000 +OUT=$(TOP_LEVEL_BUILD)/$(2)-verilator-$(SEED) $(3) && \
+		+verilator+error+limit+1000 +OUT=$(TOP_LEVEL_BUILD)/$(2)-verilator-$(SEED) $(3) \
+		2>&1 | tee $(TOP_LEVEL_BUILD)/$(2)-verilator-$(SEED)/output.txt && \
+	$(call VERILATOR_NO_ERRORS,$(TOP_LEVEL_BUILD)/$(2)-verilator-$(SEED)/output.txt) && \
 	python3 dv/top/check_top.py --simulator Verilator $(TOP_LEVEL_BUILD)/$(2)-verilator-$(SEED)
 
 define TOP_TEST_RULES

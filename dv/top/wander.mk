@@ -30,5 +30,6 @@ test-top-wander-absent-verilator: wander-absent-files
 	$(call VERILATOR_RUN,$(WANDER_ABSENT_TB),tb_hl_tdc,$(WANDER_ABSENT_BUILD)/verilator,-GCHANNELS=$(WANDER_ABSENT_CHANNELS) \
 		$(call VERILATOR_TOP_OPTIONS,tb_hl_tdc)) \
 		+TEST=wander-absent +SEED=$(SEED) +verilator+error+limit+1000 +OUT=$(WANDER_ABSENT_BUILD)/verilator-$(SEED) \
-		+TARGET=test-top-wander-absent-verilator
+		+TARGET=test-top-wander-absent-verilator 2>&1 | tee $(WANDER_ABSENT_BUILD)/verilator-$(SEED)/output.txt
+	$(call VERILATOR_NO_ERRORS,$(WANDER_ABSENT_BUILD)/verilator-$(SEED)/output.txt)
 	python3 dv/top/check_top.py --channels $(WANDER_ABSENT_CHANNELS) --simulator Verilator $(WANDER_ABSENT_BUILD)/verilator-$(SEED)
