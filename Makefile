@@ -137,9 +137,11 @@ VERILATOR_RUN = $(call VERILATOR_BUILD,$(1),$(2),$(3),$(4)); $(call VERILATOR_EX
 # C++ stays small enough to compile in minutes. The testbench's initial block
 # takes every test task inline and becomes one very large function, so its
 # class is compiled without optimization, and without the precompiled header,
-# which is only valid for the optimized flags.
+# which is only valid for the optimized flags. Assertions are on by default
+# in this Verilator, and --assert keeps them on in a version whose default
+# differs.
 # $(call VERILATOR_TOP_OPTIONS,top)
-VERILATOR_TOP_OPTIONS = --hierarchical -fno-inline dv/verilator_top.vlt \
+VERILATOR_TOP_OPTIONS = --assert --hierarchical -fno-inline dv/verilator_top.vlt \
 	-MAKEFLAGS '--eval=V$(1)_$(1)__%.o:OPT_FAST=-O0' -MAKEFLAGS '--eval=V$(1)_$(1)__%.o:VK_PCH_I_FAST='
 
 # Elaboration check

@@ -159,7 +159,10 @@ wander         edges before the first tick, a run whose first window is
 =============  ============================================================
 
 Every test above runs under both simulators in the list. The sixteen-channel
-Verilator build is made once and shared by the Verilator halves. The Verilator
+Verilator build is made once and shared by the Verilator halves. Every
+Verilator build of the top-level testbench runs the bound checkers'
+assertions. A run goes on past an error and fails at its end on any error it
+reported, as in the simulator. The Verilator
 halves of top-analysis, top-cal-live, top-cal-idle, top-accuracy-short,
 top-stream-analysis, top-cal-reset-write, top-hst-close, top-load-back,
 top-wander, top-offset-close, top-resets, top-stream and top-table-reset are

@@ -60,7 +60,7 @@ test-top-no-hst-sim: no-hst-files
 test-top-no-hst-verilator: no-hst-files
 	@echo "test-top-no-hst: Verilator, 2 channels, HAS_HST = 0, seed $(SEED)"
 	rm -rf $(TOP_NO_HST_BUILD)/verilator-$(SEED) && mkdir -p $(TOP_NO_HST_BUILD)/verilator-$(SEED)
-	$(call VERILATOR_RUN,$(TOP_NO_HST_TB),tb_hl_tdc,$(TOP_NO_HST_BUILD)/verilator,--assert -GCHANNELS=2 -GHAS_HST=0 \
+	$(call VERILATOR_RUN,$(TOP_NO_HST_TB),tb_hl_tdc,$(TOP_NO_HST_BUILD)/verilator,-GCHANNELS=2 -GHAS_HST=0 \
 		$(call VERILATOR_TOP_OPTIONS,tb_hl_tdc)) \
 		+TEST=no-hst +SEED=$(SEED) +verilator+error+limit+1000 +OUT=$(TOP_NO_HST_BUILD)/verilator-$(SEED) \
 		+TARGET=test-top-no-hst-verilator 2>&1 | tee $(TOP_NO_HST_BUILD)/verilator-$(SEED)/output.txt

@@ -19,5 +19,5 @@ test-top-smoke-random-start:
 test-top-smoke-verilator:
 	@echo "test-top-smoke: Verilator, 2 channels, seed $(SEED)"
 	mkdir -p $(TOP_SMOKE_BUILD)
-	$(call VERILATOR_RUN,$(TOP_SMOKE_TB),tb_hl_tdc_smoke,$(TOP_SMOKE_BUILD)/verilator,--assert -GCHANNELS=2 \
+	$(call VERILATOR_RUN,$(TOP_SMOKE_TB),tb_hl_tdc_smoke,$(TOP_SMOKE_BUILD)/verilator,-GCHANNELS=2 \
 		$(call VERILATOR_TOP_OPTIONS,tb_hl_tdc_smoke))
