@@ -121,10 +121,10 @@ VERILATOR_COVERAGE_FILES = +verilator+coverage+file+$(COVERAGE_DATA)/$@.$$$$.dat
 # $(call VERILATOR_EXEC,build folder,top)
 VERILATOR_EXEC = mkdir -p $(COVERAGE_DATA) && $(1)/$(2) +verilator+seed+$(SEED) +verilator+rand+reset+2 $(VERILATOR_COVERAGE_FILES)
 
-# The top-level runs pass +verilator+error+limit+1000 to go on past an error,
-# and such a run exits 0 however many errors it printed. Their output is kept
-# and searched, so that an $error or a failed assertion fails the test, as it
-# does in the simulator.
+# The top-level and wander runs pass +verilator+error+limit+1000 to go on past
+# an error, and such a run exits 0 however many errors it printed. Their output
+# is kept and searched, so that an $error or a failed assertion fails the test,
+# as it does in the simulator.
 # $(call VERILATOR_NO_ERRORS,output file)
 VERILATOR_NO_ERRORS = test -s $(1) && { ! grep -m 20 '%Error' $(1) || { echo "Verilator reported errors, see $(1)"; false; }; }
 

@@ -48,10 +48,14 @@ test-wnd-verilator: wnd-stimulus
 	@echo "test-wnd: Verilator build"
 	$(call VERILATOR_RUN,$(WND_TB),tb_hl_wnd,$(WND_BUILD)/verilator,--assert) +verilator+error+limit+1000 +scenario=short \
 		+stimulus=$(WND_STIMULUS) +out=$(WND_BUILD)/verilator-logs +timeout=$(WND_TIMEOUT) \
+		2>&1 | tee $(WND_BUILD)/verilator-logs/output-short.txt \
 		|| { echo "test-wnd: Verilator failed on short"; echo FAIL; exit 1; }
+	$(call VERILATOR_NO_ERRORS,$(WND_BUILD)/verilator-logs/output-short.txt)
 	$(call WND_COMPARE,$(WND_BUILD)/verilator-logs,short)
 	@echo "test-wnd: Verilator, main, seed $(SEED)"
 	$(call VERILATOR_EXEC,$(WND_BUILD)/verilator,tb_hl_wnd) +verilator+error+limit+1000 +scenario=main \
 		+stimulus=$(WND_STIMULUS) +out=$(WND_BUILD)/verilator-logs +timeout=$(WND_TIMEOUT) \
+		2>&1 | tee $(WND_BUILD)/verilator-logs/output-main.txt \
 		|| { echo "test-wnd: Verilator failed on main"; echo FAIL; exit 1; }
+	$(call VERILATOR_NO_ERRORS,$(WND_BUILD)/verilator-logs/output-main.txt)
 	$(call WND_COMPARE,$(WND_BUILD)/verilator-logs,main)
