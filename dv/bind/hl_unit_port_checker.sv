@@ -44,8 +44,10 @@ module hl_unit_port_checker #(
     unit_done |-> outstanding_reg)
   else $error("%s: done without a request", UNIT);
 
+  // A request in the clock of an answer can be answered in the next clock, so
+  // only a done with no request beside it must fall
   a_done_pulse: assert property (@(posedge clk) disable iff (!rst_n)
-    unit_done |=> !unit_done)
+    unit_done && !unit_request |=> !unit_done)
   else $error("%s: done held for two clocks", UNIT);
 
   a_error_with_done: assert property (@(posedge clk) disable iff (!rst_n)
