@@ -250,24 +250,25 @@ top-check-faults     Faults planted in a copy of the top-corners log (two tags o
 ===================  ============================================================
 
 ``top-env``, ``top-smoke`` and ``top-check-faults`` are one entry each in the
-list. The first two run both simulators in one target, and
-``top-check-faults`` runs the checker alone on the log of ``top-corners-sim``.
-Every other
-test above has a simulator half and a Verilator half in the list, except
+list. The first two run both simulators in one target, and ``top-check-faults``
+runs the checker alone on the log of ``top-corners-sim``. Every other test
+above has a simulator half and a Verilator half in the list, except
 ``top-histogram``, whose Verilator half is a longer run (below). The
 sixteen-channel Verilator build is made once and shared by the Verilator
 halves, and so is the two-channel build of ``top-accuracy-short`` and
 ``top-offset-close``. ``top-no-hst`` (Verilator half at two channels) and
-``top-wander-absent`` build their own. The Verilator halves of top-analysis,
-top-cal-live, top-cal-idle, top-accuracy-short, top-stream-analysis,
-top-cal-reset-write, top-hst-close, top-load-back, top-load-guard,
-top-cal-clear, top-wander, top-offset-close, top-resets, top-stream and
-top-table-reset are listed apart (kind ``top-verilator-long``), so
-``make test`` and ``make check-top-verilator-long`` run them and ``make check``
-does not. Their simulator halves run the same tests with every assertion, and
-the coverage measured without them has the same lines, branches and cover
-points hit. That measurement was made before top-load-guard and top-cal-clear
-were added, and has not been repeated for them.
+``top-wander-absent`` build their own. Every Verilator build of the top-level
+testbench runs the bound checkers' assertions. A run goes on past an error and
+fails at its end on any error it reported, as in the simulator. The Verilator
+halves of top-analysis, top-cal-live, top-cal-idle, top-accuracy-short,
+top-stream-analysis, top-cal-reset-write, top-hst-close, top-load-back,
+top-load-guard, top-cal-clear, top-wander, top-offset-close, top-resets,
+top-stream and top-table-reset are listed apart (kind ``top-verilator-long``),
+so ``make test`` and ``make check-top-verilator-long`` run them and ``make
+check`` does not. Their simulator halves run the same tests with every
+assertion, and the coverage measured without them has the same lines, branches
+and cover points hit. That measurement was made before top-load-guard and
+top-cal-clear were added, and has not been repeated for them.
 
 A saturated histogram bin is not reached in simulation. It needs 2^32 hits on
 one bin, about nine seconds of traffic at one hit per clock, and the
