@@ -7,7 +7,7 @@ with a 0.51 ps LSB, and writes the tags of all channels as one time-ordered
 stream into a ring in host memory over AXI4. Beside the stream it calibrates
 the delay lines by code density, and it runs measurement contexts, histograms,
 coincidence counters and wander statistics on the tags. Everything runs on one
-480 MHz clock.
+480 MHz clock. This is release 1.0, which `BUILD_ID` reports as version 0x10.
 
 ```
             +--------------------------- hl_channel x 16 ---------------------------+
@@ -28,38 +28,67 @@ s_axil_* <--> hl_reg (registers, apply token, interrupts, unit register port) --
 
 ## Features
 
-- Capture of rising and falling edges on four lines per channel with a bubble
-  filter, a per-line window and guard, a dead time of two samples per polarity,
-  and two edges from one sample kept in time order.
-- Coarse assignment by the fine code's place against the period boundary, and a
-  46-bit coarse counter with rollover markers.
-- Double-buffered 13-bit tables in register-file macros, reset to a linear
-  16 ps table, with host writes and swaps at a sample boundary.
+- Three shipped builds: the full block, the block without the histogram and
+  coincidence unit (`HAS_HST = 0`) and the block without the wander unit
+  (`HAS_WND = 0`). `BUILD_ID` gives the release, the channel count and the
+  units present, and the ranges of an absent unit answer SLVERR.
+- Capture of rising and falling edges on four independent lines of 192 taps
+  per channel, with a three-tap bubble filter, a window and guard per line, a
+  dead time of two samples per polarity, and two edges from one sample kept in
+  time order. A line without a transition takes the code of another line, and
+  missing lines and window misses are counted.
+- Coarse assignment from the average of the four lines, with half-open ranges,
+  so an edge at the clock edge is never off by one period, and a 46-bit coarse
+  counter with rollover markers and an `EPOCH` count. The counter can be
+  loaded. A load is refused while a channel, the stream or an analysis unit is
+  busy, so the analysis units need no reset after it.
+- 58-bit tags in 64-bit records (0.5086 ps LSB, a 40.7-hour wrap), with
+  rollover markers and overflow records in the same stream.
+- Double-buffered 13-bit tables and window pairs per line in register-file
+  macros, reset to a linear 16 ps table. The host writes the inactive version
+  and swaps it in between two samples, and no tag mixes two tables. The table
+  soft reset is safe on running channels.
 - Code-density calibration of one channel and polarity at a time, from live
   data or the calibration source, with 2^14 to 2^24 hits per line, single runs
-  or background runs over every enabled channel, a per-channel time limit, and
-  channel-offset calibration against a reference channel.
+  or background runs over every enabled channel, a settle time, a per-channel
+  time limit and abort.
+- Channel-offset calibration against a reference channel from the calibration
+  source, over 2^M pairs (M up to 20), with proposals loaded by the host or
+  automatically. Pairs with a close tag are left out and counted, and a channel
+  with too many fails with `CAL_ERROR` instead of taking a biased offset.
 - Signed 16-bit channel offsets, changed only on an idle channel.
 - Per-channel edge select, gating by another channel, dead time and event
-  divider, a 1,024-entry queue, and loss reported in the stream.
+  divider, a 1,024-entry queue, and five 48-bit counters (accepted, filtered,
+  lost, window misses, missing lines). Every loss is reported in the stream
+  with its exact count, including drops at the end of traffic.
 - A time-ordered 17-way merge at one record per clock, with watermarks so an
-  idle channel never stalls it.
-- A 128-bit AXI4 stream writer with 256-byte bursts, 16 bursts in flight, a
-  host ring with head and tail, flush, interrupt moderation and error stop.
+  idle channel never stalls it, and ties ordered by channel.
+- A 128-bit AXI4 stream writer into a host ring of 8 KB to 2 GB, with 256-byte
+  bursts, 16 bursts in flight, head and tail pointers, a flush timeout and
+  command, threshold and timer interrupts, and a stop on SLVERR or DECERR with
+  the failed address.
 - An analysis bus that delays each channel's filtered tags by the whole-clock
   part of its offset, with a time horizon so the analysis units decide in time
   order whatever the arrival order.
 - Eight measurement contexts (time interval, armed time interval, pulse width,
-  period, frequency over N periods, totalize by level or window) with exact
-  count, sum and sum of squares over up to 2^24 results.
+  period, frequency over M periods, totalize by level or in a window), each
+  with a result offset and exact count, sum, sum of squares, minimum and
+  maximum over up to 2^24 results, host stop, and snapshots with the start and
+  end times.
 - Four histogram banks of 16,384 32-bit bins with start-multistop binning at
-  one hit per clock per bank, and sixteen coincidence counters over channel
-  masks with one window.
-- TE sampling at tau0, TIE sums, exact MTIE and the TDEV sums for n = 1 to
-  1,000 samples over a 4,096-sample ring.
-- An AXI4-Lite register block with shadow registers, an apply token,
-  interrupts, a build ID and a register port to the calibration and analysis
-  units. The C header is `sw/hl_tdc_regs.h`.
+  one hit per clock per bank, bin widths of 2^k LSB, an offset, run intervals
+  with their open and close times, and counters for hits, underflow, overflow,
+  saturation, lost stops and stops without a start. Sixteen coincidence
+  counters over channel masks and polarities share one window.
+- Wander: TE sampled once per tau0 (a clock count or one of six presets from
+  1 ms to 1/30 s), unwrapped with the nominal period, with TIE sums, exact MTIE
+  and the TDEV sums for n = 1 to 1,000 samples over a 4,096-sample ring,
+  missing windows counted and skipped, and snapshots of every result.
+- An AXI4-Lite register block with shadow registers applied by a token at a
+  sample boundary, wide counters read through a snapshot, fifteen sticky
+  interrupt causes, `rst_n` and five soft resets (channels, DMA, tables,
+  calibration, analysis) that can be used in mid-traffic, and a register port
+  to the calibration and analysis units. The C header is `sw/hl_tdc_regs.h`.
 
 The specification is `doc/interface.rst`. The designers' view is
 `doc/microarchitecture.rst`, the review of the plan `doc/design_review.rst` and
@@ -82,7 +111,9 @@ runs left, so coverage costs no second run of any test. The job counts follow
 the Verilator group three and the proofs four. Every group runs to its end even
 when another has failed. `lint` runs Verilator `-Wall`
 and slang on each shipped build, with the waivers and their reasons in
-`rtl/lint_waivers.vlt`. The tests are listed in `dv/testlist.txt`, and every
+`rtl/lint_waivers.vlt`. `make check-test-plan`, which runs with the static
+checks, fails if the test plan misses a test of the list or a cover point, or
+names one that does not exist. The tests are listed in `dv/testlist.txt`, and every
 unit and top-level test runs under the simulator and under Verilator, though
 not every Verilator half runs in `make check` (see below). The sixteen-channel
 Verilator build of the top-level testbench (`make build-top-verilator`) is made
@@ -90,7 +121,10 @@ once and shared by the top-level tests, and so is the two-channel one
 (`make build-top-verilator-two`) outside `make check`. They build the capture
 line as a block of their own and keep the modules apart, which brings the
 sixteen-channel build, with coverage counting, to about seven minutes in
-`make check` beside the other groups. `elab` reads each shipped build in synthesis and refuses latches,
+`make check` beside the other groups. Every Verilator run of the top-level
+testbench checks the bound checkers' assertions, goes on past an error, and
+then fails on any error in its output, which it keeps as `output.txt` in the
+run folder. `elab` reads each shipped build in synthesis and refuses latches,
 combinational loops and undriven or multiply driven nets. Each test prints its
 wall and CPU time, and each group its total.
 
@@ -115,9 +149,10 @@ make target:
 | `make test-top-stream-long` | The stream target, 2^20 tags, with every analysis unit loaded |
 | `make test-top-accuracy` | The interval accuracy target on the two-channel build, simulator only |
 | `make test-top-histogram` | The histogram intake target under both simulators (its simulator half is also in `make check`) |
-| `make check-top-verilator-long` | The Verilator halves of top-stream-analysis, top-cal-live, top-accuracy-short, top-analysis, top-cal-idle, top-cal-reset-write, top-hst-close, top-load-back, top-wander, top-offset-close, top-resets, top-stream and top-table-reset, with the two-channel Verilator build. Their simulator halves run in `make check`, and the line, branch and cover point figures were the same without them |
+| `make check-top-verilator-long` | The Verilator halves of top-stream-analysis, top-cal-live, top-accuracy-short, top-analysis, top-cal-idle, top-cal-reset-write, top-hst-close, top-load-back, top-wander, top-offset-close, top-resets, top-stream, top-table-reset, top-load-guard and top-cal-clear, with the two-channel Verilator build. Their simulator halves run in `make check`. The line, branch and cover point figures were the same without the first thirteen; what the last two add was not measured |
 | `make test-top-cal-reset-075`, `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap` | Further top-level calibration tests |
 | `make test-cdt-long` | The K = 24 calibration unit run under the simulator |
+| `make formal-split` | The proofs that splitting hl_reg, hl_cdt and hl_dma into files changed no logic (read the files before and after each split from the git history) |
 | `make formal-msr-near` | The proof that removing the window-near clears left hl_msr_order unchanged (reads the earlier file from the git history) |
 | `make synth` | Synthesis of the sixteen-channel build |
 | `make pnr` | Synthesis and layout of the two-channel, one-bank build, and its figures |
@@ -141,24 +176,34 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Stream rate, 2^20 tags, write latency 100 to 400 clocks, all sixteen channels at one edge every four clocks into the histograms, coincidence counters and eight contexts | 1.0000 tags per clock (1,048,584 records in 1,048,599 clocks), no loss, no overflow record, every bin, counter and context result equal to the model (on the RTL before the histogram buffer and table reset changes, not yet repeated) | 1 tag per clock | `make test-top-stream-long-sim` |
-| Interval accuracy, 2^18-hit calibration, offset calibration, 20,000 intervals of 10 ns to 1 us, PVT scale 0.75 | sigma 3.155 ps, mean +0.019 ps (on the RTL before the close-tag and table reset changes, not yet repeated) | sigma at most 6 ps, mean at most 1 ps | `make test-top-accuracy` |
-| The same at PVT scale 1.0 | sigma 4.034 ps, mean -0.281 ps (as above) | as above | `make test-top-accuracy` |
-| The same at PVT scale 1.5 | sigma 5.448 ps, mean +0.201 ps (as above) | as above | `make test-top-accuracy` |
-| The same at a PVT scale drawn in 0.75 to 1.5 with seed 1 (1.0241) | sigma 3.962 ps, mean +0.391 ps (as above) | as above | `make test-top-accuracy` |
+| Stream rate, 2^20 tags, write latency 100 to 400 clocks, all sixteen channels at one edge every four clocks into the histograms, coincidence counters and eight contexts | 1.0000 tags per clock (1,048,584 records in 1,048,599 clocks) under the simulator and under Verilator, no loss, no overflow record, every bin, counter and context result equal to the model | 1 tag per clock | `make test-top-stream-long` |
+| Interval accuracy, 2^18-hit calibration, offset calibration, 20,000 intervals of 10 ns to 1 us, PVT scale 0.75 | sigma 3.156 ps, mean +0.002 ps | sigma at most 6 ps, mean at most 1 ps | `make test-top-accuracy` |
+| The same at PVT scale 1.0 | sigma 4.028 ps, mean -0.294 ps | as above | `make test-top-accuracy` |
+| The same at PVT scale 1.5 | sigma 5.441 ps, mean +0.258 ps | as above | `make test-top-accuracy` |
+| The same at a PVT scale drawn in 0.75 to 1.5 with seed 1 (1.0241) | sigma 3.950 ps, mean +0.397 ps | as above | `make test-top-accuracy` |
 | Mean interval error after an offset run on a source that breaks the four-period rule, 2^14-hit calibration, 2,000 intervals, two channels | mean -0.586 ps, sigma 7.402 ps, 683 pairs left out as close | mean at most 1 ps (the sigma target is for a 2^18-hit calibration) | `make test-top-offset-close-sim` |
 | Histogram intake, four banks, one bank in a single bin | 4.000 hits per clock (20,480 stops per bank in 20,482 clocks), every bin equal to the model | 4 hits per clock | `make test-top-histogram-sim` |
 | Histogram pairing buffers, every stop channel of two banks at the capture limit, start channel idle and then busy | buffered times at most 120 clocks from the horizon, every result equal to the model | 1,024 clocks | `make test-top-hst-bounds-sim` |
+| Counter load with an analysis unit busy | refused with `ERROR.LOAD` by an open bank, running coincidence counters, a running context, a wander run and a bank just closed; accepted loads back and forward then need no soft reset, and every tag, bin, context and wander result equals the model | | `make test-top-load-guard` |
+| Calibration START during the histogram clear after a time-out or an abort | every START ignored until `BUSY` falls after `CLEARING`, the next run's tables equal to the model | | `make test-top-cal-clear` |
 | Ring held full for 10,000 clocks at one tag per clock | every loss reported with its exact count, order kept | | `make test-top-corners` |
 | Sixteen-channel build, slow corner | 297,650 um2, 1,091,528 cells, 522 macros; 164 ps to spare by the layout estimate; worst ideal slack -13 ps, only on the wide net to the histogram banks' RAM write-mask registers | 480 MHz | `make synth` |
 | Two-channel, one-bank build, slow corner | 93,142 um2, 326,484 cells, 162 macros; 107 ps to spare by the layout estimate, worst ideal slack +3 ps | 480 MHz | `make synth SYNTH_PARAMS="CHANNELS=2 HST_BANKS=1"` |
 | Layout of the two-channel, one-bank build | not routed: 12,296 router violations after seven passes, 10,286 of them M4 spacing at the register-file macro pins (see the known issues); +224 ps (WC) and +980 ps (BC) setup, +47.8 ps (WC) and -1.1 ps (BC) hold by the estimate after global route | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
+| Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
 | Gate-level test, synthesized two-channel netlist from unknown values | passes `main`, every control output known after reset | | `make test-gate` |
 | Line coverage of `rtl/`, three shipped builds | 99.6% (4,293 of 4,309) | 90% | `make coverage` |
 | Branch coverage of `rtl/` | 99.4% (1,411 of 1,420) | 90% | `make coverage` |
 | Test plan cover points | 51 of 51 hit | every point | `make coverage` |
 | Mutants | 62 of 62 killed or waived: 60 killed, 2 waived as equivalent (M22, M33) | | `make mutants` |
 | `make check` on eight cores | 19 minutes (1,138 s) and 138 CPU-minutes (7,791 s user, 511 s system), every test, proof and mutant passed, coverage on target | 30 minutes, 150 CPU-minutes | `.ci/run` |
+
+The stream and accuracy figures and the Verilator halves of the longer tests
+were run on the release RTL before hl_reg and hl_cdt were split into files;
+`make formal-split` proves those splits changed no logic. The Verilator halves
+of `test-top-stream-long`, `test-top-cal-reset-075`, `test-top-cal-reset-150`,
+`test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap`,
+`test-top-histogram` and `make check-top-verilator-long` all pass.
 
 The proofs in `make formal` pass: capture output order and the key order of
 the two edges of one sample (both unbounded, full size), coarse assignment
@@ -174,6 +219,10 @@ entries). Each proved property is also a bound assertion in the simulator
 tests.
 
 ## Known issues
+
+Release 1.0 has every feature of the specification, and no data corruption or
+hang is known. It does not meet the layout sign-off: `make pnr` does not route
+and `make equiv` has proved nothing, as the first two items say.
 
 - The layout of the two-channel, one-bank build (`make pnr`) does not route.
   The router leaves violations at the pins of the register-file macros that
@@ -222,23 +271,15 @@ tests.
 - Bins are exact only while the bank's LOST counter is 0. A saturated bin is
   reached only in the bin proof: it needs 2^32 hits on one bin, and the host
   cannot preset a bin.
-- The stream target (`make test-top-stream-long-sim`) and the accuracy target
-  (`make test-top-accuracy`) were last run on the RTL before the histogram
-  buffer, table reset and close-tag changes and have not been repeated. The
-  stream target took 57 minutes there, most of it in the checker, which needs
-  up to about 12 GB.
-- The Verilator halves of the longer tests outside `make check`
-  (`test-top-stream-long`, `test-top-cal-reset-075`, `test-top-cal-reset-150`,
-  `test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap` and
-  `test-top-histogram`) have not been run.
-- The sixteen- and two-channel Verilator builds of the top-level testbench are
-  built without `--assert`, so the Verilator halves of the top-level tests run
-  the bound checkers' cover points but not their assertions. The simulator
-  halves run every assertion.
-- `make test-top-accuracy-short` and `make test-top-offset-close` use 2^14-hit
-  tables and 2,000 intervals, so they enforce the mean error target only. Their
-  sigma (about 7.4 ps) is above the 6 ps target, which applies to the 2^18-hit
-  calibration of `make test-top-accuracy`.
+- The stream target takes about 31 minutes under the simulator and 57 minutes
+  under Verilator on eight shared cores, most of it in the checker, which needs
+  up to 13.6 GB. Its two halves should not run at the same time on a machine
+  with less than 32 GB.
+- `make test-top-offset-close` uses 2^14-hit tables and 2,000 intervals, so it
+  enforces the mean error target only. Its sigma (about 7.4 ps) is above the
+  6 ps target, which applies to the 2^18-hit calibration of
+  `make test-top-accuracy`. `make test-top-accuracy-short` runs 300 intervals
+  and checks its tables and tags bit for bit, but judges no accuracy target.
 - An offset run on a source that breaks the four-period rule now fails its
   channels (`CAL_ERROR`, `CAL_CLOSE_MASK`) instead of proposing biased offsets.
   Close tags are judged on raw times, so a channel that keeps only one edge of
@@ -247,9 +288,6 @@ tests.
 - A table soft reset makes the channels ready 17 clocks later than the rewrite
   alone takes, because it waits for the edges already accepted to leave the
   time computation.
-- After a single calibration run times out, `CAL_STATUS.BUSY` falls while
-  `CLEARING` is still set for up to 192 clocks. The specification does not say
-  whether a START in that window is taken, and no test starts one there.
 - `test-top-hst-close` closes banks while stops are still being lost, reads the
   counters in the first access after the bank reads idle and clears at the
   first idle clock the host reaches. The host makes one access every few
@@ -263,9 +301,14 @@ tests.
 - A measurement run starts about 21 clocks after its START write, at a time the
   host reads back in the snapshot, and a host stop ends at the horizon the
   context has reached, a few clocks behind the bus.
-- After a counter load the analysis units must be cleared with the analysis
-  soft reset, and a wander run must be stopped first. The units do not detect a
-  load themselves.
+- The model decides a counter load from the host's own accesses and status
+  reads. It does not decide a load written while a tag may still be in an
+  analysis lane or waiting for the horizon; the checker fails such a test
+  instead of guessing, so every load in the tests is made clear of traffic. In
+  `test-top-load-guard` the load refused by a bank just closed is shown by the
+  bank's `CLOSE` time read afterwards, because its status already reads idle.
+- No drawn mutant falls on the analysis term of the counter load guard. The
+  register unit test checks the refusal directly.
 - The calibration tests use their own checker, because the top-level checker
   predicts tags from the linear table only.
 - The top-level checker imports every plugin checker, so a fault in one of
@@ -277,8 +320,19 @@ tests.
   47 ps at PVT scale 1.0), and on the reset table an edge first seen in a
   sample that could not accept it is accepted from a later sample. Both are
   specified, and calibration removes them.
-- Tags still in the channel pipelines at a channel soft reset, and records
-  waiting for a burst at a DMA soft reset, are discarded without an overflow
-  record.
-- `rtl/hl_reg.v` (871 lines), `rtl/hl_cdt.v` (759) and `rtl/hl_dma.v` (713)
-  are still over the house limit of about 600 lines.
+- As the specification says, a channel soft reset discards the tags still in
+  the channel pipelines, and a DMA soft reset the records waiting for a burst.
+  Neither writes an overflow record, so the host cannot count what was
+  discarded.
+- Some features are tested at unit level only or in part: wander presets 2
+  to 6 are checked for their tau0 and start, but only preset 1 runs windows
+  (`make test-wnd`); no test makes `CTX_LOST` non-zero, which the
+  specification rules out within the capture limits; calibration with
+  K = 24 runs only in `make test-cdt-long` and the calibration unit test's
+  Verilator half; measurement accumulators reach 2^24 results only in
+  `make test-msr-acc`.
+- Synthesis elaboration (`make elab`) warns that a read of `slot_reg` in
+  `hl_hst_fifo` can pass the end of the array. The read pointer wraps at the
+  last slot, so the read never does.
+- `make formal-split` reads the files before and after each split from the git
+  history, so it needs a full clone. It is not in `make check`.
