@@ -192,11 +192,11 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Layout of the two-channel, one-bank build | not routed: 12,296 router violations after seven passes, 10,286 of them M4 spacing at the register-file macro pins (see the known issues); +224 ps (WC) and +980 ps (BC) setup, +47.8 ps (WC) and -1.1 ps (BC) hold by the estimate after global route | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
 | Gate-level test, synthesized two-channel netlist from unknown values | passes `main`, every control output known after reset | | `make test-gate` |
-| Line coverage of `rtl/`, three shipped builds | 99.6% (4,293 of 4,309) | 90% | `make coverage` |
-| Branch coverage of `rtl/` | 99.4% (1,411 of 1,420) | 90% | `make coverage` |
+| Line coverage of `rtl/`, three shipped builds | 99.7% (4,323 of 4,337) | 90% | `make coverage` |
+| Branch coverage of `rtl/` | 99.4% (1,423 of 1,432) | 90% | `make coverage` |
 | Test plan cover points | 51 of 51 hit | every point | `make coverage` |
 | Mutants | 62 of 62 killed or waived: 60 killed, 2 waived as equivalent (M22, M33) | | `make mutants` |
-| `make check` on eight cores | 19 minutes (1,138 s) and 138 CPU-minutes (7,791 s user, 511 s system), every test, proof and mutant passed, coverage on target | 30 minutes, 150 CPU-minutes | `.ci/run` |
+| `make check` on eight cores | 19 minutes (1,134 s) and 142 CPU-minutes (7,993 s user, 542 s system), every test, proof and mutant passed, coverage on target | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
 The stream and accuracy figures and the Verilator halves of the longer tests
 were run on the release RTL before hl_reg and hl_cdt were split into files;
