@@ -198,12 +198,14 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Mutants | 62 of 62 killed or waived: 60 killed, 2 waived as equivalent (M22, M33) | | `make mutants` |
 | `make check` on eight cores | 19 minutes (1,134 s) and 142 CPU-minutes (7,993 s user, 542 s system), every test, proof and mutant passed, coverage on target | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
-The stream and accuracy figures and the Verilator halves of the longer tests
-were run on the release RTL before hl_reg and hl_cdt were split into files;
-`make formal-split` proves those splits changed no logic. The Verilator halves
-of `test-top-stream-long`, `test-top-cal-reset-075`, `test-top-cal-reset-150`,
-`test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap`,
-`test-top-histogram` and `make check-top-verilator-long` all pass.
+The stream and accuracy figures were measured on the release RTL before hl_reg
+and hl_cdt were split into files, and `make formal-split` proves that those
+splits changed no logic. The Verilator half of `test-top-stream-long` passed
+there too. The Verilator halves of `test-top-cal-reset-075`,
+`test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`,
+`test-top-cal-swap` and `test-top-histogram`, and the fifteen halves of
+`make check-top-verilator-long`, pass on the final RTL, where a Verilator run
+fails on any error in its output.
 
 The proofs in `make formal` pass: capture output order and the key order of
 the two edges of one sample (both unbounded, full size), coarse assignment
