@@ -675,17 +675,7 @@ module tb_hl_cdt;
     start_run(8, 0, 0, 0, 14, 8, 16, 2500);
     wait_timeout();
     wait_clocks(40);
-    @(negedge clk);
-    cdt.table_reset = 1'b1;
-    log_line($sformatf("SOFT %0d", cycle));
-    @(negedge clk);
-    cdt.table_reset = 1'b0;
-    #0.5;
-    if (!cdt.reset_busy) fail("reset_busy low after a table soft reset in the clear of a time-out");
-    while (cdt.reset_busy) begin
-      @(negedge clk);
-      #0.5;
-    end
+    pulse_reset(1, "reset_busy low after a table soft reset in the clear of a time-out");
     read_register(CAL_STATUS, status);
     if (status[4:0] != 5'b00000 || !status[6])
       fail($sformatf("CAL_STATUS 0x%08h after a table soft reset in the clear, only STOPPED expected", status));
@@ -760,6 +750,23 @@ module tb_hl_cdt;
     read_results();
   endtask
 
+  // Pulse a table or calibration soft reset and wait for its end
+  task automatic pulse_reset(input bit tables, input string message);
+    @(negedge clk);
+    if (tables) cdt.table_reset = 1'b1;
+    else cdt.soft_reset = 1'b1;
+    log_line($sformatf("SOFT %0d", cycle));
+    @(negedge clk);
+    cdt.table_reset = 1'b0;
+    cdt.soft_reset = 1'b0;
+    #0.5;
+    if (!cdt.reset_busy) fail(message);
+    while (cdt.reset_busy) begin
+      @(negedge clk);
+      #0.5;
+    end
+  endtask
+
   // Soft reset in mid-run, then an access in the first clock after it ends
   task automatic test_soft_reset();
     logic [31:0] data;
@@ -768,17 +775,7 @@ module tb_hl_cdt;
     random_patterns(1, 200);
     start_run(1, 1, 1, 0, 16, 8, 16, 0);
     wait_clocks(9000);
-    @(negedge clk);
-    cdt.soft_reset = 1'b1;
-    log_line($sformatf("SOFT %0d", cycle));
-    @(negedge clk);
-    cdt.soft_reset = 1'b0;
-    #0.5;
-    if (!cdt.reset_busy) fail("reset_busy low in the clock after the soft reset pulse");
-    while (cdt.reset_busy) begin
-      @(negedge clk);
-      #0.5;
-    end
+    pulse_reset(0, "reset_busy low in the clock after the soft reset pulse");
     access(0, CAL_LINE_COUNT0, '0, data, error);
     access(0, CAL_STATUS, '0, data, error);
     if (!data[6]) fail("CAL_STATUS.STOPPED clear after a soft reset in mid-run");
