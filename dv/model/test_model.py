@@ -1254,7 +1254,7 @@ def test_load_guard_close_read_back():
     bank = guard.HST_BASE + 0x200
 
     def horizon(clock):
-        return ((clock - 1 - 32) * 4096 + 1) & records.TIME_MASK
+        return timing.bus_horizon(clock - 1)
 
     close = horizon(10002) + histogram.INTERVAL_LEAD
     accesses = [host_write(9900, bank + guard.HB_CTRL, 0x0A0D), host_write(10000, bank + guard.HB_CTRL, 0x0A0C),

@@ -7,7 +7,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from hl_model import histogram, measure  # noqa: E402
+from hl_model import histogram, measure, timing  # noqa: E402
 from hl_model.histogram import BankCounters, BankSettings, BusEvent, CounterSettings  # noqa: E402
 from hl_model.records import TIME_MASK, time_before  # noqa: E402
 
@@ -15,7 +15,6 @@ TESTS = ("analysis", "histogram", "stream-analysis", "hst-bounds", "errors-analy
 # Tests whose bank reads must cover every bin the model fills
 WHOLE_READ_TESTS = ("histogram", "stream-analysis")
 PERIOD = 4096
-HORIZON_LAG = 32
 # Clocks from the AXI4-Lite handshake of a write to the clock in which the unit acts on it
 FORWARD_MIN = 0
 FORWARD_MAX = 8
@@ -113,7 +112,7 @@ class Checker:
 
     def horizon(self, clock):
         count, _ = self.settings.count(clock - 1)
-        return ((count - HORIZON_LAG) * PERIOD + 1) & TIME_MASK
+        return timing.bus_horizon(count)
 
     def in_range(self, kind, value, first_clock, last_clock, lead):
         """A time the unit derived from the horizon of an unknown clock in a range; returns that clock."""

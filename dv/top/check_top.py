@@ -302,8 +302,7 @@ class Settings:
         starts = [(origin, 0) for origin in self.origins if origin <= sample]
         starts += [(start, value) for start, value in self.loads if start <= sample]
         start, value = max(starts) if starts else (0, 0)
-        count = (value + sample - start) & (COARSE_TOP - 1)
-        return ((count - 32) * PERIOD_LSB + 1) & TIME_MASK
+        return timing.bus_horizon((value + sample - start) & (COARSE_TOP - 1))
 
     def load_refused(self, edge, verdict, noted, error_set, error_reads, report):
         """Whether a load is refused: by the analysis guard, by the record the testbench left in the stream, or,

@@ -12,6 +12,15 @@ LINEAR_ROUND = 32768
 LINEAR_SHIFT = 16
 
 
+# The bus horizon lags the coarse count by this many clocks
+HORIZON_LAG = 32
+
+
+def bus_horizon(count):
+    """The bus horizon while the coarse count of the sample is count."""
+    return ((count - HORIZON_LAG) * PERIOD + 1) & TIME_MASK
+
+
 def linear_value(code):
     return ((2 * code + 1) * LINEAR_HALF_STEP + LINEAR_ROUND) >> LINEAR_SHIFT
 
