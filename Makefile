@@ -181,7 +181,7 @@ LAYOUT_REPORTS := $(LAYOUT_FLOW)/reports/asap7/hl_tdc/base
 LAYOUT_ROUTED := $(LAYOUT_RESULTS)/6_final.v
 LAYOUT_RTL := $(wildcard rtl/*.v rtl/*.f rtl/include/*) dv/models/fakeregfile_128x64.v syn/hl_tdc.sdc tools/synth.tcl
 
-.PHONY: pnr layout-synth equiv test-gate
+.PHONY: pnr layout-synth equiv test-gate pnr-trials
 
 layout-synth: $(LAYOUT_NETLIST)
 
@@ -197,6 +197,36 @@ $(LAYOUT_ROUTED): $(LAYOUT_NETLIST) $(wildcard syn/layout/*.mk syn/layout/*.tcl)
 
 pnr: $(LAYOUT_ROUTED)
 	python3 syn/layout/figures.py $(LAYOUT_REPORTS)
+
+# Layout trials of one macro each, a few registers around it, through the
+# layout's own settings. The core is given more room, because one macro fills
+# the core that the layout's utilization would give so small a design.
+TRIAL_BUILD := $(BUILD)/trial
+TRIAL_UTILIZATION := 10
+TRIALS := regfile_128x64 regfile_128x64_strip ram_256x256 ram_256x32 ram_128x64 ram_2048x39
+
+# $(call LAYOUT_TRIAL,trial,KIND of the trial design,macro,1 for the M4 strip obstruction)
+define LAYOUT_TRIAL
+.PHONY: pnr-trial-$(1)
+pnr-trial-$(1): SYNTH_MACRO_LIBS = $(PLATFORM)/lib/NLDM/$(3).lib
+pnr-trial-$(1): SYNTH_COPIES =
+pnr-trial-$(1):
+	rm -rf $(TRIAL_BUILD)/$(1)
+	$$(call SYNTH,syn/trial/hl_ram_trial.f,hl_ram_trial,syn/hl_tdc.sdc,$(TRIAL_BUILD)/$(1)/synth,KIND=$(2)) > /dev/null
+	$$(call PNR_FLOW,syn/layout/config.mk,$(TRIAL_BUILD)/$(1)/flow,$(TRIAL_BUILD)/$(1)/synth/hl_ram_trial.v,\
+		DESIGN_NAME=hl_ram_trial LAYOUT_MACROS=$(3) MACRO_STRIP=$(4) CORE_UTILIZATION=$(TRIAL_UTILIZATION) finish) \
+		> $(TRIAL_BUILD)/$(1)/flow.log 2>&1 || { echo "pnr-trial-$(1): the flow stopped, see $(TRIAL_BUILD)/$(1)/flow.log"; exit 1; }
+	python3 syn/layout/figures.py $(TRIAL_BUILD)/$(1)/flow/reports/asap7/hl_ram_trial/base
+endef
+
+$(eval $(call LAYOUT_TRIAL,regfile_128x64,0,fakeregfile_128x64,0))
+$(eval $(call LAYOUT_TRIAL,regfile_128x64_strip,0,fakeregfile_128x64,1))
+$(eval $(call LAYOUT_TRIAL,ram_256x256,1,fakeram7_256x256,0))
+$(eval $(call LAYOUT_TRIAL,ram_256x32,2,fakeram7_256x32,0))
+$(eval $(call LAYOUT_TRIAL,ram_128x64,3,fakeram7_128x64,0))
+$(eval $(call LAYOUT_TRIAL,ram_2048x39,4,fakeram7_2048x39,0))
+
+pnr-trials: $(addprefix pnr-trial-,$(TRIALS))
 
 # Equivalence of the routed netlist and its RTL, macros compared at their pins
 LAYOUT_EQUIV := $(LAYOUT_BUILD)/equiv

@@ -1,0 +1,1 @@
+syn/trial/hl_ram_trial.v
