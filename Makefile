@@ -9,7 +9,8 @@ SEED ?= 1
 
 # ASAP7 macros and their simulation models
 PLATFORM := $(FLOW_HOME)/platforms/asap7
-MACRO_CELLS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+MACRO_CELLS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+	fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39
 MACRO_MODELS := $(foreach cell,$(MACRO_CELLS),dv/models/$(cell).v)
 
 # Slow-corner libraries for synthesis
@@ -179,7 +180,7 @@ LAYOUT_FLOW := $(LAYOUT_BUILD)/flow
 LAYOUT_RESULTS := $(LAYOUT_FLOW)/results/asap7/hl_tdc/base
 LAYOUT_REPORTS := $(LAYOUT_FLOW)/reports/asap7/hl_tdc/base
 LAYOUT_ROUTED := $(LAYOUT_RESULTS)/6_final.v
-LAYOUT_RTL := $(wildcard rtl/*.v rtl/*.f rtl/include/*) dv/models/fakeregfile_128x64.v syn/hl_tdc.sdc tools/synth.tcl
+LAYOUT_RTL := $(wildcard rtl/*.v rtl/*.f rtl/include/*) $(MACRO_MODELS) syn/hl_tdc.sdc tools/synth.tcl
 
 .PHONY: pnr layout-synth equiv test-gate pnr-trials
 

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/unit/fin
 rtl/hl_ram_1r1w.v
+rtl/hl_ram_1p.v
 rtl/hl_crs_counter.v
 rtl/hl_crs.v
 rtl/hl_fin_table.v

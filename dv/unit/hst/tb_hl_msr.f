@@ -2,6 +2,7 @@
 +incdir+dv/unit/hst
 -f dv/sim_models.f
 rtl/hl_ram_1r1w.v
+rtl/hl_ram_1p.v
 -f rtl/hl_msr.f
 dv/unit/hst/tb_hl_msr.sv
 dv/bind/hl_unit_port_checker.sv

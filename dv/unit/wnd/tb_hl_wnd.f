@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/hl_ram_1r1w.v
+rtl/hl_ram_1p.v
 -f
 rtl/hl_wnd.f
 -f
