@@ -23,10 +23,11 @@ module hl_ram_1p #(
   localparam integer SHAPE_256X32 = 3;
   localparam integer SHAPE_2048X39 = 4;
 
-  // Pick the shape by width, then by depth
+  // Pick the shape by width, then by depth. Deep arrays take the 2,048-word
+  // part, so that their address and enable reach few macros.
   localparam integer SHAPE = (WIDTH > 64) ? ((DEPTH <= 64) ? SHAPE_64X256 : SHAPE_256X256) :
-                             (WIDTH > 39) ? SHAPE_128X64 :
-                             (WIDTH <= 32 && DEPTH <= 256) ? SHAPE_256X32 : SHAPE_2048X39;
+                             (DEPTH > 256) ? SHAPE_2048X39 :
+                             (WIDTH > 32) ? SHAPE_128X64 : SHAPE_256X32;
   localparam integer MACRO_DEPTH = (SHAPE == SHAPE_256X256) ? 256 :
                                    (SHAPE == SHAPE_64X256) ? 64 :
                                    (SHAPE == SHAPE_128X64) ? 128 :
