@@ -10,8 +10,8 @@ export SYNTH_NETLIST_FILES ?= $(error SYNTH_NETLIST_FILES must name the synthesi
 export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
 export SDC_FILE             = $(abspath $(LAYOUT_HOME)/../hl_tdc.sdc)
 
-# Register-file macros of the histogram bank and the channels
-LAYOUT_MACROS         ?= fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+# One-port memory macros of the RAM wrappers
+LAYOUT_MACROS         ?= fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
@@ -39,11 +39,13 @@ ifeq ($(MACRO_STRIP),1)
 export POST_MACRO_PLACE_TCL = $(LAYOUT_HOME)/macro_strip.tcl
 endif
 
-# Stop the router after five passes. The pins of the register-file macros lie
-# end to end with the macros' own M4 power straps, closer than the end-of-line
-# rule allows, so every pin wired there is a violation that no further pass
-# removes. The figures script still fails the layout on every violation.
-export DETAILED_ROUTE_END_ITERATION = 5
+# Bound the router's run time. A clean layout finishes well inside this many
+# passes, and the figures script fails the layout on any violation left.
+export DETAILED_ROUTE_END_ITERATION = 20
+
+# Repair hold to a margin, so that the small changes of detailed routing and
+# extraction leave no negative hold slack at the fast corner
+export HOLD_SLACK_MARGIN = 20
 
 # Figures of each corner for the report script
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/figures.tcl
