@@ -106,10 +106,39 @@ Overflow record    63           1
 \                  59:56        Channel that lost tags
 \                  55:48        0
 \                  47:0         Number of tags lost
+Triple             63           1
+\                  62:60        Kind, 3'd3
+\                  59:40        Third entry, 20 bits
+\                  39:20        Second entry, 20 bits
+\                  19:0         First entry, 20 bits
+Pair               63           1
+\                  62:60        Kind, 3'd4
+\                  59:30        Second entry, 30 bits
+\                  29:0         First entry, 30 bits
+Single             63           1
+\                  62:60        Kind, 3'd5
+\                  59:30        0
+\                  29:0         Entry, 30 bits
 =================  ===========  ==============================================
 
-Other kinds are reserved. A reader must skip a special record of a kind that it
-does not know.
+Kinds 0, 6 and 7 are reserved. A reader must skip a special record of a kind
+that it does not know.
+
+The triple, pair and single appear only in a compressed stream (see
+`Compression`_). Each entry carries one tag as its edge, its channel and its
+delta from the tag before it in the stream. The entries of a record are in
+stream order, with the earliest tag in the lowest bits.
+
+=================  ======  =======  ======
+Entry              Edge    Channel  Delta
+=================  ======  =======  ======
+20 bits (triple)   19      18:14    13:0
+30 bits (pair)     29      28:24    23:0
+=================  ======  =======  ======
+
+The single's entry has the layout of a pair's entry. The edge bit is 0 for
+rising and 1 for falling, as in a tag record. The channel field has five bits,
+and bit 4 is 0 in every build with 16 channels or fewer.
 
 Capture
 -------
@@ -420,7 +449,8 @@ and every earlier burst has advanced it.
 A partial burst is written when the flush timeout expires (``FLUSH_TIMEOUT``
 clocks, not 0, after the oldest record waiting for its burst arrived) or when the
 host writes ``DMA_CTRL.FLUSH``. It covers the waiting records, and later bursts
-continue from the next record. A beat that holds only one record of the burst
+continue from the next record. With compression on, the tags that the encoder
+holds are waiting records, see `Held tags in the stream writer`_. A beat that holds only one record of the burst
 has ``wstrb`` set for that record's eight bytes only. In a full burst every byte
 strobe is set.
 
@@ -443,6 +473,272 @@ responses. ``RING_HEAD`` does not advance over the failed burst or any later one
 failed burst's address, and ``IRQ_STATUS.DMA_ERROR`` is set. Records then back up
 into the queues, where they are dropped and counted as usual. The stream writer
 restarts only after a DMA soft reset.
+
+Compression
+~~~~~~~~~~~
+
+With ``STREAM_CTRL.COMPRESS`` in force the stream writer codes each tag as the
+time difference from the tag before it and packs up to three tags into one
+record. At full rate a merged tag usually follows the one before it by less
+than four periods, so most records then carry three tags. The encoder sits in
+the stream writer after the record intake, where an overflow record is placed
+ahead of its flagged tag, and before the beat buffer. It therefore sees the
+records in ring order and numbers them as the ring does. With compression off
+every record passes unchanged, and the stream is bit for bit the one described
+in the sections above.
+
+Deltas
+^^^^^^
+
+The reference of a tag is the time of the tag before it in the stream, on any
+channel, whether that tag was written as a tag record or as an entry of a coded
+record. Special records do not move the reference. The delta of a tag is
+
+    delta = (time - reference) mod 2^58
+
+read as an unsigned number. In merge order it is the time from the previous
+tag, and a tag after a rollover marker is coded across the wrap like any other. A tag falls
+into one of three classes by its delta:
+
+=====  =====================  =================================
+Class  Delta                  Written as
+=====  =====================  =================================
+Short  below 2^14             Entry of a triple, pair or single
+Long   2^14 to 2^24 - 1       Entry of a pair or single
+Wide   2^24 and above         Tag record
+=====  =====================  =================================
+
+A short delta is under four periods, and a long one under about 8.5 us. A tag
+written as a tag record is called a full tag below, whatever its delta.
+
+Encoder state
+^^^^^^^^^^^^^
+
+==============  ==============================================================
+State           Content
+==============  ==============================================================
+Held tags       Up to two tags with their deltas, in stream order, not yet
+                written
+Record number   Number of the ring slot that the next written record takes,
+                from 0 at each DMA reset (the ring's numbering)
+Anchor flag     Set when the record number becomes a multiple of 32, cleared
+                when a full tag is written
+Reference       Time of the last tag that the encoder has taken
+==============  ==============================================================
+
+Writing a record puts it into the slot of the record number and advances the
+number by one. The anchor flag is cleared when the record is a full tag, and it
+is then set if the new record number is a multiple of 32. The flag is therefore
+set whatever record will fill the block's first slot, a rollover marker or an
+overflow record included. After every write, if the flag is set and a tag is
+held, the oldest held tag is written at once as a full tag. At most one tag can
+be held at that point, so no tag is held while the flag is set.
+
+Releasing the held tags writes one held tag as a single and two held tags as a
+pair.
+
+Coding procedure
+^^^^^^^^^^^^^^^^
+
+The encoder takes the records from the intake one at a time in ring order. A
+special record releases the held tags and is then written unchanged. A tag's
+delta is computed against the reference when the tag is taken, the tag becomes
+the reference, and the first of these rules that applies decides what happens:
+
+1. If the anchor flag is set, the tag is written as a full tag.
+2. If the tag is wide, the held tags are released and the tag is written as a
+   full tag.
+3. If no tag is held, the tag is held.
+4. If one tag is held and both it and the new tag are short, the new tag is
+   held as well.
+5. If one tag is held, the held tag and the new tag are written as a pair.
+6. If two tags are held and the new tag is short, the three are written as a
+   triple.
+7. If two tags are held, they are written as a pair and the new tag is held.
+
+Rule 5 applies when the held tag or the new tag is long, so two held tags are
+always short. A held tag keeps the delta it
+was given when it was taken. The table gives the same rules by the held tags and
+the class of the new tag while the anchor flag is clear.
+
+==============  ===============  ===============  ===============
+Held tags       Short tag        Long tag         Wide tag
+==============  ===============  ===============  ===============
+None            Hold             Hold             Full
+One short       Hold             Pair             Single, full
+One long        Pair             Pair             Single, full
+Two short       Triple           Pair, hold       Pair, full
+==============  ===============  ===============  ===============
+
+Every tag takes at most one ring slot, so a compressed stream never takes more
+slots than the plain stream of the same records.
+
+Anchors
+^^^^^^^
+
+The first tag in every aligned block of 32 records (one 256-byte block of the
+ring), the first tag after a DMA reset and the first tag after compression is
+turned on are full tags. A DMA reset sets the record number to 0, and turning
+compression on sets the anchor flag, so the flag gives all three. Because no
+tag is held while the flag is set, no coded record lies between a block's
+first slot and its first full tag.
+
+The cases below show where the records go when a block boundary meets held
+tags or special records. Slot 64 starts a block, and in each case the tags
+after the last one shown are short.
+
+=============================================  ===============================================
+Case                                           Records written
+=============================================  ===============================================
+Tag ``a`` held, next record 63, then a         63 single ``a``, 64 overflow record,
+flagged tag ``b`` with its overflow record,    65 full ``b``, 66 triple ``c``, ``d``, ``e``
+then ``c``, ``d``, ``e``
+Tags ``a1``, ``a2`` held, next record 63,      63 pair ``a1``, ``a2``, 64 overflow record,
+then ``b`` with its overflow record, then      65 full ``b``, 66 triple ``c``, ``d``, ``e``
+``c``, ``d``, ``e``
+Tag ``a`` held, next record 62, then ``b``     62 single ``a``, 63 overflow record, 64 full
+with its overflow record                       ``b``
+Tags ``a1``, ``a2`` held, next record 63,      63 pair ``a1``, ``a2``, 64 full ``b``
+then a long tag ``b``
+Tags ``a1``, ``a2`` held, next record 63,      63 triple ``a1``, ``a2``, ``b``, and the next
+then a short tag ``b``                         tag is full in 64
+Tag ``a`` held, next record 63, then a         63 single ``a``, 64 rollover marker, 65 full
+rollover marker, then ``b`` to ``e``           ``b``, 66 triple ``c``, ``d``, ``e``
+=============================================  ===============================================
+
+In the first case the overflow record fills slot 64 and the flag stays set, so
+``b`` goes out full and a decoder that starts at slot 64 has its reference from
+slot 65 on. In the last case the rollover marker fills slot 64 in the same way.
+
+Example
+^^^^^^^
+
+The records below follow a DMA reset, so record 0 is an anchor. Channel 9 lost
+three tags before its tag at ``0x101008464``, and a host flush follows the last
+tag.
+
+======  ===================  =======  =====  ===============  ================
+Record  Word                 Channel  Edge   Time             Delta
+======  ===================  =======  =====  ===============  ================
+0       0000000100000000     0        rise   0x100000000      Full, anchor
+1       B07FFF140008C3E8     3        fall   0x1000003E8      1,000
+\                            5        rise   0x1000003E8      0
+\                            1        rise   0x1000043E7      16,383
+2       C800001922004000     2        fall   0x1000083E7      16,384
+\                            0        fall   0x10000844B      100
+3       1C0000010100844B     7        rise   0x10100844B      Full, 2^24
+4       D000000004000005     4        rise   0x101008450      5
+5       A900000000000003     \-       \-     \-               Overflow, 3 lost
+6       D000000009000014     9        rise   0x101008464      20
+======  ===================  =======  =====  ===============  ================
+
+Record 1 is a triple, record 2 a pair (its first tag is long), record 3 a full
+tag, and records 4 and 6 are singles. The overflow record releases the tag
+held before it, and the flush releases the last one.
+
+Rate
+^^^^
+
+The encoder takes up to two records per clock, of which at most one is a tag
+(an overflow record and its flagged tag), and writes up to two records per
+clock. Whenever more than two records would have to go out in one clock, the
+intake waits and the encoder takes the rest in the next clock. Examples are a
+pair for two held tags, an overflow record and a wide tag, or held tags
+released by a flush beside two incoming records. Backpressure still stops at the channel queues, as in the plain stream. The
+merge still delivers one record per clock at full rate.
+
+Ring pointers, bursts, flushes, the interrupt thresholds and timers, and
+errors count ring records exactly as in the plain stream. A coded record counts
+as one record, whatever number of tags it carries.
+
+Held tags in the stream writer
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Held tags are records waiting for their burst, and each counts as waiting from
+the clock in which it entered the stream writer. The flush timeout therefore
+counts from the arrival of the oldest waiting record, held tags included, and a
+coded record carries the arrival of the oldest tag in it.
+
+A flush releases the held tags before it covers the waiting records. When the
+flush timeout expires or the host writes ``DMA_CTRL.FLUSH``, the encoder writes
+its held tags as a single or a pair, and the partial burst covers every record
+that entered the stream writer before the flush, that single or pair included.
+The flush timeout therefore bounds the wait of every tag as in the plain
+stream, and a lone tag at the end of a frame reaches the ring with the timeout
+alone. Without a flush or a timeout a tag waits until its block is full, which
+takes up to three times as many tags as in the plain stream.
+
+A channel soft reset keeps the held tags, as it keeps every record that has
+reached the stream writer. A DMA soft reset discards the held tags with the
+other records waiting for a burst. It clears the record number to 0, so the
+anchor flag is set and the first tag after the reset is full.
+
+After a DMA error stop no further record reaches the ring, held tags included.
+The encoder keeps its held tags, a flush and the flush timeout write nothing,
+and the held tags are discarded by the DMA soft reset that restarts the stream
+writer.
+
+A held tag is a record in the stream writer, so a counter load is refused while
+a tag is held (see `Coarse counter`_). Write ``DMA_CTRL.FLUSH`` before the load.
+A load does not move the reference. The first tag after it is coded against
+the last tag before it, and a load that moves the count back makes that tag
+wide, so it is written full.
+
+Mode change
+^^^^^^^^^^^
+
+``STREAM_CTRL.COMPRESS`` is a shadowed setting. The encoder takes its new value
+from the pending set in the clock after the ``APPLY`` write is accepted, and the
+change falls between two records. Every record that the encoder takes before
+that clock is coded in the old mode, and every record from that clock on in the
+new mode. When
+compression is turned off the held tags are released first, so they are written
+ahead of the first plain record. When it is turned on the anchor flag is set, so
+the first tag in the new mode is full. An apply that leaves the bit unchanged
+does not touch the encoder. The encoder takes the new mode before the ``APPLY``
+write response returns, but the response does not wait for the held tags to be
+written.
+
+A decoder does not need to know where the change fell, because it decodes
+plain and compressed records alike.
+
+Decoding
+^^^^^^^^
+
+You decode the stream one record at a time, keeping a reference time that is
+unknown at the start. Apply the actions below in ring order.
+
+=======================  ====================================================
+Record                   Action
+=======================  ====================================================
+Tag record               Output the tag and make its time the reference
+Triple, pair or single   For each entry from the lowest bits up, add the delta
+                         to the reference modulo 2^58, output a tag with the
+                         entry's edge, channel and that time, and make that
+                         time the reference
+Rollover marker          Handle as in the plain stream, reference unchanged
+Overflow record          Handle as in the plain stream, reference unchanged
+Reserved kind            Skip, reference unchanged
+=======================  ====================================================
+
+You can start at the first record of any 256-byte block of the ring (a record
+number that is a multiple of 32). The anchors make sure that a tag record comes
+before any coded record of the block, so the reference is known when it is first
+needed. A coded record met while the reference is unknown means that decoding
+did not start at a block's first record. To decode on from where you stopped,
+keep the reference between reads. To start at a record inside a block, decode
+from the block's first record, or skip the coded records up to the first tag
+record and accept that their tags are lost to you. A reader that does not know
+the three coded kinds skips them and loses their tags, so only a reader that
+knows them can be used with compression on.
+
+The order of the entries and of the records is fixed, and the encoder has no
+choice anywhere in the procedure, so the compressed stream is determined by the
+records and the clocks of the flushes and mode changes. The only free order is
+across blocks: because each block starts from its own full tag, you can decode
+different blocks in any order or in parallel and get the same tags as a
+decoder that runs through the ring in order. The epoch, which only rollover
+markers carry, still has to be followed in ring order, as in the plain stream.
 
 Registers
 ---------
@@ -490,6 +786,7 @@ Offset      Name                  Access  Reset         Fields
 0x00064     FLUSH_TIMEOUT         RW      0             Clocks before a partial burst, 0 off
 0x00068     DMA_ERROR_LO          RO      0             Address of the failed burst, bits 31:0
 0x0006C     DMA_ERROR_HI          RO      0             Address of the failed burst, bits 63:32
+0x00070     STREAM_CTRL           RW S    0             Bit 0: COMPRESS, see `Compression`_
 0x00080     TABLE_SELECT          RW      0             Bits 3:0 channel, 5:4 line, 15:8 code
 0x00084     TABLE_DATA            WO      \-            Bits 12:0 table value, see below
 0x00088     WINDOW_DATA           WO      \-            Bits 7:0 ``W``, 12:8 ``G``
@@ -509,7 +806,10 @@ window pair of the selected channel and line in the inactive version. A ``W``
 of 0 or above 192 is written as 192.
 
 ``RING_BASE``, ``RING_SIZE`` and the DMA enable may be changed only while the DMA
-is disabled and no burst is outstanding. Writing ``RING_TAIL`` with a value that
+is disabled and no burst is outstanding. ``STREAM_CTRL`` is the only shadowed
+global register. A read returns the value last written, which is in force only
+from the next apply, and bits 31:1 read as 0 and ignore writes. With
+``COMPRESS`` at its reset value of 0 the stream is the plain stream. Writing ``RING_TAIL`` with a value that
 puts the tail ahead of the head is the host's error and is not checked.
 
 Channel registers
@@ -547,6 +847,10 @@ takes its new settings from the pending set when the token passes, so every stag
 changes over between the same two edges. The token enters between two samples.
 The write response of ``APPLY`` is returned once the token has passed the last
 stage, so a shadow write after it can never reach a stage before the token.
+
+``STREAM_CTRL`` does not travel with the token. The stream writer takes it from
+the pending set in the clock after the ``APPLY`` write is accepted, between two
+records, as described in `Mode change`_.
 
 Wide counters
 ~~~~~~~~~~~~~
@@ -630,8 +934,9 @@ CHANNELS       Empties every channel pipeline, queue and count FIFO, the merge
                kept. Settings, offsets and tables are kept.
 DMA            Stops taking records, lets the bursts already issued finish and
                takes their responses, then discards the records waiting for a
-               burst and clears the head, the record numbering, the reported
-               head and the error status. The ring base and size are kept,
+               burst, the tags held by the encoder included, and clears the
+               head, the record numbering, the reported head and the error
+               status. The ring base and size are kept,
                and ``RING_TAIL`` is cleared to 0 with the head.
 TABLES         Rewrites both versions of every table with the linear table,
                sets the version of every channel to 0 and the windows to
@@ -698,6 +1003,23 @@ Start command and a run in progress    The command is ignored.
 Channel disabled in background mode    The run is abandoned without a time-out and the
                                        unit moves on.
 ``CAL_SELECT`` and the unit selection  ``cal_select`` is their OR.
+Flush and held tags                    The encoder writes its held tags as a single or a
+                                       pair, and the partial burst covers that record,
+                                       see `Held tags in the stream writer`_.
+Flush timeout and held tags            The timeout counts from the arrival of the oldest
+                                       held tag, and it expires as a host flush does.
+DMA soft reset and held tags           The held tags are discarded with the records
+                                       waiting for a burst, and the next tag is full.
+DMA error stop and held tags           The held tags are never written. A flush writes
+                                       nothing, and the DMA soft reset discards them.
+Compression change and held tags       Turning compression off writes the held tags
+                                       first. Turning it on makes the next tag full.
+                                       See `Mode change`_.
+Block start and a special record       A rollover marker or overflow record in a block's
+                                       first slot leaves the anchor flag set, so the
+                                       block's first tag is full, see `Anchors`_.
+Counter load and held tags             The load is refused while a tag is held. A flush
+                                       releases it.
 =====================================  ===================================================
 
 Analysis units
