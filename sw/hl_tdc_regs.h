@@ -33,6 +33,7 @@
 #define HL_TDC_FLUSH_TIMEOUT               0x00064u
 #define HL_TDC_DMA_ERROR_LO                0x00068u
 #define HL_TDC_DMA_ERROR_HI                0x0006Cu
+#define HL_TDC_STREAM_CTRL                 0x00070u
 #define HL_TDC_TABLE_SELECT                0x00080u
 #define HL_TDC_TABLE_DATA                  0x00084u
 #define HL_TDC_WINDOW_DATA                 0x00088u
@@ -84,6 +85,7 @@
 #define HL_TDC_IRQ_THRESHOLD_RESET         0x00000000u
 #define HL_TDC_IRQ_TIMER_RESET             0x00000000u
 #define HL_TDC_FLUSH_TIMEOUT_RESET         0x00000000u
+#define HL_TDC_STREAM_CTRL_RESET           0x00000000u
 #define HL_TDC_TABLE_SELECT_RESET          0x00000000u
 #define HL_TDC_CH_CTRL_RESET               0x0000000Cu
 #define HL_TDC_CH_OFFSET_RESET             0x00000000u
@@ -171,6 +173,10 @@
 #define HL_TDC_RING_SIZE_MIN               13u
 #define HL_TDC_RING_SIZE_MAX               31u
 
+/* STREAM_CTRL, shadowed */
+#define HL_TDC_STREAM_CTRL_COMPRESS        (1u << 0)
+#define HL_TDC_STREAM_CTRL_MASK            0x00000001u
+
 /* TABLE_SELECT, TABLE_DATA and WINDOW_DATA */
 #define HL_TDC_TABLE_SELECT_CHANNEL_SHIFT  0
 #define HL_TDC_TABLE_SELECT_CHANNEL_MASK   0x0000000Fu
@@ -222,12 +228,37 @@
 #define HL_TDC_REC_KIND_MASK               (0x7ull << 60)
 #define HL_TDC_REC_KIND_ROLLOVER           1u
 #define HL_TDC_REC_KIND_OVERFLOW           2u
+#define HL_TDC_REC_KIND_TRIPLE             3u
+#define HL_TDC_REC_KIND_PAIR               4u
+#define HL_TDC_REC_KIND_SINGLE             5u
 #define HL_TDC_REC_EPOCH_MASK              0xFFFFFFFFull
 #define HL_TDC_REC_LOST_CHANNEL_SHIFT      56
 #define HL_TDC_REC_LOST_CHANNEL_MASK       (0xFull << 56)
 #define HL_TDC_REC_LOST_COUNT_MASK         ((1ull << 48) - 1u)
 #define HL_TDC_TIME_FRACTION_BITS          12
 #define HL_TDC_RECORD_BYTES                8u
+
+/* Coded records: entry i of a triple at bit 20 * i, of a pair or single at 30 * i */
+#define HL_TDC_REC_TRIPLE_ENTRIES          3u
+#define HL_TDC_REC_TRIPLE_ENTRY_BITS       20u
+#define HL_TDC_REC_TRIPLE_ENTRY_MASK       ((1ull << 20) - 1u)
+#define HL_TDC_REC_TRIPLE_ENTRY(record, index)  (((record) >> (20u * (index))) & HL_TDC_REC_TRIPLE_ENTRY_MASK)
+#define HL_TDC_REC_TRIPLE_DELTA_MASK       ((1ull << 14) - 1u)
+#define HL_TDC_REC_TRIPLE_CHANNEL_SHIFT    14
+#define HL_TDC_REC_TRIPLE_CHANNEL_MASK     (0x1Full << 14)
+#define HL_TDC_REC_TRIPLE_FALLING          (1ull << 19)
+#define HL_TDC_REC_PAIR_ENTRIES            2u
+#define HL_TDC_REC_SINGLE_ENTRIES          1u
+#define HL_TDC_REC_PAIR_ENTRY_BITS         30u
+#define HL_TDC_REC_PAIR_ENTRY_MASK         ((1ull << 30) - 1u)
+#define HL_TDC_REC_PAIR_ENTRY(record, index)  (((record) >> (30u * (index))) & HL_TDC_REC_PAIR_ENTRY_MASK)
+#define HL_TDC_REC_PAIR_DELTA_MASK         ((1ull << 24) - 1u)
+#define HL_TDC_REC_PAIR_CHANNEL_SHIFT      24
+#define HL_TDC_REC_PAIR_CHANNEL_MASK       (0x1Full << 24)
+#define HL_TDC_REC_PAIR_FALLING            (1ull << 29)
+#define HL_TDC_CODED_SHORT_LIMIT           (1ull << 14)
+#define HL_TDC_CODED_LONG_LIMIT            (1ull << 24)
+#define HL_TDC_ANCHOR_BLOCK_RECORDS        32u
 
 /* Calibration registers */
 #define HL_TDC_CAL_CTRL                    0x00800u
