@@ -180,7 +180,47 @@ static const struct constant constants[] = {
   CONSTANT(CH_STATUS_LOSS),
   CONSTANT(CH_QUEUE_LEVEL_MASK),
   CONSTANT(CH_COUNTER_HI_MASK),
+  CONSTANT(STREAM_CTRL),
+  CONSTANT(STREAM_CTRL_RESET),
+  CONSTANT(STREAM_CTRL_COMPRESS),
+  CONSTANT(STREAM_CTRL_MASK),
+  CONSTANT(REC_KIND_SHIFT),
+  CONSTANT(REC_KIND_ROLLOVER),
+  CONSTANT(REC_KIND_OVERFLOW),
+  CONSTANT(REC_KIND_TRIPLE),
+  CONSTANT(REC_KIND_PAIR),
+  CONSTANT(REC_KIND_SINGLE),
+  CONSTANT(REC_TRIPLE_ENTRIES),
+  CONSTANT(REC_TRIPLE_ENTRY_BITS),
+  CONSTANT(REC_TRIPLE_ENTRY_MASK),
+  CONSTANT(REC_TRIPLE_DELTA_MASK),
+  CONSTANT(REC_TRIPLE_CHANNEL_SHIFT),
+  CONSTANT(REC_TRIPLE_CHANNEL_MASK),
+  CONSTANT(REC_TRIPLE_FALLING),
+  CONSTANT(REC_PAIR_ENTRIES),
+  CONSTANT(REC_SINGLE_ENTRIES),
+  CONSTANT(REC_PAIR_ENTRY_BITS),
+  CONSTANT(REC_PAIR_ENTRY_MASK),
+  CONSTANT(REC_PAIR_DELTA_MASK),
+  CONSTANT(REC_PAIR_CHANNEL_SHIFT),
+  CONSTANT(REC_PAIR_CHANNEL_MASK),
+  CONSTANT(REC_PAIR_FALLING),
+  CONSTANT(CODED_SHORT_LIMIT),
+  CONSTANT(CODED_LONG_LIMIT),
+  CONSTANT(ANCHOR_BLOCK_RECORDS),
 };
+
+/* Entry i of a coded record through the header's extract macros, -1 for a bad kind */
+long long hl_regs_coded_entry(int kind, long long record, int index) {
+  unsigned long long word = (unsigned long long)record;
+  if (kind == (int)HL_TDC_REC_KIND_TRIPLE) {
+    return (long long)HL_TDC_REC_TRIPLE_ENTRY(word, (unsigned)index);
+  }
+  if (kind == (int)HL_TDC_REC_KIND_PAIR || kind == (int)HL_TDC_REC_KIND_SINGLE) {
+    return (long long)HL_TDC_REC_PAIR_ENTRY(word, (unsigned)index);
+  }
+  return -1;
+}
 
 #define COUNT(array) ((int)(sizeof(array) / sizeof((array)[0])))
 

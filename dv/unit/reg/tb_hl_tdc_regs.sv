@@ -21,6 +21,7 @@ module tb_hl_tdc_regs #(
   import "DPI-C" function int hl_regs_mask(int channel_block, int index);
   import "DPI-C" function int hl_regs_channel_address(int channel, int offset);
   import "DPI-C" function longint hl_regs_constant(string name);
+  import "DPI-C" function longint hl_regs_coded_entry(int kind, longint record, int index);
 
   localparam int ACCESS_RW = 0;
   localparam int ACCESS_RO = 1;
@@ -403,6 +404,37 @@ module tb_hl_tdc_regs #(
     check(high == header("COARSE_HI_MASK"), $sformatf("COARSE_HI mask, read 0x%08h", high));
   endtask
 
+  // Coded stream records against the numbers of the specification
+  task automatic test_coded_records();
+    logic [63:0] triple = 64'hB07F_FF14_0008_C3E8;
+    logic [63:0] pair = 64'hC800_0019_2200_4000;
+    logic [63:0] single = 64'hD000_0000_0900_0014;
+    $display("test: coded record kinds and entry fields");
+    check(header("STREAM_CTRL") == 32'h70 && header("STREAM_CTRL_RESET") == 0 &&
+          header("STREAM_CTRL_COMPRESS") == 32'h1 && header("STREAM_CTRL_MASK") == 32'h1, "STREAM_CTRL");
+    check(header("REC_KIND_SHIFT") == 60 && header("REC_KIND_ROLLOVER") == 1 && header("REC_KIND_OVERFLOW") == 2 &&
+          header("REC_KIND_TRIPLE") == 3 && header("REC_KIND_PAIR") == 4 && header("REC_KIND_SINGLE") == 5,
+          "record kinds");
+    check(header("REC_TRIPLE_ENTRIES") == 3 && header("REC_TRIPLE_ENTRY_BITS") == 20 &&
+          header("REC_TRIPLE_ENTRY_MASK") == 32'hF_FFFF && header("REC_TRIPLE_DELTA_MASK") == 32'h3FFF &&
+          header("REC_TRIPLE_CHANNEL_SHIFT") == 14 && header("REC_TRIPLE_CHANNEL_MASK") == 32'h7_C000 &&
+          header("REC_TRIPLE_FALLING") == 32'h8_0000, "triple entry fields");
+    check(header("REC_PAIR_ENTRIES") == 2 && header("REC_SINGLE_ENTRIES") == 1 && header("REC_PAIR_ENTRY_BITS") == 30 &&
+          header("REC_PAIR_ENTRY_MASK") == 32'h3FFF_FFFF && header("REC_PAIR_DELTA_MASK") == 32'hFF_FFFF &&
+          header("REC_PAIR_CHANNEL_SHIFT") == 24 && header("REC_PAIR_CHANNEL_MASK") == 32'h1F00_0000 &&
+          header("REC_PAIR_FALLING") == 32'h2000_0000, "pair entry fields");
+    check(header("CODED_SHORT_LIMIT") == 32'h4000 && header("CODED_LONG_LIMIT") == 32'h100_0000 &&
+          header("ANCHOR_BLOCK_RECORDS") == 32, "coding limits");
+
+    // Entries of the specification's example, earliest in the lowest bits
+    check(hl_regs_coded_entry(3, triple, 0) == 64'h8_C3E8 && hl_regs_coded_entry(3, triple, 1) == 64'h1_4000 &&
+          hl_regs_coded_entry(3, triple, 2) == 64'h0_7FFF, "triple entries");
+    check(hl_regs_coded_entry(4, pair, 0) == 64'h2200_4000 && hl_regs_coded_entry(4, pair, 1) == 64'h2000_0064,
+          "pair entries");
+    check(hl_regs_coded_entry(5, single, 0) == 64'h0900_0014 && hl_regs_coded_entry(5, single, 1) == 0,
+          "single entry");
+  endtask
+
   initial begin
     $display("tb_hl_tdc_regs: CHANNELS=%0d", CHANNELS);
     rst_n <= 0;
@@ -424,6 +456,7 @@ module tb_hl_tdc_regs #(
     test_status();
     test_table_fields();
     test_channel_fields();
+    test_coded_records();
     repeat (10) @(posedge clk);
     errors += u_dut.u_hl_reg_checker.failures;
     $display("tb_hl_tdc_regs: %0d checks, %0d errors", checks, errors);
