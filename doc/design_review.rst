@@ -5,7 +5,10 @@ The plan was reviewed before design by working concrete cases through it:
 operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets. Each row gives the failing case, its severity,
 the fix now in the design, and the test or run that covers it. Rows DR11 to
-DR16 come from a second reading of the plan against the requirements.
+DR16 come from a second reading of the plan against the requirements. Rows DR17
+and DR18 come from the review of stream compression for release 1.1. Their
+fixes are in the specification, and the tests that cover them are planned but
+not yet written.
 
 Tests are named as in the test plan. A test without ``make`` in front of it is
 in ``dv/testlist.txt`` (``top-main`` stands for both of its halves), and a
@@ -188,6 +191,38 @@ The README's known-issues list names every test that fails.
        mode), ``top-cal-idle`` (an idle channel in background mode, the other
        still calibrated) and ``top-errors-cal`` (time limits on an idle and a
        live channel).
+   * - DR17
+     - Compression on, tag ``a`` held, next record 63. A flagged tag ``b``
+       arrives with its overflow record. ``a`` goes out as a single in 63, the
+       overflow record fills 64 (a block's first slot), and ``b``, ``c`` and
+       ``d`` go out as a triple in 65, coded against a tag in the block before.
+       A decoder that starts at that block has no reference. A rollover marker
+       in a block's first slot does the same.
+     - high
+     - An anchor flag is set when the record number enters a new block,
+       whatever record fills its first slot, and cleared when a full tag is
+       written. While it is set, the oldest tag still to be written goes out as
+       a full tag. The bound checker and the model decode from every block
+       start.
+     - Planned, not yet written. A top-level test with overflow records and
+       rollover markers in a block's first slot, including a flagged tag and its
+       overflow record at a block boundary with one and with two tags held, and
+       a host decode from every block start. The bound checker's check that the
+       first tag of every block is full.
+   * - DR18
+     - Flush timeout 1,000, a lone tag held for a partner and no later tag (the
+       end of a frame). The timeout counts only the records waiting in the
+       stream writer, so it never starts, a host flush covers no record, and
+       the tag never reaches the ring.
+     - high
+     - Held tags are waiting records. The timeout counts from the arrival of
+       the oldest held tag, and a flush or the timeout makes the encoder write
+       its held tags as a single or a pair before the partial burst covers
+       them.
+     - Planned, not yet written. Top-level tests of a host flush and of the
+       flush timeout, each with one and with two tags held and no later
+       traffic, in which the ring head and the timer interrupt cover the held
+       tags.
 
 Changes found during design
 ---------------------------
