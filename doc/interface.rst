@@ -450,8 +450,9 @@ A partial burst is written when the flush timeout expires (``FLUSH_TIMEOUT``
 clocks, not 0, after the oldest record waiting for its burst arrived) or when the
 host writes ``DMA_CTRL.FLUSH``. It covers the waiting records, and later bursts
 continue from the next record. With compression on, the tags that the encoder
-holds are waiting records, see `Held tags in the stream writer`_. A beat that holds only one record of the burst
-has ``wstrb`` set for that record's eight bytes only. In a full burst every byte
+holds are waiting records, see `Held tags in the stream writer`_. A beat that
+holds only one record of the burst has ``wstrb`` set for that record's eight
+bytes only. In a full burst every byte
 strobe is set.
 
 Interrupt moderation
@@ -497,8 +498,8 @@ record. Special records do not move the reference. The delta of a tag is
     delta = (time - reference) mod 2^58
 
 read as an unsigned number. In merge order it is the time from the previous
-tag, and a tag after a rollover marker is coded across the wrap like any other. A tag falls
-into one of three classes by its delta:
+tag, and a tag after a rollover marker is coded across the wrap like any other.
+A tag falls into one of three classes by its delta:
 
 =====  =====================  =================================
 Class  Delta                  Written as
@@ -587,24 +588,30 @@ The cases below show where the records go when a block boundary meets held
 tags or special records. Slot 64 starts a block, and in each case the tags
 after the last one shown are short.
 
-=============================================  ===============================================
-Case                                           Records written
-=============================================  ===============================================
-Tag ``a`` held, next record 63, then a         63 single ``a``, 64 overflow record,
-flagged tag ``b`` with its overflow record,    65 full ``b``, 66 triple ``c``, ``d``, ``e``
-then ``c``, ``d``, ``e``
-Tags ``a1``, ``a2`` held, next record 63,      63 pair ``a1``, ``a2``, 64 overflow record,
-then ``b`` with its overflow record, then      65 full ``b``, 66 triple ``c``, ``d``, ``e``
-``c``, ``d``, ``e``
-Tag ``a`` held, next record 62, then ``b``     62 single ``a``, 63 overflow record, 64 full
-with its overflow record                       ``b``
-Tags ``a1``, ``a2`` held, next record 63,      63 pair ``a1``, ``a2``, 64 full ``b``
-then a long tag ``b``
-Tags ``a1``, ``a2`` held, next record 63,      63 triple ``a1``, ``a2``, ``b``, and the next
-then a short tag ``b``                         tag is full in 64
-Tag ``a`` held, next record 63, then a         63 single ``a``, 64 rollover marker, 65 full
-rollover marker, then ``b`` to ``e``           ``b``, 66 triple ``c``, ``d``, ``e``
-=============================================  ===============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Records written
+   * - Tag ``a`` held, next record 63, then a flagged tag ``b`` with its
+       overflow record, then ``c``, ``d``, ``e``
+     - 63 single ``a``, 64 overflow record, 65 full ``b``, 66 triple ``c``,
+       ``d``, ``e``
+   * - Tags ``a1``, ``a2`` held, next record 63, then ``b`` with its overflow
+       record, then ``c``, ``d``, ``e``
+     - 63 pair ``a1``, ``a2``, 64 overflow record, 65 full ``b``, 66 triple
+       ``c``, ``d``, ``e``
+   * - Tag ``a`` held, next record 62, then ``b`` with its overflow record
+     - 62 single ``a``, 63 overflow record, 64 full ``b``
+   * - Tags ``a1``, ``a2`` held, next record 63, then a long tag ``b``
+     - 63 pair ``a1``, ``a2``, 64 full ``b``
+   * - Tags ``a1``, ``a2`` held, next record 63, then a short tag ``b``
+     - 63 triple ``a1``, ``a2``, ``b``, and the next tag is full in 64
+   * - Tag ``a`` held, next record 63, then a rollover marker, then ``b`` to
+       ``e``
+     - 63 single ``a``, 64 rollover marker, 65 full ``b``, 66 triple ``c``,
+       ``d``, ``e``
 
 In the first case the overflow record fills slot 64 and the flag stays set, so
 ``b`` goes out full and a decoder that starts at slot 64 has its reference from
