@@ -209,9 +209,9 @@ module tb_hl_ram_1r1w;
     .errors(errors[0])
   );
 
-  // One macro, part used
+  // Array of a table
   tb_hl_ram_1r1w_case #(
-    .NAME ("macro_96x64"),
+    .NAME ("array_96x64"),
     .DEPTH(96),
     .WIDTH(64),
     .SEED (12)
@@ -221,9 +221,9 @@ module tb_hl_ram_1r1w;
     .errors(errors[1])
   );
 
-  // Eight rows of macros
+  // Deep array
   tb_hl_ram_1r1w_case #(
-    .NAME ("macro_1024x64"),
+    .NAME ("array_1024x64"),
     .DEPTH(1024),
     .WIDTH(64),
     .SEED (13)
@@ -233,9 +233,9 @@ module tb_hl_ram_1r1w;
     .errors(errors[2])
   );
 
-  // Rows and columns, both partly used
+  // Odd depth and width
   tb_hl_ram_1r1w_case #(
-    .NAME ("macro_200x100"),
+    .NAME ("array_200x100"),
     .DEPTH(200),
     .WIDTH(100),
     .SEED (14)
@@ -245,7 +245,7 @@ module tb_hl_ram_1r1w;
     .errors(errors[3])
   );
 
-  // Largest flip-flop array, odd width
+  // Array of exactly 4,096 bits
   tb_hl_ram_1r1w_case #(
     .NAME ("flops_128x32"),
     .DEPTH(128),
