@@ -323,7 +323,13 @@ active version between two samples. Every edge latched before the swap uses the
 old version and every later edge the new one, so no tag mixes the two. After a
 swap the freed version (the old active one) is not written until every edge that
 latched it has left the time computation. A table or window write to that channel
-waits, with its write response held, until then. The reset tables and any table a
+waits, with its write response held, until then. A written entry reaches the
+table in the next clock that has no lookup on the channel, and a further write
+to the channel waits until it has. That takes at most a few clocks, because
+capture never hands a channel edges in three clocks in a row. A channel's bit in
+``TABLE_STATUS`` is 1 while a write to it would wait: while its freed version is
+in use, while an earlier entry waits for the table, and during the reset
+sequence. The reset tables and any table a
 host writes must be non-decreasing in ``c`` for per-channel order to hold.
 
 The table soft reset (``SOFT_RESET`` bit 2) is safe on running channels. If its
@@ -798,7 +804,7 @@ Offset      Name                  Access  Reset         Fields
 0x00084     TABLE_DATA            WO      \-            Bits 12:0 table value, see below
 0x00088     WINDOW_DATA           WO      \-            Bits 7:0 ``W``, 12:8 ``G``
 0x0008C     TABLE_SWAP            WO      \-            Bits CHANNELS-1:0: swap the channel's version
-0x00090     TABLE_STATUS          RO      0             Bits CHANNELS-1:0: freed version still in use
+0x00090     TABLE_STATUS          RO      0             Bits CHANNELS-1:0: a table write would wait, see `Tables`_
 ==========  ====================  ======  ============  ==============================================
 
 ``BUILD_ID`` holds 0x48 in bits 31:24, the release's major number in bits 23:20
