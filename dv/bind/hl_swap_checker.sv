@@ -77,7 +77,7 @@ bind hl_fin hl_swap_checker u_hl_swap_checker (
                           g_line[2].u_table.read_address[`HL_TABLE_ADDR_WIDTH-1],
                           g_line[1].u_table.read_address[`HL_TABLE_ADDR_WIDTH-1],
                           g_line[0].u_table.read_address[`HL_TABLE_ADDR_WIDTH-1]}),
-  .write_landing        (write_enable_reg),
-  .write_landing_version(write_version_reg),
+  .write_landing        (u_hl_fin_table_checker.landing),
+  .write_landing_version(u_hl_fin_table_checker.landing_version),
   .version_busy         (version_busy)
 );

@@ -6,7 +6,9 @@ rtl/hl_tdc.f
 dv/sim_models.f
 dv/bind/hl_cap_checker.sv
 dv/bind/hl_crs_checker.sv
+dv/bind/hl_fin_table_checker.sv
 dv/bind/hl_fin_checker.sv
+dv/bind/hl_fin_lookup_checker.sv
 dv/bind/hl_swap_checker.sv
 dv/bind/hl_lane_checker.sv
 dv/bind/hl_chq_checker.sv

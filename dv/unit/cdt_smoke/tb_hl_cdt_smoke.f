@@ -20,7 +20,9 @@ rtl/hl_cdt.f
 -f
 dv/sim_models.f
 dv/bind/hl_cap_checker.sv
+dv/bind/hl_fin_table_checker.sv
 dv/bind/hl_fin_checker.sv
+dv/bind/hl_fin_lookup_checker.sv
 dv/bind/hl_chq_checker.sv
 dv/bind/hl_unit_port_checker.sv
 dv/bind/hl_cdt_checker.sv

@@ -11,6 +11,7 @@ rtl/hl_fin.v
 -f
 dv/sim_models.f
 dv/bind/hl_crs_checker.sv
+dv/bind/hl_fin_table_checker.sv
 dv/bind/hl_fin_checker.sv
 dv/bind/hl_swap_checker.sv
 dv/unit/fin/tb_hl_fin.sv

@@ -3,7 +3,9 @@
 -f rtl/hl_tdc.f
 -f dv/sim_models.f
 dv/bind/hl_cap_checker.sv
+dv/bind/hl_fin_table_checker.sv
 dv/bind/hl_fin_checker.sv
+dv/bind/hl_fin_lookup_checker.sv
 dv/bind/hl_crs_checker.sv
 dv/bind/hl_chq_checker.sv
 dv/bind/hl_dma_checker.sv
