@@ -15,13 +15,13 @@ depth 30
 smtbmc yices
 
 [script]
-read_slang -I . --top coarse_harness hl_ram_1r1w.v free_regfile.v hl_crs_counter.v hl_crs.v hl_fin_table.v hl_fin_linear.v hl_fin_time.v hl_fin.v coarse_harness.sv
+read_slang -I . --top coarse_harness hl_ram_1p.v free_ram.v hl_crs_counter.v hl_crs.v hl_fin_table.v hl_fin_linear.v hl_fin_time.v hl_fin.v coarse_harness.sv
 prep -top coarse_harness
 
 [files]
 rtl/include/hl_defs.vh
-rtl/hl_ram_1r1w.v
-dv/formal/coarse/free_regfile.v
+rtl/hl_ram_1p.v
+dv/formal/swap/free_ram.v
 rtl/hl_crs_counter.v
 rtl/hl_crs.v
 rtl/hl_fin_table.v

@@ -52,10 +52,10 @@ module coarse_harness (
   // Observe the words the abstract table RAMs return, one clock after each lookup
   logic [LINES*`HL_TABLE_WORD_WIDTH-1:0] table_word;
 
-  assign table_word[0*64+:64] = u_fin.g_line[0].u_table.read_data;
-  assign table_word[1*64+:64] = u_fin.g_line[1].u_table.read_data;
-  assign table_word[2*64+:64] = u_fin.g_line[2].u_table.read_data;
-  assign table_word[3*64+:64] = u_fin.g_line[3].u_table.read_data;
+  assign table_word[0*64+:64] = {4{3'b000, u_fin.g_line[0].u_table.read_value}};
+  assign table_word[1*64+:64] = {4{3'b000, u_fin.g_line[1].u_table.read_value}};
+  assign table_word[2*64+:64] = {4{3'b000, u_fin.g_line[2].u_table.read_value}};
+  assign table_word[3*64+:64] = {4{3'b000, u_fin.g_line[3].u_table.read_value}};
 
   // Reset in the first step only
   logic first_step = 1'b1;

@@ -5,6 +5,12 @@
 # free, with edges latched as capture latches them. The table RAMs return free data, so no
 # table content is held and the unit runs at its full size.
 #
+# Each table RAM has one port. An entry counts as landed in the clock after
+# it is taken, when lookups find it in the registers of the write side, and a
+# reset sequence word in the clock it is written. The proof also shows that a
+# lookup always has the port, that the write side never overwrites a waiting
+# entry or word, and that nothing waits through the reset sequence.
+#
 # The proof task is unbounded, by PDR. The cover task reaches a held edge of the
 # freed version, a write landing while the freed version drains, a held edge
 # arriving while a table soft reset waits, and a reset sequence starting in the
@@ -26,14 +32,14 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-prove: read_slang -I . --top swap_harness hl_ram_1r1w.v free_regfile.v hl_fin_table.v hl_fin_linear.v hl_fin_time.v hl_fin.v swap_harness.sv
-cover: read_slang -I . -D SWAP_COVER --top swap_harness hl_ram_1r1w.v free_regfile.v hl_fin_table.v hl_fin_linear.v hl_fin_time.v hl_fin.v swap_harness.sv
+prove: read_slang -I . --top swap_harness hl_ram_1p.v free_ram.v hl_fin_table.v hl_fin_linear.v hl_fin_time.v hl_fin.v swap_harness.sv
+cover: read_slang -I . -D SWAP_COVER --top swap_harness hl_ram_1p.v free_ram.v hl_fin_table.v hl_fin_linear.v hl_fin_time.v hl_fin.v swap_harness.sv
 prep -top swap_harness
 
 [files]
 rtl/include/hl_defs.vh
-rtl/hl_ram_1r1w.v
-dv/formal/coarse/free_regfile.v
+rtl/hl_ram_1p.v
+dv/formal/swap/free_ram.v
 rtl/hl_fin_table.v
 rtl/hl_fin_linear.v
 rtl/hl_fin_time.v

@@ -40,28 +40,38 @@ module swap_harness (
 
   `include "hl_fin_instance.svh"
 
-  // Observe the table RAM ports of every line
+  // Observe the table RAM port of every line
   logic [LINES-1:0]            ram_write;
-  logic [LINES*ADDR_WIDTH-1:0] ram_write_address;
   logic [LINES-1:0]            ram_read;
-  logic [LINES*ADDR_WIDTH-1:0] ram_read_address;
+  logic [LINES*ADDR_WIDTH-1:0] ram_address;
 
-  assign ram_write[0] = u_fin.g_line[0].u_table.u_ram.wr_en;
-  assign ram_write[1] = u_fin.g_line[1].u_table.u_ram.wr_en;
-  assign ram_write[2] = u_fin.g_line[2].u_table.u_ram.wr_en;
-  assign ram_write[3] = u_fin.g_line[3].u_table.u_ram.wr_en;
-  assign ram_write_address[0*ADDR_WIDTH+:ADDR_WIDTH] = u_fin.g_line[0].u_table.u_ram.wr_addr;
-  assign ram_write_address[1*ADDR_WIDTH+:ADDR_WIDTH] = u_fin.g_line[1].u_table.u_ram.wr_addr;
-  assign ram_write_address[2*ADDR_WIDTH+:ADDR_WIDTH] = u_fin.g_line[2].u_table.u_ram.wr_addr;
-  assign ram_write_address[3*ADDR_WIDTH+:ADDR_WIDTH] = u_fin.g_line[3].u_table.u_ram.wr_addr;
-  assign ram_read[0] = u_fin.g_line[0].u_table.u_ram.rd_en;
-  assign ram_read[1] = u_fin.g_line[1].u_table.u_ram.rd_en;
-  assign ram_read[2] = u_fin.g_line[2].u_table.u_ram.rd_en;
-  assign ram_read[3] = u_fin.g_line[3].u_table.u_ram.rd_en;
-  assign ram_read_address[0*ADDR_WIDTH+:ADDR_WIDTH] = u_fin.g_line[0].u_table.u_ram.rd_addr;
-  assign ram_read_address[1*ADDR_WIDTH+:ADDR_WIDTH] = u_fin.g_line[1].u_table.u_ram.rd_addr;
-  assign ram_read_address[2*ADDR_WIDTH+:ADDR_WIDTH] = u_fin.g_line[2].u_table.u_ram.rd_addr;
-  assign ram_read_address[3*ADDR_WIDTH+:ADDR_WIDTH] = u_fin.g_line[3].u_table.u_ram.rd_addr;
+  assign ram_write[0] = u_fin.g_line[0].u_table.u_ram.enable && u_fin.g_line[0].u_table.u_ram.write;
+  assign ram_write[1] = u_fin.g_line[1].u_table.u_ram.enable && u_fin.g_line[1].u_table.u_ram.write;
+  assign ram_write[2] = u_fin.g_line[2].u_table.u_ram.enable && u_fin.g_line[2].u_table.u_ram.write;
+  assign ram_write[3] = u_fin.g_line[3].u_table.u_ram.enable && u_fin.g_line[3].u_table.u_ram.write;
+  assign ram_read[0] = u_fin.g_line[0].u_table.u_ram.enable && !u_fin.g_line[0].u_table.u_ram.write;
+  assign ram_read[1] = u_fin.g_line[1].u_table.u_ram.enable && !u_fin.g_line[1].u_table.u_ram.write;
+  assign ram_read[2] = u_fin.g_line[2].u_table.u_ram.enable && !u_fin.g_line[2].u_table.u_ram.write;
+  assign ram_read[3] = u_fin.g_line[3].u_table.u_ram.enable && !u_fin.g_line[3].u_table.u_ram.write;
+  assign ram_address[0*ADDR_WIDTH+:ADDR_WIDTH] = u_fin.g_line[0].u_table.u_ram.addr;
+  assign ram_address[1*ADDR_WIDTH+:ADDR_WIDTH] = u_fin.g_line[1].u_table.u_ram.addr;
+  assign ram_address[2*ADDR_WIDTH+:ADDR_WIDTH] = u_fin.g_line[2].u_table.u_ram.addr;
+  assign ram_address[3*ADDR_WIDTH+:ADDR_WIDTH] = u_fin.g_line[3].u_table.u_ram.addr;
+
+  // An entry is in place for lookups from the clock after it is taken, in
+  // the RAM or in the registers in front of it, and a reset sequence word
+  // from the clock it is written. Both count as landings.
+  logic taken;
+  logic taken_version;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken <= 1'b0;
+    end else begin
+      taken <= u_fin.table_write;
+    end
+    taken_version <= !u_fin.active_version_reg;
+  end
 
   // Versions of the edges inside the time computation
   logic [STAGES-1:0] stage_valid;
@@ -92,10 +102,11 @@ module swap_harness (
 
   always_comb begin
     landing = 2'b00;
-    for (int line = 0; line < LINES; line++) begin
-      if (ram_write[line]) begin
-        landing[ram_write_address[line*ADDR_WIDTH+ADDR_WIDTH-1]] = 1'b1;
-      end
+    if (u_fin.sequence_active) begin
+      landing[u_fin.sequence_version] = 1'b1;
+    end
+    if (taken) begin
+      landing[taken_version] = 1'b1;
     end
   end
 
@@ -140,11 +151,31 @@ module swap_harness (
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int line = 0; line < LINES; line++) begin
-        // Every lookup reads the version latched with its edge
-        assert (ram_read[line] == edge_valid);
+        // Every lookup has the port and reads the version latched with its
+        // edge. Other reads fill a partial word of the write side.
         if (edge_valid) begin
-          assert (ram_read_address[line*ADDR_WIDTH+ADDR_WIDTH-1] == edge_version);
+          assert (ram_read[line] && !u_fin.line_write[line] && !u_fin.line_fill[line]);
+          assert (ram_address[line*ADDR_WIDTH+ADDR_WIDTH-1] == edge_version);
+        end else if (ram_read[line]) begin
+          assert (u_fin.line_fill[line]);
         end
+
+        // The reset sequence has the port to itself
+        if (u_fin.sequence_active) begin
+          assert (ram_write[line]);
+        end
+      end
+
+      // No waiting entry or word is overwritten, and none waits through the
+      // reset sequence
+      if (u_fin.table_write) begin
+        assert (!u_fin.entry_valid_reg || u_fin.entry_drain);
+      end
+      if (u_fin.gather_move) begin
+        assert (!u_fin.hold_valid_reg || u_fin.hold_write);
+      end
+      if (u_fin.sequence_active) begin
+        assert (!u_fin.entry_valid_reg && !u_fin.gather_valid_reg && !u_fin.hold_valid_reg);
       end
 
       // No write lands in the latched version between latch and lookup
