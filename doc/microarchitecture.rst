@@ -85,7 +85,7 @@ n + 7   Order key and compare, first edge on the outputs, second edge held
 Cycle   ``hl_fin``, edge on its input in cycle ``x``
 ======  ==========================================================================
 x       Table read address ``{version, code[7:2]}`` and the edge's offset
-x + 1   Lane select, ``v - 4096 * late``, substitution
+x + 1   Lane select or held entry, ``v - 4096 * late``, substitution
 x + 2   Two pair sums, with the rounding constant in the second
 x + 3   ``S + 2`` and ``A``
 x + 4   Period choice from the count copies and the fraction
@@ -183,17 +183,18 @@ Port                      Dir  Width     Meaning
 ``active_window``         out  32
 ``active_guard``          out  20
 ``table_ready``           out  1         No table reset waiting or running
-``table_busy``            out  1         Freed version still in use, or a table reset not done
+``table_busy``            out  1         Freed version still in use, table reset not done, or writes blocked
 ``busy``                  out  1         An edge or a token is inside ``hl_fin``
 ========================  ===  ========  ==========================================================
 
 A window pair written in clock ``t`` is in force from clock ``t + 1``. A table
-entry written in clock ``t`` is stored at the end of clock ``t + 1``, so a
-lookup sees it from clock ``t + 2``. The version is fixed in clock ``t``, so a
-swap in the same clock does not redirect the write. No edge looks up the written
-version in clock ``t + 1``, because an edge of a newly active version, or the
-first edge after the reset sequence, reaches ``hl_fin`` at least
-``HL_CAP_LATENCY`` clocks later. If you drive ``hl_fin`` directly, keep that gap.
+entry taken in clock ``t`` is in place for lookups from clock ``t + 1``, held in
+the write registers described below until it reaches the RAM. The version is
+fixed in clock ``t``, so a swap in the same clock does not redirect the write.
+No edge looks up the written version in clock ``t + 1``, because an edge of a
+newly active version, or the first edge after the reset sequence, reaches
+``hl_fin`` at least ``HL_CAP_LATENCY`` clocks later. If you drive ``hl_fin``
+directly, keep that gap.
 
 A ``table_reset`` pulse in clock ``t`` lowers ``table_ready`` from ``t + 1``, so
 capture accepts no edge from the sample it takes then. The last edge of an
@@ -207,6 +208,73 @@ again in the same clock. Every edge accepted before the pulse reads the old
 tables, and the sequence writes land while no edge is in flight, so the swap
 checker and the swap proof count them like any other write. A swap or table
 write during the wait or the sequence is not taken.
+
+Table storage
+^^^^^^^^^^^^^
+
+Each line keeps both versions of its table in one one-port 128 x 64 macro
+(``fakeram7_128x64`` through ``hl_ram_1p``). Word ``{version, code[7:2]}`` holds
+the entries of four codes, each in the low 13 bits of a 16-bit lane, and words
+48 to 63 of each version are not used. A lookup has the port in its own clock,
+and the entry is selected from the word in the next clock, as before.
+
+Table writes reach the RAM through three registers, which are shared by the
+four lines of the channel:
+
+====================  ============================================================
+Register              Contents
+====================  ============================================================
+Entry                 The entry taken last clock: line, version, code and value
+Gather                Entries of one word, with a flag per lane for the lanes held
+Holding               One word on its way to the RAM, complete or waiting for a fill
+====================  ============================================================
+
+An entry moves from the entry register into the gather register in the next
+clock. Entries of the same line, version and word collect there, so the four
+entries of a word that the calibration builder writes in sequence become one
+whole-word write without a read. The gathered word moves on to the holding
+register when an entry of another word arrives or when no entry follows. A
+complete word is written in the next clock without a lookup. A partial word,
+as a single host entry leaves it, first reads the RAM word in a free clock,
+takes the lanes it does not hold from the read data in the clock after, and is
+then written in a free clock. A lookup of a word held in any of the three
+registers takes the lane from the newest register that holds it, so an entry
+is in place for lookups from the clock after it is taken, wherever it waits.
+The freed version is still written only once its edges have left, because the
+ready rule in front of the registers is unchanged. The reset sequence writes
+whole words on the port directly. A table soft reset empties the registers,
+because the sequence overwrites every word.
+
+The entry is taken (``table_write_ready``) while the entry register is empty or
+will empty in this clock: the gather register is empty, holds the same word,
+or can pass its word to an empty holding register. The condition uses
+registers only, so the ready never waits on a lookup. ``table_busy`` also
+reads high while the entry register is blocked, so ``TABLE_STATUS`` can show a
+channel busy for a few clocks after a table write.
+
+The writes rely on this bound on the lookups:
+
+* Capture hands over at most two edges in consecutive clocks, because each
+  polarity is dead for two samples after an edge, and a held edge takes only
+  the next clock. A clock without a lookup therefore comes within two clocks.
+
+Under this bound a complete word is written within three clocks, and a partial
+word leaves the holding register within seven. Back-to-back host writes of
+different words can block the entry register for up to eight clocks, and
+the calibration builder, which moves a word every four clocks, is never blocked.
+``hl_fin_lookup_checker`` asserts the bound and the eight-clock limit in every
+top-level test. Without the bound the tables stay correct, because lookups read
+the registers, but a write waits as long as lookups fill every clock.
+
+``hl_fin_table_checker`` keeps a copy of every entry taken and of every
+sequence word, and checks that every lookup returns the entry of its version,
+line and code. It also checks that a lookup always has the port and that no
+register is overwritten while its content waits. The swap proof counts an entry
+as landed in the clock after it is taken, and proves the port and register
+rules as well.
+
+The registers add about 220 flip-flops per channel, about 140 more than the
+landing registers of the two-port storage.
 
 hl_chq
 ~~~~~~
