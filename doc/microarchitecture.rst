@@ -260,10 +260,11 @@ The writes rely on this bound on the lookups:
 
 Under this bound a complete word is written within three clocks, and a partial
 word leaves the holding register within seven. Back-to-back host writes of
-different words can block the entry register for up to eight clocks, and
-the calibration builder, which moves a word every four clocks, is never blocked.
-``hl_fin_lookup_checker`` asserts the bound and the eight-clock limit in every
-top-level test. Without the bound the tables stay correct, because lookups read
+different words can therefore block the entry register for up to seven clocks.
+The calibration builder, which hands over one entry per clock and so a whole
+word every four clocks, is never blocked while its entries come without a gap.
+``hl_fin_lookup_checker`` asserts the bound, and a limit of eight blocked
+clocks, in every top-level test. Without the bound the tables stay correct, because lookups read
 the registers, but a write waits as long as lookups fill every clock.
 
 ``hl_fin_table_checker`` keeps a copy of every entry taken and of every
