@@ -240,8 +240,11 @@ takes the lanes it does not hold from the read data in the clock after, and is
 then written in a free clock. A lookup of a word held in any of the three
 registers takes the lane from the newest register that holds it, so an entry
 is in place for lookups from the clock after it is taken, wherever it waits.
-The freed version is still written only once its edges have left, because the
-ready rule in front of the registers is unchanged. The reset sequence writes
+No entry for the freed version is taken until its edges have left, as
+before. A word taken before a swap can still reach the RAM after it, while
+edges of its version are in flight, but every lookup of that word has taken
+its entries from the registers since the clock after they were taken, so the
+RAM write changes no lookup result. The reset sequence writes
 whole words on the port directly. A table soft reset empties the registers,
 because the sequence overwrites every word.
 
@@ -264,8 +267,9 @@ different words can therefore block the entry register for up to seven clocks.
 The calibration builder, which hands over one entry per clock and so a whole
 word every four clocks, is never blocked while its entries come without a gap.
 ``hl_fin_lookup_checker`` asserts the bound, and a limit of eight blocked
-clocks, in every top-level test. Without the bound the tables stay correct, because lookups read
-the registers, but a write waits as long as lookups fill every clock.
+clocks, in every top-level test. Without the bound the tables stay correct,
+because lookups read the registers, but a write waits as long as lookups fill
+every clock.
 
 ``hl_fin_table_checker`` keeps a copy of every entry taken and of every
 sequence word, and checks that every lookup returns the entry of its version,
