@@ -13,5 +13,6 @@ dv/sim_models.f
 dv/bind/hl_crs_checker.sv
 dv/bind/hl_fin_table_checker.sv
 dv/bind/hl_fin_checker.sv
+dv/bind/hl_fin_lookup_checker.sv
 dv/bind/hl_swap_checker.sv
 dv/unit/fin/tb_hl_fin.sv

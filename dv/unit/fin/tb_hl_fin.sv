@@ -18,6 +18,7 @@ module tb_hl_fin;
   localparam longint TIME_MASK = (64'd1 << TIME_WIDTH) - 1;
   localparam int SEQUENCE_LIMIT = 100;
   localparam int WRITE_PATIENCE = 64;
+  localparam int DEAD_SAMPLES = 2;
 
   typedef struct {
     bit           falling;
@@ -113,6 +114,7 @@ module tb_hl_fin;
   int          drained_edges;
   bit          tables_started;
   bit          wrap_model[int];
+  int          accepted_sample[2];
 
   // Stimulus requests from the test sequence
   bit          random_edges;
@@ -233,6 +235,61 @@ module tb_hl_fin;
     edge_item.late[edge_item.source[$urandom_range(LINES - 1)]] = 1'b0;
     return edge_item;
   endfunction
+
+  // Order key of an edge, larger for the older edge of a sample
+  function automatic int order_key(edge_t edge_item);
+    int key;
+    int from;
+    key = 0;
+    for (int line = 0; line < LINES; line++) begin
+      from = edge_item.source[line];
+      key += (edge_item.late[from] ? 0 : 256) + edge_item.code[from];
+    end
+    return key;
+  endfunction
+
+  // Accept the edges of one sample as capture does
+  task automatic capture_sample(int sample);
+    bit    alive[2];
+    bit    first_falling;
+    bit    both;
+    edge_t first;
+    edge_t second;
+    edge_t older;
+
+    // Find the polarities past their dead time
+    for (int polarity = 0; polarity < 2; polarity++) begin
+      alive[polarity] = (sample > accepted_sample[polarity] + DEAD_SAMPLES);
+    end
+    if (!(alive[0] || alive[1]) || schedule.exists(sample + CAP_LATENCY) || $urandom_range(99) >= edge_percent) begin
+      return;
+    end
+
+    // Accept one polarity, and with held_percent the other one too
+    first_falling = (alive[0] && alive[1]) ? 1'($urandom_range(1)) : alive[1];
+    both = alive[0] && alive[1] && ($urandom_range(99) < held_percent) &&
+        !schedule.exists(sample + CAP_LATENCY + 1);
+    first = random_edge(sample, 1'b0, version_model);
+    first.falling = first_falling;
+    accepted_sample[first_falling] = sample;
+    if (both) begin
+      second = random_edge(sample, 1'b1, version_model);
+      second.falling = !first_falling;
+      accepted_sample[!first_falling] = sample;
+
+      // Send the older edge first, the rising one on equal keys
+      if (order_key(second) > order_key(first) ||
+          (order_key(second) == order_key(first) && !second.falling)) begin
+        older = second;
+        second = first;
+        first = older;
+        first.held = 1'b0;
+        second.held = 1'b1;
+      end
+      schedule[sample+CAP_LATENCY+1] = second;
+    end
+    schedule[sample+CAP_LATENCY] = first;
+  endtask
 
   function automatic edge_t uniform_edge(int sample, bit version, int code, int line, bit late);
     edge_t edge_item;
@@ -376,12 +433,8 @@ module tb_hl_fin;
     rollover_ready = ($urandom_range(99) < ready_percent);
 
     // Edges of this sample, handed to hl_fin as capture would
-    if (random_edges && tables_started && cycle >= quiet_until && !schedule.exists(cycle + CAP_LATENCY) &&
-        $urandom_range(99) < edge_percent) begin
-      schedule[cycle+CAP_LATENCY] = random_edge(cycle, 1'b0, version_model);
-      if ($urandom_range(99) < held_percent && !schedule.exists(cycle + CAP_LATENCY + 1)) begin
-        schedule[cycle+CAP_LATENCY+1] = random_edge(cycle, 1'b1, version_model);
-      end
+    if (random_edges && tables_started && cycle >= quiet_until) begin
+      capture_sample(cycle);
     end
 
     // Offset token
@@ -681,13 +734,23 @@ module tb_hl_fin;
   task automatic sweep_tables(int code_step);
     edge_t edge_item;
     int    sample;
+    int    count;
+    count = 0;
     for (int version = 0; version < 2; version++) begin
       for (int line = 0; line < LINES; line++) begin
         for (int code = 0; code < CODES; code += code_step) begin
           sample = cycle + 1;
           edge_item = uniform_edge(sample, 1'(version), code, line, 1'b0);
+
+          // Alternate the polarities and leave every third clock free, the
+          // fastest rate that the dead time allows
+          edge_item.falling = 1'(count % 2);
           schedule_edge(edge_item, sample + CAP_LATENCY);
           @(posedge clk);
+          if (count % 2 == 1) begin
+            @(posedge clk);
+          end
+          count++;
         end
       end
     end
@@ -741,6 +804,7 @@ module tb_hl_fin;
     bit    late[LINES];
     int    entries[8];
     edge_t edge_item;
+    bit    first_falling;
 
     $display("tb_hl_fin: start");
     errors = 0;
@@ -767,6 +831,7 @@ module tb_hl_fin;
     reset_request_cycle = 0;
     table_resets_seen = 0;
     drained_edges = 0;
+    accepted_sample = '{-100, -100};
     sample_count[0] = 0;
     reset_table_model();
 
@@ -844,7 +909,9 @@ module tb_hl_fin;
       automatic int sample = cycle + 2;
       edge_item = random_edge(sample, 1'b0, version_model);
       schedule_edge(edge_item, sample + CAP_LATENCY);
+      first_falling = edge_item.falling;
       edge_item = random_edge(sample, 1'b1, version_model);
+      edge_item.falling = !first_falling;
       schedule_edge(edge_item, sample + CAP_LATENCY + 1);
       wait_cycles(3);
     end
