@@ -324,9 +324,10 @@ old version and every later edge the new one, so no tag mixes the two. After a
 swap the freed version (the old active one) is not written until every edge that
 latched it has left the time computation. A table or window write to that channel
 waits, with its write response held, until then. A written entry reaches the
-table in the next clock that has no lookup on the channel, and a further write
-to the channel waits until it has. That takes at most a few clocks, because
-capture never hands a channel edges in three clocks in a row. A channel's bit in
+table in a clock that has no lookup on the channel. Writes to a channel are
+taken one per clock while the table keeps up, and otherwise wait a few clocks,
+because capture never hands a channel edges in three clocks in a row. A
+channel's bit in
 ``TABLE_STATUS`` is 1 while a write to it would wait: while its freed version is
 in use, while an earlier entry waits for the table, and during the reset
 sequence. The reset tables and any table a
