@@ -51,6 +51,7 @@ module hl_wnd_deque (
   reg  [POINTER_WIDTH-1:0] heads_reg          [0:DEQUES-1];
   reg  [POINTER_WIDTH-1:0] tails_reg          [0:DEQUES-1];
   reg  [  ENTRY_WIDTH-1:0] entry_reg;
+  reg  [  ENTRY_WIDTH-1:0] front_entry_reg;
   reg                      pop_reg;
   reg                      fresh_reg;
   reg                      expired_reg;
@@ -68,16 +69,18 @@ module hl_wnd_deque (
 
   // RAM addresses, all prepared a clock ahead
   reg                      read_enable_reg;
-  reg  [   ADDR_WIDTH-1:0] read_address_reg;
+  reg  [   ADDR_WIDTH-1:0] ram_address_reg;
   reg  [   ADDR_WIDTH-1:0] tail_address_reg;
   reg  [   ADDR_WIDTH-1:0] back_address_reg;
   reg  [   ADDR_WIDTH-1:0] next_back_address_reg;
   reg  [   ADDR_WIDTH-1:0] head_address_reg;
   reg  [   ADDR_WIDTH-1:0] next_head_address_reg;
   wire                     write_enable;
+  wire                     ram_enable;
   wire [  ENTRY_WIDTH-1:0] read_data;
   wire [     TE_WIDTH-1:0] entry_value;
-  wire [  INDEX_WIDTH-1:0] entry_index;
+  wire [     TE_WIDTH-1:0] front_value;
+  wire [  INDEX_WIDTH-1:0] front_index;
   wire [  INDEX_WIDTH-1:0] front_age;
 
   integer deque;
@@ -112,28 +115,33 @@ module hl_wnd_deque (
   assign stored_tail = tails_reg[deque_index];
   assign write_enable = (state_reg == STATE_PUSH);
   assign entry_value = entry_reg[TE_WIDTH-1:0];
-  assign entry_index = entry_reg[ENTRY_WIDTH-1:TE_WIDTH];
-  assign front_age = index_reg - entry_index;
+  assign front_value = front_entry_reg[TE_WIDTH-1:0];
+  assign front_index = front_entry_reg[ENTRY_WIDTH-1:TE_WIDTH];
+  assign front_age = index_reg - front_index;
+
+  // Share the one port. The address register also takes the push address
+  // a clock ahead, so that a register drives the macro pins.
+  assign ram_enable = read_enable_reg || write_enable;
 
   // The write data has its own copy, loaded a clock later so that it is
   // never merged with the compare operands, because it fans out to every macro
-  hl_ram_1r1w #(
+  hl_ram_1p #(
       .DEPTH(`HL_WND_DEQUE_DEPTH),
       .WIDTH(ENTRY_WIDTH)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (write_enable),
-      .wr_addr(tail_address_reg),
+      .enable (ram_enable),
+      .write  (write_enable),
+      .addr   (ram_address_reg),
       .wr_data(write_data_reg),
-      .wr_mask({ENTRY_WIDTH{1'b1}}),
-      .rd_en  (read_enable_reg),
-      .rd_addr(read_address_reg),
       .rd_data(read_data)
   );
 
   // Pop from the back while the back entry is no better than the new
   // value, push it, then drop the front if it left the window. A read
-  // returns in the next state and is compared in the one after.
+  // returns in the next state and is compared in the one after. The port
+  // cannot read while the push writes, so the front entry is read in each
+  // compare clock and held from the push until the expiry test.
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       state_reg <= STATE_IDLE;
@@ -145,6 +153,8 @@ module hl_wnd_deque (
       end
     end else begin
       done_reg <= 1'b0;
+      read_enable_reg <= (state_reg == STATE_LOAD) || (state_reg == STATE_READ) ||
+                         (state_reg == STATE_COMPARE) || (state_reg == STATE_FRONT);
       case (state_reg)
         STATE_IDLE: begin
           if (start) begin
@@ -152,7 +162,6 @@ module hl_wnd_deque (
           end
         end
         STATE_LOAD: begin
-          read_enable_reg <= 1'b1;
           state_reg <= STATE_BACK;
         end
         STATE_BACK: begin
@@ -188,7 +197,6 @@ module hl_wnd_deque (
         default: begin
           heads_reg[deque_index] <= head_reg;
           tails_reg[deque_index] <= tail_reg;
-          read_enable_reg <= 1'b0;
           done_reg <= 1'b1;
           state_reg <= STATE_IDLE;
         end
@@ -216,7 +224,7 @@ module hl_wnd_deque (
         head_reg <= stored_head;
         tail_reg <= stored_tail;
         size_reg <= stored_tail - stored_head;
-        read_address_reg <= place(stored_tail - ONE);
+        ram_address_reg <= place(stored_tail - ONE);
         tail_address_reg <= place(stored_tail);
         back_address_reg <= place(stored_tail - ONE);
         next_back_address_reg <= place(stored_tail - TWO);
@@ -225,11 +233,14 @@ module hl_wnd_deque (
       end
       STATE_BACK: begin
         if (size_reg == 0) begin
-          read_address_reg <= head_address_reg;
+          ram_address_reg <= tail_address_reg;
         end
       end
+      STATE_READ: begin
+        ram_address_reg <= head_address_reg;
+      end
       STATE_COMPARE: begin
-        read_address_reg <= next_back_address_reg;
+        ram_address_reg <= next_back_address_reg;
       end
       STATE_DECIDE: begin
         if (pop_reg) begin
@@ -240,7 +251,7 @@ module hl_wnd_deque (
           next_back_address_reg <= place(tail_reg - THREE);
         end
         if (!pop_reg || size_reg == ONE) begin
-          read_address_reg <= head_address_reg;
+          ram_address_reg <= pop_reg ? back_address_reg : tail_address_reg;
         end
       end
       STATE_PUSH: begin
@@ -248,7 +259,7 @@ module hl_wnd_deque (
         size_reg <= size_reg + ONE;
       end
       STATE_FRONT: begin
-        read_address_reg <= next_head_address_reg;
+        ram_address_reg <= next_head_address_reg;
       end
       STATE_EXPIRE: begin
         if (expired_reg) begin
@@ -268,10 +279,11 @@ module hl_wnd_deque (
                              ($signed(entry_value) <= $signed(value_reg));
     if (state_reg == STATE_PUSH) begin
       fresh_reg <= (size_reg == 0);
+      front_entry_reg <= entry_reg;
     end
     if (state_reg == STATE_FRONT) begin
       expired_reg <= !fresh_reg && (front_age > window_n);
-      front_reg <= fresh_reg ? value_reg : entry_value;
+      front_reg <= fresh_reg ? value_reg : front_value;
     end
     if (state_reg == STATE_EXPIRE && !expired_reg) begin
       extreme_reg <= front_reg;

@@ -20,34 +20,73 @@ module hl_wnd_ring (
   localparam integer INDEX_WIDTH = `HL_WND_INDEX_WIDTH;
   localparam integer STEPS = 10;
 
-  reg                      clear_write_reg;
+  // Parts of a 64-bit sum: bits 21:0, 42:22 and 63:43
+  localparam integer LOW_WIDTH = 22;
+  localparam integer MIDDLE_WIDTH = 21;
+  localparam integer HIGH_WIDTH = PREFIX_WIDTH - LOW_WIDTH - MIDDLE_WIDTH;
+  localparam integer MIDDLE_LSB = LOW_WIDTH;
+  localparam integer HIGH_LSB = LOW_WIDTH + MIDDLE_WIDTH;
+
   reg                      append_write_reg;
-  reg  [  INDEX_WIDTH-1:0] append_position_reg;
-  reg  [  INDEX_WIDTH-1:0] fetch_position_reg;
   reg  [ PREFIX_WIDTH-1:0] prefix_reg;
+
+  // Append sum by parts, the upper parts for either carry
+  wire [ PREFIX_WIDTH-1:0] value_wide;
+  wire [    LOW_WIDTH:0]   sum_low;
+  wire [ MIDDLE_WIDTH:0]   sum_middle;
+  wire [ MIDDLE_WIDTH:0]   sum_middle_carry;
+  reg  [  LOW_WIDTH-1:0]   sum_low_reg;
+  reg  [MIDDLE_WIDTH-1:0]  sum_middle_reg;
+  reg  [MIDDLE_WIDTH-1:0]  sum_middle_carry_reg;
+  reg  [  HIGH_WIDTH-1:0]  sum_high_reg;
+  reg  [  HIGH_WIDTH-1:0]  sum_high_carry_reg;
+  reg                      low_carry_reg;
+  reg                      middle_carry_reg;
+  reg                      middle_carry_carry_reg;
+  wire                     high_carry;
+  wire [ PREFIX_WIDTH-1:0] sum;
 
   // Fetch pipeline, one state bit per clock
   reg  [        STEPS-1:0] step_reg;
   reg  [              3:0] select_reg;
   reg  [  INDEX_WIDTH-1:0] span;
-  reg  [  INDEX_WIDTH-1:0] address_one_reg;
+  reg  [  INDEX_WIDTH-1:0] fetch_position_reg;
   reg  [  INDEX_WIDTH-1:0] address_two_reg;
   reg  [  INDEX_WIDTH-1:0] address_three_reg;
   reg  [ PREFIX_WIDTH-1:0] back_one_reg;
   reg  [ PREFIX_WIDTH-1:0] back_two_reg;
   reg  [ PREFIX_WIDTH-1:0] back_three_reg;
+
+  // Fetch arithmetic by parts, each part a clock after the one below
+  wire [    LOW_WIDTH:0]   inner_low;
+  wire [ MIDDLE_WIDTH:0]   inner_middle;
+  wire [    LOW_WIDTH:0]   outer_low;
+  wire [ MIDDLE_WIDTH:0]   outer_middle;
+  wire [    LOW_WIDTH:0]   inner_three_low;
+  wire [ MIDDLE_WIDTH:0]   inner_three_middle;
+  wire [    LOW_WIDTH:0]   difference_low;
+  wire [ MIDDLE_WIDTH:0]   difference_middle;
+  wire [    LOW_WIDTH:0]   negated_low;
+  wire [ MIDDLE_WIDTH:0]   negated_middle;
   reg  [ PREFIX_WIDTH-1:0] outer_reg;
   reg  [ PREFIX_WIDTH-1:0] inner_reg;
   reg  [ PREFIX_WIDTH-1:0] inner_three_reg;
   reg  [ PREFIX_WIDTH-1:0] difference_reg;
+  reg  [ PREFIX_WIDTH-1:0] negated_reg;
   reg  [ PREFIX_WIDTH-1:0] magnitude_reg;
+  reg  [              1:0] inner_borrow_reg;
+  reg  [              1:0] outer_borrow_reg;
+  reg  [              1:0] inner_three_carry_reg;
+  reg  [              1:0] difference_borrow_reg;
+  reg  [              1:0] negated_borrow_reg;
 
-  // RAM port
-  reg                      write_enable;
-  reg  [  INDEX_WIDTH-1:0] write_address;
-  reg  [ PREFIX_WIDTH-1:0] write_data;
-  reg                      read_enable;
-  reg  [  INDEX_WIDTH-1:0] read_address;
+  // RAM port, every pin driven from a register
+  reg                      port_write_reg;
+  reg                      port_read_reg;
+  reg  [  INDEX_WIDTH-1:0] port_address_reg;
+  wire                     write_enable;
+  wire                     read_enable;
+  wire                     ram_enable;
   wire [ PREFIX_WIDTH-1:0] read_data;
 
   // Span n of each selection
@@ -67,34 +106,66 @@ module hl_wnd_ring (
   end
 
   // Add each TE to the running prefix sum and store it a clock later. A run
-  // starts by storing X_0 = 0 at position 0.
+  // starts by storing X_0 = 0 at position 0, which the cleared sum gives.
+  // The prefix register takes the upper parts through incrementers of its
+  // own, so that it does not hang on the write data, which drives every
+  // macro.
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       prefix_reg <= {PREFIX_WIDTH{1'b0}};
       append_write_reg <= 1'b0;
-      clear_write_reg <= rst_n;
     end else begin
-      clear_write_reg <= 1'b0;
       append_write_reg <= append;
-      if (append) begin
-        prefix_reg <= prefix_reg + {{(PREFIX_WIDTH - TE_WIDTH) {value[TE_WIDTH-1]}}, value};
+      if (append_write_reg) begin
+        prefix_reg[LOW_WIDTH-1:0] <= sum_low_reg;
+        prefix_reg[HIGH_LSB-1:MIDDLE_LSB] <= sum_middle_reg + {{(MIDDLE_WIDTH - 1) {1'b0}}, low_carry_reg};
+        prefix_reg[PREFIX_WIDTH-1:HIGH_LSB] <= sum_high_reg + {{(HIGH_WIDTH - 1) {1'b0}}, high_carry};
       end
+    end
+  end
+
+  // The append clock adds the three parts apart, and the write clock picks
+  // the upper parts by the carries, so that no long carry chain ends in a
+  // register or at the macros.
+  assign value_wide = {{(PREFIX_WIDTH - TE_WIDTH) {value[TE_WIDTH-1]}}, value};
+  assign sum_low = {1'b0, prefix_reg[LOW_WIDTH-1:0]} + {1'b0, value_wide[LOW_WIDTH-1:0]};
+  assign sum_middle = {1'b0, prefix_reg[HIGH_LSB-1:MIDDLE_LSB]} + {1'b0, value_wide[HIGH_LSB-1:MIDDLE_LSB]};
+  assign sum_middle_carry = {1'b0, prefix_reg[HIGH_LSB-1:MIDDLE_LSB]} + {1'b0, value_wide[HIGH_LSB-1:MIDDLE_LSB]} +
+                            {{MIDDLE_WIDTH{1'b0}}, 1'b1};
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      sum_low_reg <= {LOW_WIDTH{1'b0}};
+      sum_middle_reg <= {MIDDLE_WIDTH{1'b0}};
+      sum_high_reg <= {HIGH_WIDTH{1'b0}};
+      low_carry_reg <= 1'b0;
+      middle_carry_reg <= 1'b0;
+      middle_carry_carry_reg <= 1'b0;
+    end else if (append) begin
+      sum_low_reg <= sum_low[LOW_WIDTH-1:0];
+      sum_middle_reg <= sum_middle[MIDDLE_WIDTH-1:0];
+      sum_high_reg <= prefix_reg[PREFIX_WIDTH-1:HIGH_LSB] + value_wide[PREFIX_WIDTH-1:HIGH_LSB];
+      low_carry_reg <= sum_low[LOW_WIDTH];
+      middle_carry_reg <= sum_middle[MIDDLE_WIDTH];
+      middle_carry_carry_reg <= sum_middle_carry[MIDDLE_WIDTH];
     end
   end
 
   always @(posedge clk) begin
     if (append) begin
-      append_position_reg <= position;
+      sum_middle_carry_reg <= sum_middle_carry[MIDDLE_WIDTH-1:0];
+      sum_high_carry_reg <= prefix_reg[PREFIX_WIDTH-1:HIGH_LSB] + value_wide[PREFIX_WIDTH-1:HIGH_LSB] +
+                            {{(HIGH_WIDTH - 1) {1'b0}}, 1'b1};
     end
   end
 
-  always @(*) begin
-    write_enable = append_write_reg || clear_write_reg;
-    write_address = clear_write_reg ? {INDEX_WIDTH{1'b0}} : append_position_reg;
-    write_data = clear_write_reg ? {PREFIX_WIDTH{1'b0}} : prefix_reg;
-  end
+  assign high_carry = middle_carry_reg || (low_carry_reg && middle_carry_carry_reg);
+  assign sum = {high_carry ? sum_high_carry_reg : sum_high_reg,
+                low_carry_reg ? sum_middle_carry_reg : sum_middle_reg,
+                sum_low_reg};
 
-  // Step the fetch: addresses, three reads, then d and its magnitude
+  // Step the fetch: first address, two more addresses and three reads, then
+  // d and its magnitude
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       step_reg <= {STEPS{1'b0}};
@@ -112,22 +183,40 @@ module hl_wnd_ring (
 
   always @(posedge clk) begin
     if (step_reg[0]) begin
-      address_one_reg <= fetch_position_reg - span;
       address_two_reg <= fetch_position_reg - {span[INDEX_WIDTH-2:0], 1'b0};
       address_three_reg <= fetch_position_reg - span - {span[INDEX_WIDTH-2:0], 1'b0};
     end
   end
 
-  always @(*) begin
-    read_enable = step_reg[1] || step_reg[2] || step_reg[3];
-    if (step_reg[1]) begin
-      read_address = address_one_reg;
-    end else if (step_reg[2]) begin
-      read_address = address_two_reg;
+  // Load the port a clock ahead: the write after an append or a clear, the
+  // reads in steps 1 to 3
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_write_reg <= 1'b0;
+      port_read_reg <= 1'b0;
     end else begin
-      read_address = address_three_reg;
+      port_write_reg <= append || clear;
+      port_read_reg <= !clear && (step_reg[0] || step_reg[1] || step_reg[2]);
     end
   end
+
+  always @(posedge clk) begin
+    if (clear) begin
+      port_address_reg <= {INDEX_WIDTH{1'b0}};
+    end else if (append) begin
+      port_address_reg <= position;
+    end else if (step_reg[0]) begin
+      port_address_reg <= fetch_position_reg - span;
+    end else if (step_reg[1]) begin
+      port_address_reg <= address_two_reg;
+    end else if (step_reg[2]) begin
+      port_address_reg <= address_three_reg;
+    end
+  end
+
+  assign write_enable = port_write_reg;
+  assign read_enable = port_read_reg;
+  assign ram_enable = write_enable || read_enable;
 
   always @(posedge clk) begin
     if (step_reg[2]) begin
@@ -139,33 +228,91 @@ module hl_wnd_ring (
     if (step_reg[4]) begin
       back_three_reg <= read_data;
     end
+  end
+
+  // Form d = (X3 - X0) - 3 (X2 - X1) and -d by parts. Each part ripples
+  // through at most 22 bits.
+  assign inner_low = {1'b0, back_one_reg[LOW_WIDTH-1:0]} - {1'b0, back_two_reg[LOW_WIDTH-1:0]};
+  assign inner_middle = {1'b0, back_one_reg[HIGH_LSB-1:MIDDLE_LSB]} - {1'b0, back_two_reg[HIGH_LSB-1:MIDDLE_LSB]} -
+                        {{MIDDLE_WIDTH{1'b0}}, inner_borrow_reg[0]};
+  assign outer_low = {1'b0, prefix_reg[LOW_WIDTH-1:0]} - {1'b0, back_three_reg[LOW_WIDTH-1:0]};
+  assign outer_middle = {1'b0, prefix_reg[HIGH_LSB-1:MIDDLE_LSB]} - {1'b0, back_three_reg[HIGH_LSB-1:MIDDLE_LSB]} -
+                        {{MIDDLE_WIDTH{1'b0}}, outer_borrow_reg[0]};
+  assign inner_three_low = {1'b0, inner_reg[LOW_WIDTH-1:0]} + {1'b0, inner_reg[LOW_WIDTH-2:0], 1'b0};
+  assign inner_three_middle = {1'b0, inner_reg[HIGH_LSB-1:MIDDLE_LSB]} + {1'b0, inner_reg[HIGH_LSB-2:MIDDLE_LSB-1]} +
+                              {{MIDDLE_WIDTH{1'b0}}, inner_three_carry_reg[0]};
+  assign difference_low = {1'b0, outer_reg[LOW_WIDTH-1:0]} - {1'b0, inner_three_reg[LOW_WIDTH-1:0]};
+  assign difference_middle = {1'b0, outer_reg[HIGH_LSB-1:MIDDLE_LSB]} - {1'b0, inner_three_reg[HIGH_LSB-1:MIDDLE_LSB]} -
+                             {{MIDDLE_WIDTH{1'b0}}, difference_borrow_reg[0]};
+  assign negated_low = {1'b0, inner_three_reg[LOW_WIDTH-1:0]} - {1'b0, outer_reg[LOW_WIDTH-1:0]};
+  assign negated_middle = {1'b0, inner_three_reg[HIGH_LSB-1:MIDDLE_LSB]} - {1'b0, outer_reg[HIGH_LSB-1:MIDDLE_LSB]} -
+                          {{MIDDLE_WIDTH{1'b0}}, negated_borrow_reg[0]};
+
+  always @(posedge clk) begin
+    if (step_reg[4]) begin
+      inner_reg[LOW_WIDTH-1:0] <= inner_low[LOW_WIDTH-1:0];
+      inner_borrow_reg[0] <= inner_low[LOW_WIDTH];
+    end
     if (step_reg[5]) begin
-      outer_reg <= prefix_reg - back_three_reg;
-      inner_reg <= back_one_reg - back_two_reg;
+      inner_reg[HIGH_LSB-1:MIDDLE_LSB] <= inner_middle[MIDDLE_WIDTH-1:0];
+      inner_borrow_reg[1] <= inner_middle[MIDDLE_WIDTH];
+      outer_reg[LOW_WIDTH-1:0] <= outer_low[LOW_WIDTH-1:0];
+      outer_borrow_reg[0] <= outer_low[LOW_WIDTH];
+      inner_three_reg[LOW_WIDTH-1:0] <= inner_three_low[LOW_WIDTH-1:0];
+      inner_three_carry_reg[0] <= inner_three_low[LOW_WIDTH];
     end
     if (step_reg[6]) begin
-      inner_three_reg <= inner_reg + {inner_reg[PREFIX_WIDTH-2:0], 1'b0};
+      inner_reg[PREFIX_WIDTH-1:HIGH_LSB] <= back_one_reg[PREFIX_WIDTH-1:HIGH_LSB] -
+                                            back_two_reg[PREFIX_WIDTH-1:HIGH_LSB] -
+                                            {{(HIGH_WIDTH - 1) {1'b0}}, inner_borrow_reg[1]};
+      outer_reg[HIGH_LSB-1:MIDDLE_LSB] <= outer_middle[MIDDLE_WIDTH-1:0];
+      outer_borrow_reg[1] <= outer_middle[MIDDLE_WIDTH];
+      inner_three_reg[HIGH_LSB-1:MIDDLE_LSB] <= inner_three_middle[MIDDLE_WIDTH-1:0];
+      inner_three_carry_reg[1] <= inner_three_middle[MIDDLE_WIDTH];
+      difference_reg[LOW_WIDTH-1:0] <= difference_low[LOW_WIDTH-1:0];
+      difference_borrow_reg[0] <= difference_low[LOW_WIDTH];
+      negated_reg[LOW_WIDTH-1:0] <= negated_low[LOW_WIDTH-1:0];
+      negated_borrow_reg[0] <= negated_low[LOW_WIDTH];
     end
     if (step_reg[7]) begin
-      difference_reg <= outer_reg - inner_three_reg;
+      outer_reg[PREFIX_WIDTH-1:HIGH_LSB] <= prefix_reg[PREFIX_WIDTH-1:HIGH_LSB] -
+                                            back_three_reg[PREFIX_WIDTH-1:HIGH_LSB] -
+                                            {{(HIGH_WIDTH - 1) {1'b0}}, outer_borrow_reg[1]};
+      inner_three_reg[PREFIX_WIDTH-1:HIGH_LSB] <= inner_reg[PREFIX_WIDTH-1:HIGH_LSB] +
+                                                  inner_reg[PREFIX_WIDTH-2:HIGH_LSB-1] +
+                                                  {{(HIGH_WIDTH - 1) {1'b0}}, inner_three_carry_reg[1]};
+      difference_reg[HIGH_LSB-1:MIDDLE_LSB] <= difference_middle[MIDDLE_WIDTH-1:0];
+      difference_borrow_reg[1] <= difference_middle[MIDDLE_WIDTH];
+      negated_reg[HIGH_LSB-1:MIDDLE_LSB] <= negated_middle[MIDDLE_WIDTH-1:0];
+      negated_borrow_reg[1] <= negated_middle[MIDDLE_WIDTH];
     end
     if (step_reg[8]) begin
-      magnitude_reg <= difference_reg[PREFIX_WIDTH-1] ? {PREFIX_WIDTH{1'b0}} - difference_reg :
-                                                        difference_reg;
+      difference_reg[PREFIX_WIDTH-1:HIGH_LSB] <= outer_reg[PREFIX_WIDTH-1:HIGH_LSB] -
+                                                 inner_three_reg[PREFIX_WIDTH-1:HIGH_LSB] -
+                                                 {{(HIGH_WIDTH - 1) {1'b0}}, difference_borrow_reg[1]};
+      negated_reg[PREFIX_WIDTH-1:HIGH_LSB] <= inner_three_reg[PREFIX_WIDTH-1:HIGH_LSB] -
+                                              outer_reg[PREFIX_WIDTH-1:HIGH_LSB] -
+                                              {{(HIGH_WIDTH - 1) {1'b0}}, negated_borrow_reg[1]};
     end
   end
 
-  hl_ram_1r1w #(
+  // Take the magnitude with the done pulse. The square unit reads it a clock
+  // later.
+  always @(posedge clk) begin
+    if (step_reg[9]) begin
+      magnitude_reg <= difference_reg[PREFIX_WIDTH-1] ? negated_reg : difference_reg;
+    end
+  end
+
+  hl_ram_1p #(
       .DEPTH(`HL_WND_RING_DEPTH),
       .WIDTH(PREFIX_WIDTH)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (write_enable),
-      .wr_addr(write_address),
-      .wr_data(write_data),
-      .wr_mask({PREFIX_WIDTH{1'b1}}),
-      .rd_en  (read_enable),
-      .rd_addr(read_address),
+      .enable (ram_enable),
+      .write  (write_enable),
+      .addr   (port_address_reg),
+      .wr_data(sum),
       .rd_data(read_data)
   );
 

@@ -21,6 +21,7 @@ module hl_wnd_checker (
   input logic                                  append,
   input logic                                  ring_write,
   input logic [`HL_WND_INDEX_WIDTH-1:0]        ring_write_address,
+  input logic                                  ring_read,
   input logic [3:0]                            deque_state,
   input logic                                  deque_minimum,
   input logic [10:0]                           deque_head,
@@ -123,6 +124,17 @@ module hl_wnd_checker (
     ring_write |-> $past(append) || $past(clear) || $past(start);
   endproperty
   assert property (ring_write_cause) else $error("hl_wnd: ring written without a sample");
+
+  // One-port RAMs: a clock either reads or writes
+  property ring_one_access;
+    !(ring_write && ring_read);
+  endproperty
+  assert property (ring_one_access) else $error("hl_wnd: ring read and written in one clock");
+
+  property deque_one_access;
+    !(deque_write && deque_read);
+  endproperty
+  assert property (deque_one_access) else $error("hl_wnd: deque store read and written in one clock");
 
   property fetch_history;
     fetch |-> samples >= 3 * (engine_select == 0 ? 1 : engine_select == 1 ? 2 : engine_select == 2 ? 5 :

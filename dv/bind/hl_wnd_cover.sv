@@ -38,7 +38,7 @@ bind hl_wnd hl_wnd_cover #(
   .sample_valid  (sample_valid),
   .sample_missing(sample_missing),
   .append        (u_engine.u_ring.append_write_reg),
-  .append_address(u_engine.u_ring.write_address),
+  .append_address(u_engine.u_ring.port_address_reg),
   .soft_reset    (soft_reset),
   .engine_busy   (engine_busy)
 );

@@ -14,8 +14,8 @@ test-wnd: lint-wnd test-wnd-sim test-wnd-random-start test-wnd-verilator
 lint-wnd:
 	@echo "test-wnd: lint of hl_wnd"
 	verilator --lint-only -Wall --top-module hl_wnd rtl/lint_waivers.vlt -f dv/sim_models.f \
-		+incdir+rtl/include rtl/hl_ram_1r1w.v -f rtl/hl_wnd.f
-	slang -q --top hl_wnd -Wextra -Werror -f dv/sim_models.f +incdir+rtl/include rtl/hl_ram_1r1w.v -f rtl/hl_wnd.f
+		+incdir+rtl/include rtl/hl_ram_1p.v -f rtl/hl_wnd.f
+	slang -q --top hl_wnd -Wextra -Werror -f dv/sim_models.f +incdir+rtl/include rtl/hl_ram_1p.v -f rtl/hl_wnd.f
 
 wnd-stimulus:
 	@echo "test-wnd: stimulus, seed $(SEED)"
