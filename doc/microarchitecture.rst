@@ -569,6 +569,64 @@ the grant. The high half, which the bin only registers in its first clock, is
 selected in the next clock from the registered grant and the first registers
 of the buffers.
 
+hl_wnd
+~~~~~~
+
+``hl_wnd_sampler`` closes each window and hands its raw TE to
+``hl_wnd_engine``, which works through one sample at a time. It unwraps the TE,
+appends it to the prefix ring (``hl_wnd_ring``) and squares the TIE
+(``hl_wnd_tdev``), and then for each ``n`` in turn it updates the maximum and
+minimum deques (``hl_wnd_deque``) and ``MTIE(n)``, fetches ``d`` from the ring
+and adds its square. Each step waits for the one before, so the unit needs one
+multiplier, one ring port and one deque port. The clock counts are those of
+the engine timing in the interface specification.
+
+The ring (4,096 prefix sums of 64 bits) and the deque store (4,096 entries of
+a 12-bit index and a 48-bit TE) are one-port RAMs (``hl_ram_1p``), 32
+``fakeram7_128x64`` macros each. A clock either reads or writes, and the read
+data is unknown after a write until the next read. The checker asserts that
+neither unit asks for a read and a write in one clock. Every address pin is
+driven by a register that is loaded a clock ahead of the access.
+
+The ring is written in the clock after an append, at the new sample count, and
+a clear writes ``X_0 = 0`` at position 0 in the clock after it. A fetch reads
+the three older sums in its steps 1 to 3, and the engine starts a fetch only
+after the deques of the same ``n`` are done, well after the append's write.
+The fetch never reads the position that the append wrote, because ``n`` is at
+least 1.
+
+The deque ports are used as in the table below. A pop decision loops through
+``READ``, ``COMPARE`` and ``DECIDE``, three clocks per popped entry.
+
+===============  ==========================================================
+State            Deque port
+===============  ==========================================================
+``BACK``         Reads the back entry
+``READ``         Idle
+``COMPARE``      Reads the front entry
+``DECIDE``       Reads the entry behind the back
+``PUSH``         Writes the new entry behind the back
+``FRONT_READ``   Idle
+``FRONT``        Idle
+``EXPIRE``       Reads the entry behind the front
+===============  ==========================================================
+
+Because the push clock cannot read, the front entry is read in every compare
+clock, and the push copies it into ``front_entry_reg`` for the expiry test. A
+pop cannot change the front unless it empties the deque, and then the pushed
+value becomes the front.
+
+No carry chain in the ring is longer than 22 bits. The 64-bit sums are split
+into parts of 22, 21 and 21 bits. In the append clock each part of the prefix
+sum is added apart, and the two upper parts are also added with a carry in. In
+the write clock the upper parts are picked by the carries, so the write data is
+a multiplexer on registers. The prefix register takes its upper parts through
+incrementers of its own, because the write data net drives all 32 macros. The
+fetch forms ``inner = X2 - X1``, ``outer = X3 - X0``, ``3 inner``, ``d`` and
+``-d`` with each part one clock after the part below it (steps 4 to 8), and
+picks the magnitude by the sign of ``d`` in step 9, the clock of the done
+pulse. The square unit takes the magnitude in the next clock.
+
 hl_cdt
 ~~~~~~
 
