@@ -27,11 +27,11 @@ module hl_chq_queue #(
   localparam integer COUNT_WIDTH = `HL_LOSS_COUNT_WIDTH;
   localparam integer ADDRESS_WIDTH = $clog2(QUEUE_DEPTH);
   localparam integer POINTER_WIDTH = ADDRESS_WIDTH + 1;
+  localparam integer QUEUE_GATHER = (QUEUE_DEPTH >= 8) ? 4 : 2;
   localparam integer LEVEL_WIDTH = $clog2(`HL_QUEUE_DEPTH) + 1;
   localparam [LEVEL_WIDTH-1:0] LEVEL_FULL = QUEUE_DEPTH[LEVEL_WIDTH-1:0];
   localparam [LEVEL_WIDTH-1:0] LEVEL_HALF = LEVEL_FULL >> 1;
   localparam [LEVEL_WIDTH-1:0] LEVEL_ONE = 1;
-  localparam [POINTER_WIDTH-1:0] POINTER_ONE = 1;
   localparam [`HL_CHANNEL_WIDTH-1:0] CHANNEL_NUMBER = CHANNEL[`HL_CHANNEL_WIDTH-1:0];
 
   // Decision
@@ -64,9 +64,8 @@ module hl_chq_queue #(
   reg                       write_valid_reg;
   reg  [   ENTRY_WIDTH-1:0] write_entry;
   reg  [   ENTRY_WIDTH-1:0] write_entry_reg;
-  reg  [ POINTER_WIDTH-1:0] write_pointer_reg;
-  reg  [ POINTER_WIDTH-1:0] read_pointer_reg;
   reg                       read_pending_reg;
+  wire [ POINTER_WIDTH-1:0] stored;
   wire                      ram_empty;
   wire                      read;
   wire [   ENTRY_WIDTH-1:0] read_entry;
@@ -195,19 +194,11 @@ module hl_chq_queue #(
     end
   end
 
-  // Read only words whose write has finished, so no read meets its own write
+  // Read only entries stored before this clock
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      write_pointer_reg <= {POINTER_WIDTH{1'b0}};
-      read_pointer_reg  <= {POINTER_WIDTH{1'b0}};
-      read_pending_reg  <= 1'b0;
+      read_pending_reg <= 1'b0;
     end else begin
-      if (write_valid_reg) begin
-        write_pointer_reg <= write_pointer_reg + POINTER_ONE;
-      end
-      if (read) begin
-        read_pointer_reg <= read_pointer_reg + POINTER_ONE;
-      end
       read_pending_reg <= read;
     end
   end
@@ -215,21 +206,25 @@ module hl_chq_queue #(
   // Keep at most two entries in the slots and the read in flight, counting
   // the pop of this clock, so the merge can pop every clock
   assign held = {1'b0, head_valid_reg} + {1'b0, next_valid_reg} + {1'b0, read_pending_reg};
-  assign ram_empty = (read_pointer_reg == write_pointer_reg);
+  assign ram_empty = (stored == {POINTER_WIDTH{1'b0}});
   assign read = !ram_empty && ((held < 2'd2) || ((held == 2'd2) && pop));
 
-  hl_ram_1r1w #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH(ENTRY_WIDTH)
+  // Gather four entries to a RAM word, two at the proof size so that a
+  // four-entry queue still spans two words
+  hl_ram_fifo #(
+      .WIDTH (ENTRY_WIDTH),
+      .DEPTH (QUEUE_DEPTH),
+      .GATHER(QUEUE_GATHER),
+      .LANES (1)
   ) u_ram (
-      .clk    (clk),
-      .wr_en  (write_valid_reg),
-      .wr_addr(write_pointer_reg[ADDRESS_WIDTH-1:0]),
-      .wr_data(write_entry_reg),
-      .wr_mask({ENTRY_WIDTH{1'b1}}),
-      .rd_en  (read),
-      .rd_addr(read_pointer_reg[ADDRESS_WIDTH-1:0]),
-      .rd_data(read_entry)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (flush),
+      .push_count(write_valid_reg),
+      .push_data (write_entry_reg),
+      .pop_count (read),
+      .pop_data  (read_entry),
+      .level     (stored)
   );
 
   // Move the slots up on a pop, then fill the first free one from the RAM
