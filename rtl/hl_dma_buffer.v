@@ -41,59 +41,68 @@ module hl_dma_buffer #(
 
   genvar block;
 
-  // Even records in the low half and odd ones in the high
-  reg  [   POSITION_WIDTH-1:0] write_position_reg;
-  wire [  BEAT_ADDR_WIDTH-1:0] write_beat;
-  wire [  BEAT_ADDR_WIDTH-1:0] write_beat_after;
-  wire                         write_odd;
-  wire                         low_write;
-  wire                         high_write;
-  wire [  BEAT_ADDR_WIDTH-1:0] low_write_addr;
-  wire [     RECORD_WIDTH-1:0] low_write_data;
-  wire [     RECORD_WIDTH-1:0] high_write_data;
+  // Records in order through the one-port RAM, four to a word
+  localparam integer LANE_COUNT_WIDTH = 2;
 
-  assign write_odd = write_position_reg[0];
-  assign write_beat = write_position_reg[POSITION_WIDTH-1:1];
-  assign write_beat_after = write_beat + 1'b1;
-  assign low_write = stage_valid && (!write_odd || stage_pair);
-  assign high_write = stage_valid && (write_odd || stage_pair);
-  assign low_write_addr = write_odd ? write_beat_after : write_beat;
-  assign low_write_data = write_odd ? stage_second : stage_first;
-  assign high_write_data = write_odd ? stage_first : stage_second;
+  reg  [  POSITION_WIDTH-1:0] write_position_reg;
+  reg                         read_odd_reg;
+  reg                         data_odd_reg;
+  wire [LANE_COUNT_WIDTH-1:0] push_count;
+  wire [LANE_COUNT_WIDTH-1:0] pop_count;
+  wire [  2*RECORD_WIDTH-1:0] push_data;
+  wire [  2*RECORD_WIDTH-1:0] pop_data;
+  wire [     LEVEL_WIDTH-1:0] stored;
+  wire                        unused_read;
 
-  hl_ram_1r1w #(
-      .DEPTH(BUFFER_RECORDS / 2),
-      .WIDTH(RECORD_WIDTH)
-  ) u_low_buffer (
-      .clk    (clk),
-      .wr_en  (low_write),
-      .wr_addr(low_write_addr),
-      .wr_data(low_write_data),
-      .wr_mask({RECORD_WIDTH{1'b1}}),
-      .rd_en  (read_enable),
-      .rd_addr(read_addr),
-      .rd_data(low_read_data)
+  assign push_count = stage_count[LANE_COUNT_WIDTH-1:0];
+  assign push_data  = {stage_second, stage_first};
+  assign pop_count  = read_enable ? read_records[LANE_COUNT_WIDTH-1:0] : {LANE_COUNT_WIDTH{1'b0}};
+
+  hl_ram_fifo #(
+      .WIDTH      (RECORD_WIDTH),
+      .DEPTH      (BUFFER_RECORDS),
+      .GATHER     (4),
+      .LANES      (2),
+      .LEVEL_WIDTH(LEVEL_WIDTH)
+  ) u_ram (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .push_count(push_count),
+      .push_data (push_data),
+      .pop_count (pop_count),
+      .pop_data  (pop_data),
+      .level     (stored)
   );
 
-  hl_ram_1r1w #(
-      .DEPTH(BUFFER_RECORDS / 2),
-      .WIDTH(RECORD_WIDTH)
-  ) u_high_buffer (
-      .clk    (clk),
-      .wr_en  (high_write),
-      .wr_addr(write_beat),
-      .wr_data(high_write_data),
-      .wr_mask({RECORD_WIDTH{1'b1}}),
-      .rd_en  (read_enable),
-      .rd_addr(read_addr),
-      .rd_data(high_read_data)
-  );
+  // Track the parity of the next record to read, which picks its half of the beat
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      read_odd_reg <= 1'b0;
+    end else if (read_enable) begin
+      read_odd_reg <= read_odd_reg ^ read_records[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_enable) begin
+      data_odd_reg <= read_odd_reg;
+    end
+  end
+
+  // Put a lone odd record in the high half. The data path zeroes the half
+  // that the beat does not use, so the low half needs no select.
+  assign low_read_data = pop_data[RECORD_WIDTH-1:0];
+  assign high_read_data = data_odd_reg ? pop_data[RECORD_WIDTH-1:0] : pop_data[2*RECORD_WIDTH-1:RECORD_WIDTH];
+
+  // The record order gives the beat, and the writer keeps its own level
+  assign unused_read = ^{read_addr, stored};
 
   // Advance the write position and stamp the arrival of each block start
-  reg  [   POINTER_WIDTH-1:0] block_time_reg [0:BUFFER_BLOCKS-1];
-  wire [  POSITION_WIDTH-1:0] second_position;
-  wire                        first_starts_block;
-  wire                        second_starts_block;
+  reg  [ POINTER_WIDTH-1:0] block_time_reg      [0:BUFFER_BLOCKS-1];
+  wire [POSITION_WIDTH-1:0] second_position;
+  wire                      first_starts_block;
+  wire                      second_starts_block;
 
   assign second_position = write_position_reg + 1'b1;
   assign first_starts_block = stage_valid && (write_position_reg[BLOCK_BITS-1:0] == {BLOCK_BITS{1'b0}});
