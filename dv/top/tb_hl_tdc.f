@@ -10,6 +10,7 @@ dv/bind/hl_fin_checker.sv
 dv/bind/hl_swap_checker.sv
 dv/bind/hl_lane_checker.sv
 dv/bind/hl_chq_checker.sv
+dv/bind/hl_ram_fifo_checker.sv
 dv/bind/hl_mrg_checker.sv
 dv/bind/hl_mrg_bind.sv
 dv/bind/hl_dma_checker.sv

@@ -23,6 +23,7 @@ dv/sim_models.f
 dv/bind/hl_cap_checker.sv
 dv/bind/hl_fin_checker.sv
 dv/bind/hl_chq_checker.sv
+dv/bind/hl_ram_fifo_checker.sv
 dv/bind/hl_unit_port_checker.sv
 dv/bind/hl_cdt_checker.sv
 dv/bind/hl_cdt_bind.sv
