@@ -244,6 +244,14 @@ Port                   Dir  Width     Meaning
 ``busy``               out  1         Any tag in the filters or entry in the queue
 =====================  ===  ========  ==========================================================
 
+The queue keeps its entries (61 bits: time, edge, loss flag and tagless flag)
+in ``hl_ram_fifo``, which places four entries in each word of one
+fakeram7_256x256 macro per channel (see `First-in first-out storage`_). The
+queue writes the entry in the clock after its decision and reads it at the
+earliest in the clock after that, and two prefetch slots in front of the
+storage let the merge pop every clock. At the proof size of four entries a word
+holds two entries, so the four-entry queue still spans two words.
+
 hl_crs
 ~~~~~~
 
@@ -308,6 +316,88 @@ hl_dma
 ``timer_event``         out  1         Pulse
 ``error_event``         out  1         Pulse
 ======================  ===  ========  ==========================================================
+
+The assembly buffer (``hl_dma_buffer``) holds 256 records in ``hl_ram_fifo``,
+64 words of four records in one fakeram7_64x256 macro. A clock can add two
+records (an overflow record and its tag) and a beat can take two, so the
+buffer uses the wrapper with two lanes. The writer reads records in the order
+it wrote them, so the buffer ignores the beat address and keeps the parity of
+the next record to read instead. A beat that starts on an odd record has its
+one record in the high half, and the data path zeroes the half that a beat does
+not use.
+
+First-in first-out storage
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hl_ram_fifo`` turns the one-port RAM of ``hl_ram_1p`` into a first-in
+first-out buffer that accepts a push and a pop in every clock. It is the only
+module besides ``hl_ram_1p`` that knows how entries sit in a RAM word.
+
+======================  ===  ===============  ==================================================
+Port                    Dir  Width            Meaning
+======================  ===  ===============  ==================================================
+``clear``               in   1                Empty the buffer in this clock
+``push_count``          in   log2(LANES + 1)  Entries pushed in this clock
+``push_data``           in   LANES x WIDTH    Oldest entry in lane 0
+``pop_count``           in   log2(LANES + 1)  Entries popped in this clock
+``pop_data``            out  LANES x WIDTH    Popped entries, registered, held until the next pop
+``level``               out  log2(DEPTH) + 1  Entries pushed before this clock and not popped
+======================  ===  ===============  ==================================================
+
+You may pop only entries counted in ``level``, so an entry can be popped from
+the clock after its push, and you must never hold more than ``DEPTH`` entries.
+
+The entries move through four parts, oldest first:
+
+=============  ========================================  ==================================
+Part           Contents                                  Size
+=============  ========================================  ==================================
+Head           The oldest entries, in flip-flops         ``GATHER + 2 * LANES - 1`` entries
+RAM            Whole words of ``GATHER`` entries         ``DEPTH / GATHER`` words
+Holding        Complete words waiting for the port       ``LANES`` words
+Gather         Entries of the word being filled          ``GATHER - 1`` entries
+=============  ========================================  ==================================
+
+A pop takes its entries from the head. Behind the remaining head entries the
+wrapper appends, in one clock, exactly one of the following: the word read from
+the RAM in the last clock, the oldest held word when the RAM holds nothing and
+no read is in flight, or the gathered and pushed entries when the holding
+registers are empty too. Pushed entries that do not go to the head join the
+gather register, and a completed word moves to the holding registers. While the
+RAM holds nothing older, entries therefore reach the head one clock after their
+push, and an empty buffer adds no latency.
+
+The port follows a fixed schedule:
+
+* A read is issued when the RAM holds a word and the head, after the pop of this
+  clock and any word already read, has room for one more word. The head is
+  smaller than two words, so reads never fall in consecutive clocks.
+* The read wins the port. The oldest held word is written in any clock without a
+  read, unless it moves straight to the head.
+* The data of a read is used only in the next clock, so the unknown read output
+  that the macro leaves after a write is never seen.
+
+With one lane a word fills in four clocks at the earliest and the reads leave
+at least every other clock free, so one holding register is enough. With two
+lanes a word can fill every two clocks and a read can be needed every two
+clocks, which uses every clock of the port, and two holding registers take up
+the clocks in which both sides want it. The bound checker
+``hl_ram_fifo_checker`` asserts this schedule in every simulation:
+
+* Every entry counted in ``level`` is in exactly one part, a word in the RAM or
+  in flight counting ``GATHER`` entries.
+* The head holds at least ``min(level, LANES)`` entries, so every allowed pop
+  finds its entries.
+* Entries appended to the head fit, and a completed word always finds a free
+  holding register.
+* The port is used once per clock, never reads an empty RAM and never writes a
+  full one, and a held word goes to the head only when the RAM holds nothing.
+* Every pushed entry leaves once, in push order, on ``pop_data`` in the clock
+  after its pop.
+
+The ``queue`` tasks of the merge proof prove the same properties, with numbered
+entries, for one lane (eight entries in words of two) and two lanes (sixteen
+entries in words of four).
 
 hl_reg
 ~~~~~~
