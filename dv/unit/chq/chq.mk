@@ -26,7 +26,7 @@ test-chq-sim:
 
 # Start each module from random register contents, so nothing relies on an initial value
 test-chq-random-start:
-	@for module in hl_chq hl_chq_queue hl_chq_count_fifo hl_chq_counter; do \
+	@for module in hl_chq hl_chq_queue hl_ram_fifo hl_chq_count_fifo hl_chq_counter; do \
 	  echo "test-chq: simulator, $$module from a random start, seed $(SEED)"; \
 	  $(call SIM_RUN,$(CHQ_TB),tb_hl_chq,$(SEED),$(call SIM_TWO_STATE,$(SEED),$$module)) || exit 1; \
 	done
