@@ -354,7 +354,7 @@ Part           Contents                                  Size
 =============  ========================================  ==================================
 Head           The oldest entries, in flip-flops         ``GATHER + 2 * LANES - 1`` entries
 RAM            Whole words of ``GATHER`` entries         ``DEPTH / GATHER`` words
-Holding        Complete words waiting for the port       ``LANES`` words
+Holding        A complete word waiting for the port      One word
 Gather         Entries of the word being filled          ``GATHER - 1`` entries
 =============  ========================================  ==================================
 
@@ -372,32 +372,34 @@ The port follows a fixed schedule:
 * A read is issued when the RAM holds a word and the head, after the pop of this
   clock and any word already read, has room for one more word. The head is
   smaller than two words, so reads never fall in consecutive clocks.
-* The read wins the port. The oldest held word is written in any clock without a
-  read, unless it moves straight to the head.
+* The read wins the port. The held word is written in any clock without a read,
+  unless it moves straight to the head.
 * The data of a read is used only in the next clock, so the unknown read output
   that the macro leaves after a write is never seen.
 
-With one lane a word fills in four clocks at the earliest and the reads leave
-at least every other clock free, so one holding register is enough. With two
-lanes a word can fill every two clocks and a read can be needed every two
-clocks, which uses every clock of the port, and two holding registers take up
-the clocks in which both sides want it. The bound checker
-``hl_ram_fifo_checker`` asserts this schedule in every simulation:
+A held word therefore waits at most one clock. ``GATHER`` must be at least
+twice ``LANES``, so that a word takes two clocks to fill, and the next word
+completes no earlier than the clock in which the held one leaves. One holding
+register is then enough. With two lanes pushing and popping at full rate the
+port is busy in every clock, a read in one and a write in the next. The bound
+checker ``hl_ram_fifo_checker`` asserts this schedule in every simulation:
 
 * Every entry counted in ``level`` is in exactly one part, a word in the RAM or
   in flight counting ``GATHER`` entries.
 * The head holds at least ``min(level, LANES)`` entries, so every allowed pop
   finds its entries.
-* Entries appended to the head fit, and a completed word always finds a free
-  holding register.
+* Entries appended to the head fit, a completed word always finds the holding
+  register free or leaving, and a held word waits at most one clock.
 * The port is used once per clock, never reads an empty RAM and never writes a
   full one, and a held word goes to the head only when the RAM holds nothing.
 * Every pushed entry leaves once, in push order, on ``pop_data`` in the clock
   after its pop.
 
-The ``queue`` tasks of the merge proof prove the same properties, with numbered
-entries, for one lane (eight entries in words of two) and two lanes (sixteen
-entries in words of four).
+The ``queue`` tasks of the merge proof (``make formal-merge``) prove the same
+properties without bound, with numbered entries, for one lane with words of two
+(the queue at its proof size) and of four, and for two lanes over eight and
+sixteen entries in words of four. The proofs keep the RAM in flip-flops, so the
+macro path of ``hl_ram_1p`` is covered by the unit and top-level tests only.
 
 hl_reg
 ~~~~~~

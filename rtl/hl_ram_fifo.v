@@ -24,16 +24,13 @@ module hl_ram_fifo #(
   localparam integer WORD_ADDR_WIDTH = $clog2(WORDS);
   localparam integer WORD_POINTER_WIDTH = WORD_ADDR_WIDTH + 1;
   localparam integer HEAD = GATHER + 2 * LANES - 1;
-  localparam integer HOLD = LANES;
   localparam integer COMBINED = GATHER - 1 + LANES;
   localparam integer HEAD_COUNT_WIDTH = $clog2(HEAD + 1);
   localparam integer GATHER_COUNT_WIDTH = HEAD_COUNT_WIDTH;
-  localparam integer HOLD_COUNT_WIDTH = $clog2(HOLD + 1);
   localparam integer SUM_WIDTH = HEAD_COUNT_WIDTH + 1;
   localparam [SUM_WIDTH-1:0] HEAD_FULL = HEAD[SUM_WIDTH-1:0];
   localparam [HEAD_COUNT_WIDTH-1:0] HEAD_WORD = GATHER[HEAD_COUNT_WIDTH-1:0];
   localparam [GATHER_COUNT_WIDTH-1:0] GATHER_WORD = GATHER[GATHER_COUNT_WIDTH-1:0];
-  localparam [HOLD_COUNT_WIDTH-1:0] HOLD_ONE = 1;
   localparam [WORD_POINTER_WIDTH-1:0] WORD_ONE = 1;
 
   // Head, write side and RAM state
@@ -41,8 +38,8 @@ module hl_ram_fifo #(
   reg     [  HEAD_COUNT_WIDTH-1:0] head_count_reg;
   reg     [             WIDTH-1:0] gather_reg       [  0:GATHER-2];
   reg     [GATHER_COUNT_WIDTH-1:0] gather_count_reg;
-  reg     [        WORD_WIDTH-1:0] hold_reg         [    0:HOLD-1];
-  reg     [  HOLD_COUNT_WIDTH-1:0] hold_count_reg;
+  reg     [        WORD_WIDTH-1:0] hold_reg;
+  reg                              hold_valid_reg;
   reg     [WORD_POINTER_WIDTH-1:0] write_word_reg;
   reg     [WORD_POINTER_WIDTH-1:0] read_word_reg;
   reg                              read_pending_reg;
@@ -68,7 +65,6 @@ module hl_ram_fifo #(
   wire                             ram_read;
   wire                             ram_write;
   wire                             hold_leave;
-  wire    [  HOLD_COUNT_WIDTH-1:0] hold_slot;
   wire                             word_complete;
   wire    [        WORD_WIDTH-1:0] word_in;
   wire    [        WORD_WIDTH-1:0] read_word;
@@ -110,10 +106,10 @@ module hl_ram_fifo #(
   assign ram_read = !ram_empty && (read_room <= HEAD_FULL);
 
   // Skip the RAM while it holds nothing older
-  assign hold_to_head = older_empty && (hold_count_reg != {HOLD_COUNT_WIDTH{1'b0}}) && (word_room <= HEAD_FULL);
-  assign bypass = older_empty && (hold_count_reg == {HOLD_COUNT_WIDTH{1'b0}}) && (combined_room <= HEAD_FULL);
+  assign hold_to_head = older_empty && hold_valid_reg && (word_room <= HEAD_FULL);
+  assign bypass = older_empty && !hold_valid_reg && (combined_room <= HEAD_FULL);
 
-  assign ram_write = (hold_count_reg != {HOLD_COUNT_WIDTH{1'b0}}) && !hold_to_head && !ram_read;
+  assign ram_write = hold_valid_reg && !hold_to_head && !ram_read;
   assign hold_leave = hold_to_head || ram_write;
   assign word_complete = !bypass && (combined_count >= GATHER_WORD);
 
@@ -126,7 +122,7 @@ module hl_ram_fifo #(
         if (read_pending_reg) begin
           source[entry] = read_word[entry*WIDTH+:WIDTH];
         end else if (hold_to_head) begin
-          source[entry] = hold_reg[0][entry*WIDTH+:WIDTH];
+          source[entry] = hold_reg[entry*WIDTH+:WIDTH];
         end
       end
     end
@@ -195,7 +191,9 @@ module hl_ram_fifo #(
     end
   end
 
-  // Hold completed words until the port is free
+  // Hold a completed word until the port is free. Reads never fall in
+  // consecutive clocks, and with GATHER at least twice LANES a word takes two
+  // clocks to fill, so the held word leaves by the clock the next one completes.
   genvar lane;
   generate
     for (lane = 0; lane < GATHER; lane = lane + 1) begin : g_word_in
@@ -203,24 +201,19 @@ module hl_ram_fifo #(
     end
   endgenerate
 
-  assign hold_slot = hold_count_reg - (hold_leave ? HOLD_ONE : {HOLD_COUNT_WIDTH{1'b0}});
-
   always @(posedge clk) begin
-    for (entry = 0; entry < HOLD; entry = entry + 1) begin
-      if (word_complete && (hold_slot == entry[HOLD_COUNT_WIDTH-1:0])) begin
-        hold_reg[entry] <= word_in;
-      end else if (hold_leave && entry + 1 < HOLD) begin
-        hold_reg[entry] <= hold_reg[entry+1];
-      end
+    if (word_complete) begin
+      hold_reg <= word_in;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      hold_count_reg <= {HOLD_COUNT_WIDTH{1'b0}};
-    end else begin
-      hold_count_reg <= hold_count_reg - (hold_leave ? HOLD_ONE : {HOLD_COUNT_WIDTH{1'b0}}) +
-          (word_complete ? HOLD_ONE : {HOLD_COUNT_WIDTH{1'b0}});
+      hold_valid_reg <= 1'b0;
+    end else if (word_complete) begin
+      hold_valid_reg <= 1'b1;
+    end else if (hold_leave) begin
+      hold_valid_reg <= 1'b0;
     end
   end
 
@@ -251,7 +244,7 @@ module hl_ram_fifo #(
       .enable (ram_read || ram_write),
       .write  (ram_write),
       .addr   (ram_address),
-      .wr_data(hold_reg[0]),
+      .wr_data(hold_reg),
       .rd_data(read_word)
   );
 

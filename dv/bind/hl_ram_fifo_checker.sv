@@ -9,7 +9,6 @@ module hl_ram_fifo_checker #(
   parameter int LANE_COUNT_WIDTH = $clog2(LANES + 1),
   parameter int HEAD_COUNT_WIDTH = 3,
   parameter int GATHER_COUNT_WIDTH = 3,
-  parameter int HOLD_COUNT_WIDTH = 1,
   parameter int WORD_POINTER_WIDTH = 9
 ) (
   input logic                          clk,
@@ -24,7 +23,7 @@ module hl_ram_fifo_checker #(
   input logic [HEAD_COUNT_WIDTH-1:0]   remaining,
   input logic [HEAD_COUNT_WIDTH-1:0]   source_count,
   input logic [GATHER_COUNT_WIDTH-1:0] gather_count,
-  input logic [HOLD_COUNT_WIDTH-1:0]   hold_count,
+  input logic                          hold_valid,
   input logic [WORD_POINTER_WIDTH-1:0] write_word,
   input logic [WORD_POINTER_WIDTH-1:0] read_word,
   input logic                          read_pending,
@@ -36,7 +35,6 @@ module hl_ram_fifo_checker #(
 );
 
   localparam int HEAD = GATHER + 2 * LANES - 1;
-  localparam int HOLD = LANES;
   localparam int WORDS = DEPTH / GATHER;
 
   logic [WORD_POINTER_WIDTH-1:0] ram_words;
@@ -46,7 +44,7 @@ module hl_ram_fifo_checker #(
   assign ram_words = write_word - read_word;
   assign head_needed = (int'(level) < LANES) ? int'(level) : LANES;
   assign stored = int'(head_count) + int'(gather_count) +
-      GATHER * (int'(hold_count) + int'(ram_words) + int'(read_pending));
+      GATHER * (int'(hold_valid) + int'(ram_words) + int'(read_pending));
 
   // Contract of the user: pop only entries pushed before this clock, and
   // never hold more than the depth
@@ -71,15 +69,19 @@ module hl_ram_fifo_checker #(
     stored == int'(level))
     else $error("hl_ram_fifo: %0d entries in the parts, level %0d", stored, level);
 
-  // Port schedule: one access a clock, the read wins, and a completed word
-  // always finds a free holding register
+  // Port schedule: one access a clock, the read wins, and a held word waits
+  // at most one clock
   a_one_access: assert property (@(posedge clk) disable iff (!rst_n)
     !(ram_read && ram_write))
     else $error("hl_ram_fifo: read and write in one clock");
 
   a_hold_room: assert property (@(posedge clk) disable iff (!rst_n || clear)
-    word_complete && hold_count == HOLD |-> hold_leave)
-    else $error("hl_ram_fifo: completed word with every holding register full");
+    word_complete && hold_valid |-> hold_leave)
+    else $error("hl_ram_fifo: completed word with the holding register full");
+
+  a_hold_wait: assert property (@(posedge clk) disable iff (!rst_n || clear)
+    hold_valid && !hold_leave |=> hold_leave)
+    else $error("hl_ram_fifo: held word waits a second clock");
 
   a_read_stored: assert property (@(posedge clk) disable iff (!rst_n)
     ram_read |-> ram_words != '0)
@@ -139,7 +141,6 @@ bind hl_ram_fifo hl_ram_fifo_checker #(
   .LANE_COUNT_WIDTH  (LANE_COUNT_WIDTH),
   .HEAD_COUNT_WIDTH  (HEAD_COUNT_WIDTH),
   .GATHER_COUNT_WIDTH(GATHER_COUNT_WIDTH),
-  .HOLD_COUNT_WIDTH  (HOLD_COUNT_WIDTH),
   .WORD_POINTER_WIDTH(WORD_POINTER_WIDTH)
 ) u_hl_ram_fifo_checker (
   .clk          (clk),
@@ -154,7 +155,7 @@ bind hl_ram_fifo hl_ram_fifo_checker #(
   .remaining    (remaining),
   .source_count (source_count),
   .gather_count (gather_count_reg),
-  .hold_count   (hold_count_reg),
+  .hold_valid   (hold_valid_reg),
   .write_word   (write_word_reg),
   .read_word    (read_word_reg),
   .read_pending (read_pending_reg),
