@@ -25,9 +25,9 @@ reach: smtbmc yices
 order: abc bmc3
 
 [script]
-space: read_slang --single-unit --top hl_dma_formal hl_defs.vh hl_dma_sizes.vh hl_ram_1r1w.v hl_dma_data.v hl_dma_irq.v hl_dma_buffer.v hl_dma_response.v hl_dma.v hl_dma_formal.sv
-order: read_slang --single-unit -D HL_DMA_ORDER -G RING_SIZE=5 --top hl_dma_formal hl_defs.vh hl_dma_sizes.vh hl_ram_1r1w.v hl_dma_data.v hl_dma_irq.v hl_dma_buffer.v hl_dma_response.v hl_dma.v hl_dma_formal.sv
-reach: read_slang --single-unit -D HL_DMA_ORDER -G RING_SIZE=5 --top hl_dma_formal hl_defs.vh hl_dma_sizes.vh hl_ram_1r1w.v hl_dma_data.v hl_dma_irq.v hl_dma_buffer.v hl_dma_response.v hl_dma.v hl_dma_formal.sv
+space: read_slang --single-unit --top hl_dma_formal hl_defs.vh hl_dma_sizes.vh hl_ram_1p.v hl_ram_fifo.v hl_dma_data.v hl_dma_irq.v hl_dma_buffer.v hl_dma_response.v hl_dma.v hl_dma_formal.sv
+order: read_slang --single-unit -D HL_DMA_ORDER -G RING_SIZE=5 --top hl_dma_formal hl_defs.vh hl_dma_sizes.vh hl_ram_1p.v hl_ram_fifo.v hl_dma_data.v hl_dma_irq.v hl_dma_buffer.v hl_dma_response.v hl_dma.v hl_dma_formal.sv
+reach: read_slang --single-unit -D HL_DMA_ORDER -G RING_SIZE=5 --top hl_dma_formal hl_defs.vh hl_dma_sizes.vh hl_ram_1p.v hl_ram_fifo.v hl_dma_data.v hl_dma_irq.v hl_dma_buffer.v hl_dma_response.v hl_dma.v hl_dma_formal.sv
 prep -top hl_dma_formal
 flatten
 order: memory_map
@@ -38,7 +38,8 @@ opt_clean
 [files]
 ../../../rtl/include/hl_defs.vh
 hl_dma_sizes.vh
-../../../rtl/hl_ram_1r1w.v
+../../../rtl/hl_ram_1p.v
+../../../rtl/hl_ram_fifo.v
 ../../../rtl/hl_dma_data.v
 ../../../rtl/hl_dma_irq.v
 ../../../rtl/hl_dma_buffer.v
