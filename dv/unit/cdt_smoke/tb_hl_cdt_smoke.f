@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/hl_ram_1r1w.v
 rtl/hl_ram_1p.v
+rtl/hl_ram_fifo.v
 rtl/hl_priority_encoder.v
 rtl/hl_cap_line.v
 rtl/hl_cap.v
@@ -24,6 +25,7 @@ dv/bind/hl_fin_table_checker.sv
 dv/bind/hl_fin_checker.sv
 dv/bind/hl_fin_lookup_checker.sv
 dv/bind/hl_chq_checker.sv
+dv/bind/hl_ram_fifo_checker.sv
 dv/bind/hl_unit_port_checker.sv
 dv/bind/hl_cdt_checker.sv
 dv/bind/hl_cdt_bind.sv
