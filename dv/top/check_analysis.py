@@ -11,9 +11,9 @@ from hl_model import histogram, measure, timing  # noqa: E402
 from hl_model.histogram import BankCounters, BankSettings, BusEvent, CounterSettings  # noqa: E402
 from hl_model.records import TIME_MASK, time_before  # noqa: E402
 
-TESTS = ("analysis", "histogram", "stream-analysis", "hst-bounds", "errors-analysis")
+TESTS = ("analysis", "histogram", "stream-analysis", "hst-bounds", "errors-analysis", "hst-storage")
 # Tests whose bank reads must cover every bin the model fills
-WHOLE_READ_TESTS = ("histogram", "stream-analysis")
+WHOLE_READ_TESTS = ("histogram", "stream-analysis", "hst-storage")
 PERIOD = 4096
 # Clocks from the AXI4-Lite handshake of a write to the clock in which the unit acts on it
 FORWARD_MIN = 0

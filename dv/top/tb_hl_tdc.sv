@@ -819,6 +819,7 @@ module tb_hl_tdc;
   `include "tb_hl_tdc_hardening.svh"
   `include "tb_hl_tdc_bounds.svh"
   `include "tb_hl_tdc_errors.svh"
+  `include "tb_hl_tdc_storage.svh"
 
   // Run
   longint wall_clocks = 0;
@@ -862,6 +863,7 @@ module tb_hl_tdc;
         if (!found) run_hardening_test(test_name, found);
         if (!found) run_bounds_test(test_name, found);
         if (!found) run_errors_test(test_name, found);
+        if (!found) run_storage_test(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase
