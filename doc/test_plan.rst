@@ -210,6 +210,26 @@ top-hst-bounds       Every stop channel of two banks at the capture limit, first
                      with the start channel idle and then with it at the
                      capture limit too, against the model, with the pairing
                      buffer bound checked in every clock
+top-hst-storage      Every bank with a stop in every clock on three stop
+                     channels in turn and bins one period wide: a start every
+                     12 clocks, so that neighbouring bins are hit in
+                     consecutive clocks both within and across pairs of bins,
+                     then starts every 3, 4 and 5 clocks and alternately 2.3
+                     and 3.7 clocks apart, so that one bin is hit 2, 3, 4 and
+                     5 clocks after its last hit with other bins hit between.
+                     Every bin and counter against the model, and the checker
+                     counts each case from the model and fails a bank with
+                     fewer than a quarter of the phase's clocks
+top-table-load       Host table loads and swaps with every channel streaming:
+                     one channel loaded twice at the capture limit, the freed
+                     version written at once after each swap (its held
+                     response, then ``TABLE_STATUS`` clear and the version
+                     read), then two channels loaded line by line in turn
+                     while each takes a pulse with both edges in one sample
+                     every 6 clocks and swapped together. Every tag against
+                     the model on the written tables, and the checker fails a
+                     swap with fewer than 100 tags that only the new table
+                     gives or a load with fewer than 500 edges taken during it
 top-errors-reg       Every unmapped range, absent block and unit offset answers
                      SLVERR with no effect, every register word read once and a
                      sweep of 300 reads checked against the register map,
@@ -263,12 +283,13 @@ fails at its end on any error it reported, as in the simulator. The Verilator
 halves of top-analysis, top-cal-live, top-cal-idle, top-accuracy-short,
 top-stream-analysis, top-cal-reset-write, top-hst-close, top-load-back,
 top-load-guard, top-cal-clear, top-wander, top-offset-close, top-resets,
-top-stream and top-table-reset are listed apart (kind ``top-verilator-long``),
-so ``make test`` and ``make check-top-verilator-long`` run them and ``make
-check`` does not. Their simulator halves run the same tests with every
-assertion, and the coverage measured without them has the same lines, branches
-and cover points hit. That measurement was made before top-load-guard and
-top-cal-clear were added, and has not been repeated for them.
+top-stream, top-table-reset, top-hst-storage and top-table-load are listed
+apart (kind ``top-verilator-long``), so ``make test`` and ``make
+check-top-verilator-long`` run them and ``make check`` does not. Their
+simulator halves run the same tests with every assertion, and the coverage
+measured without them has the same lines, branches and cover points hit. That
+measurement was made before top-load-guard, top-cal-clear, top-hst-storage and
+top-table-load were added, and has not been repeated for them.
 
 A saturated histogram bin is not reached in simulation. It needs 2^32 hits on
 one bin, about nine seconds of traffic at one hit per clock, and the
