@@ -193,7 +193,8 @@ def check_tables(events, predicted, channels, report):
             new_tables, old_tables = periods[index][2], periods[index - 1][2]
             tags = [entry for entry in by_channel[number]
                     if entry.streamed and not entry.clamped and window[1] < entry.sample < stop]
-            changed = sum(1 for entry in tags if edge_value(new_tables, entry.edge) != edge_value(old_tables, entry.edge))
+            changed = sum(1 for entry in tags
+                          if edge_value(new_tables, entry.edge) != edge_value(old_tables, entry.edge))
             report.note(f"storage: channel {number} swap near edge {window[0]}: {len(tags)} streamed tags on the new "
                         f"table before edge {stop}, {changed} of them with another time on the old one")
             if changed < NEW_TABLE_TAGS:

@@ -21,8 +21,8 @@
     real    origin = u_line.edge_time(base);
     string  list = "";
     foreach (starts[index]) list = {list, $sformatf(" %.2f", starts[index])};
-    $display("hst-storage: phase %s at edge %0d, %0d cycles of %0d clocks, starts at%s, a stop every clock in %0d banks",
-             name, base, cycles, cycle, list, ANALYSIS_BANKS);
+    $display("hst-storage: phase %s at edge %0d, %0d cycles of %0d clocks, starts at%s, a stop every clock",
+             name, base, cycles, cycle, list);
     note($sformatf("STORAGE_PHASE %s %0d %0d", name, base, base + slots));
     for (int slot = 0; slot < slots; slot++) begin
       real position = real'(slot % cycle);
@@ -138,17 +138,23 @@
   task automatic storage_swap(logic [15:0] channels, int held_channel, bit version);
     logic [31:0] status;
     longint      written;
+    longint      plain;
     longint      held;
     $display("table-load: swap of channels 0x%04h at edge %0d", channels, edge_now());
     note($sformatf("TABLE_LOAD_SWAP %04h", channels));
+    u_host.random_delays = 0;
     write_register(`HL_REG_TABLE_SWAP, 32'(channels));
+    written = clocks;
     write_register(`HL_REG_TABLE_SELECT, 32'(held_channel));
+    plain = clocks - written;
     written = clocks;
     write_register(`HL_REG_TABLE_DATA, 32'(stretched_value(0, 1024, 0)));
     held = clocks - written;
     read_register(`HL_REG_TABLE_STATUS, status);
-    $display("table-load: table write to channel %0d after the swap answered after %0d clocks, TABLE_STATUS 0x%04h",
-             held_channel, held, status[15:0]);
+    u_host.random_delays = 1;
+    $display("table-load: first table write to channel %0d after the swap took %0d clocks, TABLE_SELECT %0d",
+             held_channel, held, plain);
+    $display("table-load: TABLE_STATUS 0x%04h after it", status[15:0]);
     if (status[held_channel])
       fail($sformatf("TABLE_STATUS bit %0d set after the held table write to channel %0d was answered",
                      held_channel, held_channel));
