@@ -85,6 +85,12 @@ if {$stages ne ""} {
 } else {
   synthesize
 }
+
+# Write the checker's hints beside the stages. Their copies folder holds the
+# netlist without register copies, which the equivalence check proves in two steps.
+if {$stages ne "" && [llength [env_or SYNTH_COPIES {}]] > 0} {
+  write_hints [file dirname $stages]/hints
+}
 report_results > $out/results.txt
 report_cell_usage > $out/area.txt
 report_design_area >> $out/area.txt

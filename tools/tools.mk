@@ -68,31 +68,60 @@ EQUIV_REF = $(SYN) ref --top $(2) \
 	$(foreach parameter,$(4),-G $(parameter)) \
 	--findings $(3).findings -o $(3) -f $(1) $(MACRO_MODELS)
 
-# The checker refuses inputs in its working folder, so they lie in in/ below
-# it. Reads past the end of a vector are x in the reference (the reference's
-# findings list them), so an x there may take any value in the netlist.
-# Both designs are compared from the end of a reset held for the given clocks,
-# because synthesis copies some registers without a reset, and the copies of
-# one register may power up unlike until their first clock.
-# $(call EQUIV_RUN,work folder,top,libraries,reset input,reset clocks)
-EQUIV_RUN = cd $(1) && printf '%s\n' \
-	"input_paths:" \
-	"  - ['in/ref.v', 'in/ref.v.boxes']" \
-	"  - ['in/net.v', 'in/ref.v.boxes']" \
-	"verilog_design1_top: '$(2)'" \
-	"verilog_design2_top: '$(2)'" \
-	"liberty_files: [$(subst $(space),$(comma) ,$(foreach library,$(3),'$(library)'))]" \
-	"mode: replace" \
-	"reset: {$(4): 0}" \
-	"reset_cycles: $(5)" \
-	"golden_x: dont_care" \
-	"coarse_cells: true" \
+# One job of the checker. It refuses inputs in its working folder and paths
+# through symbolic links, so each job has a folder of its own with its inputs
+# copied to in/ below it. The macros are read as cells of their Liberty files,
+# not as black boxes of the reference, because the inner stages of synthesis
+# that guide the search name them too and are refused where they are undefined.
+# Cells without a function are compared at their pins.
+# $(call EQUIV_JOB,folder,golden,candidate,top,libraries,further lines)
+EQUIV_JOB = cd $(1) && printf '%s\n' \
+	"input_paths: ['in/$(2)', 'in/$(3)']" \
+	"verilog_design1_top: '$(4)'" \
+	"verilog_design2_top: '$(4)'" \
+	"liberty_files: [$(subst $(space),$(comma) ,$(foreach library,$(5),'$(library)'))]" \
 	"clock: ['clk']" \
-	"hints: ['in/stages']" \
+	$(6) \
 	"budget_wall_s: $(EQUIV_BUDGET)" \
 	"report_json: report.json" \
 	"log_file: eqcheck.log" \
 	> job.yaml && $(EQUIV) --config job.yaml
+
+# Equivalence of a netlist and the reference, from the end of a reset held for
+# the given clocks, in two steps where synthesis copied registers:
+#  - rtl: the reference against the netlist without the copies (copies/single.v
+#    of the hints), guided by the inner stages. Every power-up of the netlist
+#    must act as one of the reference. An x of the reference (the reads past
+#    the end of a vector that its findings list) may take any value.
+#  - copies: that netlist against the one given, both from the reset, with the
+#    pairs of each copy and its source from the hints. The registers must
+#    agree at every compare point once the reset has been held.
+# Without copies the first step checks the given netlist and the second is
+# left out. Only exit 0 of each step passes.
+# $(call EQUIV_RUN,work folder,top,libraries,reference,netlist,synthesis folder,reset input,reset clocks)
+EQUIV_RUN = set -e; \
+	rm -rf $(1)/rtl $(1)/copies; \
+	mkdir -p $(1)/rtl/in; \
+	cp $(4) $(1)/rtl/in/ref.v; \
+	cp -r $(6)/stages $(1)/rtl/in/stages; \
+	if [ -f $(6)/hints/copies/single.v ]; then \
+	  cp $(6)/hints/copies/single.v $(1)/rtl/in/net.v; \
+	  mkdir -p $(1)/copies/in; \
+	  cp $(6)/hints/copies/single.v $(1)/copies/in/single.v; \
+	  cp $(5) $(1)/copies/in/net.v; \
+	  cp -r $(6)/hints/copies $(1)/copies/in/hints; \
+	  rm $(1)/copies/in/hints/single.v; \
+	else \
+	  cp $(5) $(1)/rtl/in/net.v; \
+	fi; \
+	echo "equivalence: reference against the netlist without register copies"; \
+	( $(call EQUIV_JOB,$(1)/rtl,ref.v,net.v,$(2),$(3),"mode: replace" "reset: {$(7): 0}" "reset_cycles: $(8)" \
+		"golden_x: dont_care" "coarse_cells: true" "hints: ['in/stages']") ); \
+	if [ -d $(1)/copies ]; then \
+	  echo "equivalence: netlist without register copies against the netlist"; \
+	  ( $(call EQUIV_JOB,$(1)/copies,single.v,net.v,$(2),$(3),"mode: reset" "reset: {$(7): 0}" "reset_cycles: $(8)" \
+		"hints: ['in/hints']") ); \
+	fi
 
 EQUIV_BUDGET ?= 3600
 comma := ,
