@@ -94,8 +94,9 @@ EQUIV_JOB = cd $(1) && printf '%s\n' \
 #    must act as one of the reference. An x of the reference (the reads past
 #    the end of a vector that its findings list) may take any value.
 #  - copies: that netlist against the one given, both from the reset, with the
-#    pairs of each copy and its source from the hints. The registers must
-#    agree at every compare point once the reset has been held.
+#    pairs of each copy and its source from the hints. The values of registers
+#    that the reset leaves unset are picked after the reset, as the hints ask
+#    (unset_registers: chosen_after_reset, which the pass line names).
 # Without copies the first step checks the given netlist and the second is
 # left out. Only exit 0 of each step passes.
 # $(call EQUIV_RUN,work folder,top,libraries,reference,netlist,synthesis folder,reset input,reset clocks)
@@ -120,7 +121,7 @@ EQUIV_RUN = set -e; \
 	if [ -d $(1)/copies ]; then \
 	  echo "equivalence: netlist without register copies against the netlist"; \
 	  ( $(call EQUIV_JOB,$(1)/copies,single.v,net.v,$(2),$(3),"mode: reset" "reset: {$(7): 0}" "reset_cycles: $(8)" \
-		"hints: ['in/hints']") ); \
+		"unset_registers: chosen_after_reset" "hints: ['in/hints']") ); \
 	fi
 
 EQUIV_BUDGET ?= 3600
