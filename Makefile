@@ -182,7 +182,7 @@ LAYOUT_REPORTS := $(LAYOUT_FLOW)/reports/asap7/hl_tdc/base
 LAYOUT_ROUTED := $(LAYOUT_RESULTS)/6_final.v
 LAYOUT_RTL := $(wildcard rtl/*.v rtl/*.f rtl/include/*) $(MACRO_MODELS) syn/hl_tdc.sdc tools/synth.tcl
 
-.PHONY: pnr layout-synth equiv test-gate pnr-trials
+.PHONY: pnr layout-synth equiv equiv-synth test-gate pnr-trials
 
 layout-synth: $(LAYOUT_NETLIST)
 
@@ -229,35 +229,76 @@ $(eval $(call LAYOUT_TRIAL,ram_2048x39,4,fakeram7_2048x39,0))
 
 pnr-trials: $(addprefix pnr-trial-,$(TRIALS))
 
-# Equivalence of the routed netlist and its RTL, macros compared at their pins
+# Equivalence of the routed netlist and its RTL, macros compared at their pins,
+# from the end of a reset held for two clocks. The synthesis folder gives the
+# inner stages and the register copies that guide the proof.
 LAYOUT_EQUIV := $(LAYOUT_BUILD)/equiv
+LAYOUT_EQUIV_SYNTH := $(LAYOUT_BUILD)/equiv-synth
+LAYOUT_EQUIV_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 
 equiv: $(LAYOUT_ROUTED)
 	rm -rf $(LAYOUT_EQUIV)
-	mkdir -p $(LAYOUT_EQUIV)/in
-	cp $(LAYOUT_ROUTED) $(LAYOUT_EQUIV)/in/net.v
-	cp -r $(LAYOUT_SYNTH)/stages $(LAYOUT_EQUIV)/in/stages
-	$(call EQUIV_REF,rtl/hl_tdc.f,hl_tdc,$(LAYOUT_EQUIV)/in/ref.v,$(LAYOUT_PARAMS))
-	$(call EQUIV_RUN,$(LAYOUT_EQUIV),hl_tdc,$(LAYOUT_CELL_LIBS),rst_n,2)
+	mkdir -p $(LAYOUT_EQUIV)
+	$(call EQUIV_REF,rtl/hl_tdc.f,hl_tdc,$(LAYOUT_EQUIV)/ref.v,$(LAYOUT_PARAMS))
+	$(call EQUIV_RUN,$(LAYOUT_EQUIV),hl_tdc,$(LAYOUT_EQUIV_LIBS),$(LAYOUT_EQUIV)/ref.v,$(LAYOUT_ROUTED),$(LAYOUT_SYNTH),rst_n,2)
 	@echo "equiv: routed netlist equal to the RTL"
 
-LAYOUT_CELL_LIBS = $(SYNTH_CELL_LIBS)
+# The same check of the synthesized netlist
+equiv-synth: $(LAYOUT_NETLIST)
+	rm -rf $(LAYOUT_EQUIV_SYNTH)
+	mkdir -p $(LAYOUT_EQUIV_SYNTH)
+	$(call EQUIV_REF,rtl/hl_tdc.f,hl_tdc,$(LAYOUT_EQUIV_SYNTH)/ref.v,$(LAYOUT_PARAMS))
+	$(call EQUIV_RUN,$(LAYOUT_EQUIV_SYNTH),hl_tdc,$(LAYOUT_EQUIV_LIBS),$(LAYOUT_EQUIV_SYNTH)/ref.v,$(LAYOUT_NETLIST),$(LAYOUT_SYNTH),rst_n,2)
+	@echo "equiv-synth: synthesized netlist equal to the RTL"
 
-# One top-level test of the synthesized layout build, from unknown values, with
-# the cell models of the platform and no checkers bound inside the block
-GATE_TEST ?= main
+# Top-level tests of the synthesized layout build, from unknown values, with
+# the cell models of the platform and no checkers bound inside the block. Each
+# test keeps its own checker: main and the histogram test load-back that of the
+# top level, the calibration test accuracy-short its own. Every test on this
+# list must stay within the layout build (two channels, histogram bank 0).
+# GATE_TEST runs one test alone, by default with the top-level checker. The RTL
+# of the same build runs beside the netlist on the same inputs, and every output
+# and macro pin is compared on each clock.
+GATE_TESTS ?= $(or $(GATE_TEST),main load-back accuracy-short)
 GATE_BUILD := $(BUILD)/test/gate
 GATE_CELL_MODELS := $(sort $(wildcard $(PLATFORM)/verilog/stdcell/*RVT*.v)) $(PLATFORM)/verilog/stdcell/empty.v
+GATE_LIST := $(GATE_BUILD)/tb_hl_tdc_gate.f
 
-test-gate: $(LAYOUT_NETLIST)
-	@echo "test-gate: $(GATE_TEST) on the synthesized netlist, 2 channels, seed $(SEED)"
-	rm -rf $(GATE_BUILD)/$(GATE_TEST)-$(SEED)
-	mkdir -p $(GATE_BUILD)/$(GATE_TEST)-$(SEED)
-	$(call SIM_RUN,dv/top/tb_hl_tdc_gate.f,tb_hl_tdc,$(SEED),$(LAYOUT_NETLIST) $(GATE_CELL_MODELS) $(SIM_GATE_OPTIONS) \
-		-G CHANNELS=2 +TEST=$(GATE_TEST) +SEED=$(SEED) +OUT=$(GATE_BUILD)/$(GATE_TEST)-$(SEED) +TARGET=test-gate) \
-		| tee $(GATE_BUILD)/$(GATE_TEST)-$(SEED)/sim.log
-	grep -q '^known outputs: every control output known' $(GATE_BUILD)/$(GATE_TEST)-$(SEED)/sim.log
-	python3 dv/top/check_top.py --channels 2 --simulator simulator $(GATE_BUILD)/$(GATE_TEST)-$(SEED)
+GATE_NAME_main := main
+GATE_ARGS_main :=
+GATE_CHECK_main := check_top.py
+GATE_NAME_load-back := load_back
+GATE_ARGS_load-back := +TIMEOUT=200000
+GATE_CHECK_load-back := check_top.py
+GATE_NAME_accuracy-short := accuracy
+GATE_ARGS_accuracy-short := +SCALE=-1 +K=14 +M=6 +INTERVALS=300 +TIMEOUT=300000
+GATE_CHECK_accuracy-short := check_cal.py
+
+.PHONY: $(foreach test,$(GATE_TESTS),test-gate-$(test))
+
+test-gate: $(foreach test,$(GATE_TESTS),test-gate-$(test))
+	@echo "test-gate: $(GATE_TESTS) passed"
+
+# The testbench list with the RTL top renamed, so that it can sit beside the netlist
+$(GATE_LIST): $(LAYOUT_NETLIST) dv/top/tb_hl_tdc_gate.f dv/top/lockstep.py
+	mkdir -p $(GATE_BUILD)
+	sed 's/^module hl_tdc #(/module hl_tdc_rtl #(/' rtl/hl_tdc.v > $(GATE_BUILD)/hl_tdc_rtl.v
+	grep -q '^module hl_tdc_rtl' $(GATE_BUILD)/hl_tdc_rtl.v
+	python3 dv/top/lockstep.py --netlist $(LAYOUT_NETLIST) --rtl-top hl_tdc_rtl \
+		$(addprefix --parameter ,$(LAYOUT_PARAMS)) --output $(GATE_BUILD)/hl_tdc_lockstep.sv $(MACRO_MODELS)
+	{ cat dv/top/tb_hl_tdc_gate.f; grep -v '^rtl/hl_tdc.v$$' rtl/hl_tdc.f; \
+	  echo $(GATE_BUILD)/hl_tdc_rtl.v; echo $(GATE_BUILD)/hl_tdc_lockstep.sv; } > $@
+
+$(foreach test,$(GATE_TESTS),test-gate-$(test)): test-gate-%: $(GATE_LIST)
+	@echo "test-gate: $* on the synthesized netlist, 2 channels, seed $(SEED)"
+	rm -rf $(GATE_BUILD)/$*-$(SEED)
+	mkdir -p $(GATE_BUILD)/$*-$(SEED)
+	$(call SIM_RUN,$(GATE_LIST),tb_hl_tdc,$(SEED),$(LAYOUT_NETLIST) $(GATE_CELL_MODELS) $(SIM_GATE_OPTIONS) \
+		-G CHANNELS=2 +TEST=$(or $(GATE_NAME_$*),$*) +SEED=$(SEED) +OUT=$(GATE_BUILD)/$*-$(SEED) +TARGET=test-gate-$* \
+		$(GATE_ARGS_$*)) | tee $(GATE_BUILD)/$*-$(SEED)/sim.log
+	grep -q '^known outputs: every control output known' $(GATE_BUILD)/$*-$(SEED)/sim.log
+	grep -q '^lockstep: netlist equal to the RTL' $(GATE_BUILD)/$*-$(SEED)/sim.log
+	python3 dv/top/$(or $(GATE_CHECK_$*),check_top.py) --channels 2 --simulator simulator $(GATE_BUILD)/$*-$(SEED)
 
 # Tools
 check-tools:
