@@ -85,7 +85,7 @@ EQUIV_JOB = cd $(1) && printf '%s\n' \
 	"budget_wall_s: $(EQUIV_BUDGET)" \
 	"report_json: report.json" \
 	"log_file: eqcheck.log" \
-	> job.yaml && $(EQUIV) --config job.yaml
+	> job.yaml && EQCHECK_SEARCH_S=$(EQUIV_SEARCH) $(EQUIV) --config job.yaml
 
 # Equivalence of a netlist and the reference, from the end of a reset held for
 # the given clocks, in two steps where synthesis copied registers:
@@ -126,5 +126,11 @@ EQUIV_RUN = set -e; \
 	fi
 
 EQUIV_BUDGET ?= 3600
+
+# The search's own share of the budget in seconds. With its default of about
+# 660 s the stage ladder of the layout build was dropped on a loaded machine
+# ("ladder left out: it passed its share of time, memory or disk") and the
+# run could not close without it. The ladder needs about 11 GB there.
+EQUIV_SEARCH ?= 3000
 comma := ,
 space := $(empty) $(empty)
