@@ -68,32 +68,69 @@ EQUIV_REF = $(SYN) ref --top $(2) \
 	$(foreach parameter,$(4),-G $(parameter)) \
 	--findings $(3).findings -o $(3) -f $(1) $(MACRO_MODELS)
 
-# The checker refuses inputs in its working folder, so they lie in in/ below
-# it. Reads past the end of a vector are x in the reference (the reference's
-# findings list them), so an x there may take any value in the netlist.
-# Both designs are compared from the end of a reset held for the given clocks,
-# because synthesis copies some registers without a reset, and the copies of
-# one register may power up unlike until their first clock.
-# $(call EQUIV_RUN,work folder,top,libraries,reset input,reset clocks)
-EQUIV_RUN = cd $(1) && printf '%s\n' \
-	"input_paths:" \
-	"  - ['in/ref.v', 'in/ref.v.boxes']" \
-	"  - ['in/net.v', 'in/ref.v.boxes']" \
-	"verilog_design1_top: '$(2)'" \
-	"verilog_design2_top: '$(2)'" \
-	"liberty_files: [$(subst $(space),$(comma) ,$(foreach library,$(3),'$(library)'))]" \
-	"mode: replace" \
-	"reset: {$(4): 0}" \
-	"reset_cycles: $(5)" \
-	"golden_x: dont_care" \
-	"coarse_cells: true" \
+# One job of the checker. It refuses inputs in its working folder and paths
+# through symbolic links, so each job has a folder of its own with its inputs
+# copied to in/ below it. The macros are read as cells of their Liberty files,
+# not as black boxes of the reference, because the inner stages of synthesis
+# that guide the search name them too and are refused where they are undefined.
+# Cells without a function are compared at their pins.
+# $(call EQUIV_JOB,folder,golden,candidate,top,libraries,further lines)
+EQUIV_JOB = cd $(1) && printf '%s\n' \
+	"input_paths: ['in/$(2)', 'in/$(3)']" \
+	"verilog_design1_top: '$(4)'" \
+	"verilog_design2_top: '$(4)'" \
+	"liberty_files: [$(subst $(space),$(comma) ,$(foreach library,$(5),'$(library)'))]" \
 	"clock: ['clk']" \
-	"hints: ['in/stages']" \
+	$(6) \
 	"budget_wall_s: $(EQUIV_BUDGET)" \
 	"report_json: report.json" \
 	"log_file: eqcheck.log" \
-	> job.yaml && $(EQUIV) --config job.yaml
+	> job.yaml && EQCHECK_SEARCH_S=$(EQUIV_SEARCH) $(EQUIV) --config job.yaml
+
+# Equivalence of a netlist and the reference, from the end of a reset held for
+# the given clocks, in two steps where synthesis copied registers:
+#  - rtl: the reference against the netlist without the copies (copies/single.v
+#    of the hints), guided by the inner stages. Every power-up of that netlist
+#    must act as one of the reference. An x of the reference (the reads past
+#    the end of a vector that its findings list) may take any value.
+#  - copies: the given netlist against the one without copies, with the hints
+#    of copies/alike. Every power-up of the netlist without copies must act as
+#    one of the given netlist, which proves the two equal where each copy
+#    powers up like its source.
+# The job that compares both from the reset (mode: reset, with copies/hints.lec)
+# found no relation between the registers even on one histogram bank, so it is
+# not used. Without copies the first step checks the given netlist and the
+# second is left out. Only exit 0 of each step passes.
+# $(call EQUIV_RUN,work folder,top,libraries,reference,netlist,synthesis folder,reset input,reset clocks)
+EQUIV_RUN = set -e; \
+	rm -rf $(1)/rtl $(1)/copies; \
+	mkdir -p $(1)/rtl/in; \
+	cp $(4) $(1)/rtl/in/ref.v; \
+	cp -r $(6)/stages $(1)/rtl/in/stages; \
+	if [ -f $(6)/hints/copies/single.v ]; then \
+	  cp $(6)/hints/copies/single.v $(1)/rtl/in/net.v; \
+	  mkdir -p $(1)/copies/in; \
+	  cp $(5) $(1)/copies/in/net.v; \
+	  cp $(6)/hints/copies/single.v $(1)/copies/in/single.v; \
+	  cp -r $(6)/hints/copies/alike $(1)/copies/in/hints; \
+	else \
+	  cp $(5) $(1)/rtl/in/net.v; \
+	fi; \
+	echo "equivalence: reference against the netlist without register copies"; \
+	( $(call EQUIV_JOB,$(1)/rtl,ref.v,net.v,$(2),$(3),"mode: replace" "reset: {$(7): 0}" "reset_cycles: $(8)" \
+		"golden_x: dont_care" "coarse_cells: true" "hints: ['in/stages']") ); \
+	if [ -d $(1)/copies ]; then \
+	  echo "equivalence: netlist against the one without register copies"; \
+	  ( $(call EQUIV_JOB,$(1)/copies,net.v,single.v,$(2),$(3),"mode: replace" "reset: {$(7): 0}" "reset_cycles: $(8)" \
+		"hints: ['in/hints']") ); \
+	fi
 
 EQUIV_BUDGET ?= 3600
+
+# The search's own share of the budget in seconds. With its default of about
+# 660 s the stage ladder of the layout build was dropped on a loaded machine
+# ("ladder left out: it passed its share of time, memory or disk") and the
+# run could not close without it. The ladder needs about 11 GB there.
+EQUIV_SEARCH ?= 3000
 comma := ,
 space := $(empty) $(empty)
