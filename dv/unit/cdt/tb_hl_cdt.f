@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/hl_ram_1r1w.v
 rtl/hl_ram_1p.v
+rtl/hl_ram_count.v
 -f
 rtl/hl_cdt.f
 -f

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/hl_ram_1r1w.v
 rtl/hl_ram_1p.v
+rtl/hl_ram_count.v
 rtl/hl_priority_encoder.v
 rtl/hl_cap_line.v
 rtl/hl_cap.v

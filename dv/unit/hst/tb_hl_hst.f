@@ -3,6 +3,7 @@
 -f dv/sim_models.f
 rtl/hl_ram_1r1w.v
 rtl/hl_ram_1p.v
+rtl/hl_ram_count.v
 -f rtl/hl_hst.f
 dv/unit/hst/tb_hl_hst.sv
 dv/bind/hl_unit_port_checker.sv
