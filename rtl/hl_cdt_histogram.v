@@ -7,12 +7,12 @@ module hl_cdt_histogram (
     input                               clk,
     input                               rst_n,
     input                               hit_valid,
-    input      [`HL_CDT_BIN_ADDR_WIDTH-1:0] hit_code,
+    input  [`HL_CDT_BIN_ADDR_WIDTH-1:0] hit_code,
     input                               walk_read,
-    input      [`HL_CDT_BIN_ADDR_WIDTH-1:0] walk_code,
+    input  [`HL_CDT_BIN_ADDR_WIDTH-1:0] walk_code,
     input                               clear_write,
-    input      [`HL_CDT_BIN_ADDR_WIDTH-1:0] clear_code,
-    output     [     `HL_CDT_BIN_WIDTH-1:0] walk_data,
+    input  [`HL_CDT_BIN_ADDR_WIDTH-1:0] clear_code,
+    output [     `HL_CDT_BIN_WIDTH-1:0] walk_data,
     output                              busy
 );
 
@@ -89,18 +89,24 @@ module hl_cdt_histogram (
   assign ram_write_code = write_valid_reg ? write_code_reg : clear_code;
   assign ram_write_data = write_valid_reg ? write_value_reg : {BIN_WIDTH{1'b0}};
 
-  hl_ram_1r1w #(
-      .DEPTH(`HL_CODES),
-      .WIDTH(BIN_WIDTH)
+  // The walk reads a bin and clears it in the same clock, which the two
+  // copies take as a read of one copy and a write of the other
+  hl_ram_count #(
+      .BINS     (`HL_CODES),
+      .WIDTH    (BIN_WIDTH),
+      .LOOKAHEAD(0)
   ) u_bins (
-      .clk    (clk),
-      .wr_en  (ram_write),
-      .wr_addr(ram_write_code),
-      .wr_data(ram_write_data),
-      .wr_mask({BIN_WIDTH{1'b1}}),
-      .rd_en  (ram_read),
-      .rd_addr(ram_read_code),
-      .rd_data(read_data)
+      .clk         (clk),
+      .lookup_bin  (ram_read_code),
+      .read_enable (ram_read),
+      .read_both   (1'b0),
+      .read_bin    (ram_read_code),
+      .write_enable(ram_write),
+      .write_bin   (ram_write_code),
+      .write_data  (ram_write_data),
+      .clear_enable(1'b0),
+      .clear_pair  ({(ADDR_WIDTH - 1) {1'b0}}),
+      .rd_data     (read_data)
   );
 
   assign walk_data = read_data;
