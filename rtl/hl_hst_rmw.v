@@ -24,78 +24,96 @@ module hl_hst_rmw #(
     output                   busy
 );
 
-  localparam integer WORD_WIDTH = 2 * VALUE_WIDTH;
-  localparam integer WORDS = BINS / 2;
-  localparam integer WORD_BITS = BIN_BITS - 1;
-  localparam [WORD_BITS:0] WORD_COUNT = WORDS[WORD_BITS:0];
-  localparam [WORD_BITS:0] ONE_WORD = 1;
+  localparam integer PAIRS = BINS / 2;
+  localparam integer PAIR_BITS = BIN_BITS - 1;
+  localparam [PAIR_BITS:0] PAIR_COUNT = PAIRS[PAIR_BITS:0];
+  localparam [PAIR_BITS:0] ONE_PAIR = 1;
+
+  // Lookup of the copy, a clock ahead of the RAM read
+  reg                    l_valid_reg;
+  reg  [   BIN_BITS-1:0] l_bin_reg;
 
   // Read, then modify
-  reg                     r_valid_reg;
-  reg  [    BIN_BITS-1:0] r_bin_reg;
-  reg                     r_host_reg;
-  reg                     m_valid_reg;
-  reg  [    BIN_BITS-1:0] m_bin_reg;
-  reg                     m_host_reg;
-  reg  [  WORD_WIDTH-1:0] m_word_reg;
-  reg                     m_match_1_reg;
-  reg                     m_match_2_reg;
-  reg                     m_match_3_reg;
-  wire [ VALUE_WIDTH-1:0] m_stored;
-  wire [ VALUE_WIDTH-1:0] m_current;
-  wire                    m_full;
-  wire [ VALUE_WIDTH-1:0] m_next;
+  reg                    r_valid_reg;
+  reg  [   BIN_BITS-1:0] r_bin_reg;
+  reg                    r_host_reg;
+  reg                    m_valid_reg;
+  reg  [   BIN_BITS-1:0] m_bin_reg;
+  reg                    m_host_reg;
+  reg  [VALUE_WIDTH-1:0] m_value_reg;
+  reg                    m_match_1_reg;
+  reg                    m_match_2_reg;
+  reg                    m_match_3_reg;
+  wire [VALUE_WIDTH-1:0] m_stored;
+  wire [VALUE_WIDTH-1:0] m_current;
+  wire                   m_full;
+  wire [VALUE_WIDTH-1:0] m_next;
 
   // Results of the last three hits, the first one being written
-  reg                     w1_valid_reg;
-  reg  [    BIN_BITS-1:0] w1_bin_reg;
-  reg  [ VALUE_WIDTH-1:0] w1_value_reg;
-  reg                     w2_valid_reg;
-  reg  [    BIN_BITS-1:0] w2_bin_reg;
-  reg  [ VALUE_WIDTH-1:0] w2_value_reg;
-  reg  [ VALUE_WIDTH-1:0] w3_value_reg;
+  reg                    w1_valid_reg;
+  reg  [   BIN_BITS-1:0] w1_bin_reg;
+  reg  [VALUE_WIDTH-1:0] w1_value_reg;
+  reg                    w2_valid_reg;
+  reg  [   BIN_BITS-1:0] w2_bin_reg;
+  reg  [VALUE_WIDTH-1:0] w2_value_reg;
+  reg  [VALUE_WIDTH-1:0] w3_value_reg;
 
   // RAM ports
-  wire                    ram_wr_en;
-  wire [   WORD_BITS-1:0] ram_wr_addr;
-  wire [  WORD_WIDTH-1:0] ram_wr_data;
-  wire [  WORD_WIDTH-1:0] ram_wr_mask;
-  wire                    ram_rd_en;
-  wire [   WORD_BITS-1:0] ram_rd_addr;
-  wire [  WORD_WIDTH-1:0] ram_rd_data;
+  wire [   BIN_BITS-1:0] ram_lookup_bin;
+  wire                   ram_read;
+  wire                   ram_read_both;
+  wire [   BIN_BITS-1:0] ram_read_bin;
+  wire [VALUE_WIDTH-1:0] ram_rd_data;
 
   // Clear engine
-  reg  [     WORD_BITS:0] clear_left_reg;
-  reg  [     WORD_BITS:0] clear_left_next;
-  wire                    clearing_next;
-  wire [     WORD_BITS:0] clear_word_next;
+  reg  [    PAIR_BITS:0] clear_left_reg;
+  reg  [    PAIR_BITS:0] clear_left_next;
+  wire                   clearing_next;
+  wire [    PAIR_BITS:0] clear_pair_next;
 
-  // Write port, registered so that no logic sits before the macro pins
-  reg                     write_enable_reg;
-  reg  [   WORD_BITS-1:0] write_address_reg;
-  reg  [ VALUE_WIDTH-1:0] write_value_reg;
-  reg                     write_high_mask_reg;
-  reg                     write_low_mask_reg;
+  // Write port, registered so that only the copy choice sits before the macro pins
+  reg                    write_enable_reg;
+  reg  [   BIN_BITS-1:0] write_bin_reg;
+  reg  [VALUE_WIDTH-1:0] write_value_reg;
+  reg                    clear_enable_reg;
+  reg  [  PAIR_BITS-1:0] clear_pair_reg;
 
-  // Read the word of the bin; a host read comes only while no hit is in flight
-  assign ram_rd_en   = hit_valid || read_request;
-  assign ram_rd_addr = hit_valid ? hit_bin[BIN_BITS-1:1] : read_bin[BIN_BITS-1:1];
+  // Look up the copy of the hit's bin. The table lookup is a wide multiplexer,
+  // so it takes a clock of its own and the RAM read follows in the next one.
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      l_valid_reg <= 1'b0;
+    end else begin
+      l_valid_reg <= hit_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    l_bin_reg <= hit_bin;
+  end
+
+  // Read the bin. A host read comes only while no hit is in flight, so no
+  // write-back competes with it and it reads both copies.
+  assign ram_lookup_bin = hit_valid ? hit_bin : read_bin;
+  assign ram_read       = l_valid_reg || read_request;
+  assign ram_read_both  = !l_valid_reg;
+  assign ram_read_bin   = l_valid_reg ? l_bin_reg : read_bin;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       r_valid_reg <= 1'b0;
       r_host_reg  <= 1'b0;
     end else begin
-      r_valid_reg <= hit_valid;
-      r_host_reg  <= read_request && !hit_valid;
+      r_valid_reg <= l_valid_reg;
+      r_host_reg  <= read_request && !l_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    r_bin_reg <= hit_valid ? hit_bin : read_bin;
+    r_bin_reg <= ram_read_bin;
   end
 
-  // Register the read word, and match the bin against the three results that
+  // Register the read bin, and match the bin against the three results that
   // will be ahead of it and not yet in the RAM it read
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -109,21 +127,21 @@ module hl_hst_rmw #(
 
   always @(posedge clk) begin
     m_bin_reg     <= r_bin_reg;
-    m_word_reg    <= ram_rd_data;
+    m_value_reg   <= ram_rd_data;
     m_match_1_reg <= m_valid_reg && (m_bin_reg == r_bin_reg);
     m_match_2_reg <= w1_valid_reg && (w1_bin_reg == r_bin_reg);
     m_match_3_reg <= w2_valid_reg && (w2_bin_reg == r_bin_reg);
   end
 
   // Take the newest value of the bin and count it up, stopping at the top
-  assign m_stored  = m_bin_reg[0] ? m_word_reg[WORD_WIDTH-1:VALUE_WIDTH] : m_word_reg[VALUE_WIDTH-1:0];
+  assign m_stored = m_value_reg;
   assign m_current = m_match_1_reg ? w1_value_reg :
                      m_match_2_reg ? w2_value_reg :
                      m_match_3_reg ? w3_value_reg : m_stored;
-  assign m_full    = &m_current;
-  assign m_next    = m_full ? m_current : m_current + {{(VALUE_WIDTH - 1) {1'b0}}, 1'b1};
+  assign m_full = &m_current;
+  assign m_next = m_full ? m_current : m_current + {{(VALUE_WIDTH - 1) {1'b0}}, 1'b1};
 
-  assign hit       = m_valid_reg && !m_full;
+  assign hit = m_valid_reg && !m_full;
   assign saturated = m_valid_reg && m_full;
 
   always @(posedge clk) begin
@@ -144,16 +162,16 @@ module hl_hst_rmw #(
     w3_value_reg <= w2_value_reg;
   end
 
-  // Count the clear down from the last word. It starts on request and with
-  // reset, where the extra count makes it last BINS / 2 clocks after reset.
-  // The bank holds no hits while it runs.
+  // Count the clear down from the last pair of bins. It starts on request and
+  // with reset, where the extra count makes it last BINS / 2 clocks after
+  // reset. The bank holds no hits while it runs.
   always @(*) begin
     if (!rst_n) begin
-      clear_left_next = WORD_COUNT + ONE_WORD;
+      clear_left_next = PAIR_COUNT + ONE_PAIR;
     end else if (clear_start) begin
-      clear_left_next = WORD_COUNT;
-    end else if (clear_left_reg != {(WORD_BITS + 1) {1'b0}}) begin
-      clear_left_next = clear_left_reg - ONE_WORD;
+      clear_left_next = PAIR_COUNT;
+    end else if (clear_left_reg != {(PAIR_BITS + 1) {1'b0}}) begin
+      clear_left_next = clear_left_reg - ONE_PAIR;
     end else begin
       clear_left_next = clear_left_reg;
     end
@@ -163,45 +181,43 @@ module hl_hst_rmw #(
     clear_left_reg <= clear_left_next;
   end
 
-  assign clearing   = (clear_left_reg != {(WORD_BITS + 1) {1'b0}});
-  assign clear_done = (clear_left_reg == ONE_WORD);
+  assign clearing = (clear_left_reg != {(PAIR_BITS + 1) {1'b0}});
+  assign clear_done = (clear_left_reg == ONE_PAIR);
 
-  // Load the write of the next clock: the hit's half word, or a whole cleared
-  // word
-  assign clearing_next   = (clear_left_next != {(WORD_BITS + 1) {1'b0}});
-  assign clear_word_next = clear_left_next - ONE_WORD;
+  // Load the write of the next clock: the hit's bin, or a cleared pair of bins
+  assign clearing_next = (clear_left_next != {(PAIR_BITS + 1) {1'b0}});
+  assign clear_pair_next = clear_left_next - ONE_PAIR;
 
   always @(posedge clk) begin
-    write_enable_reg    <= clearing_next || (rst_n && !flush && m_valid_reg);
-    write_address_reg   <= clearing_next ? clear_word_next[WORD_BITS-1:0] : m_bin_reg[BIN_BITS-1:1];
-    write_value_reg     <= clearing_next ? {VALUE_WIDTH{1'b0}} : m_next;
-    write_high_mask_reg <= clearing_next || m_bin_reg[0];
-    write_low_mask_reg  <= clearing_next || !m_bin_reg[0];
+    clear_enable_reg <= clearing_next;
+    clear_pair_reg   <= clear_pair_next[PAIR_BITS-1:0];
+    write_enable_reg <= !clearing_next && rst_n && !flush && m_valid_reg;
+    write_bin_reg    <= m_bin_reg;
+    write_value_reg  <= m_next;
   end
 
-  assign ram_wr_en   = write_enable_reg;
-  assign ram_wr_addr = write_address_reg;
-  assign ram_wr_data = {write_value_reg, write_value_reg};
-  assign ram_wr_mask = {{VALUE_WIDTH{write_high_mask_reg}}, {VALUE_WIDTH{write_low_mask_reg}}};
-
-  hl_ram_1r1w #(
-      .DEPTH(WORDS),
-      .WIDTH(WORD_WIDTH)
+  hl_ram_count #(
+      .BINS     (BINS),
+      .WIDTH    (VALUE_WIDTH),
+      .LOOKAHEAD(1)
   ) u_ram (
-      .clk    (clk),
-      .wr_en  (ram_wr_en),
-      .wr_addr(ram_wr_addr),
-      .wr_data(ram_wr_data),
-      .wr_mask(ram_wr_mask),
-      .rd_en  (ram_rd_en),
-      .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data)
+      .clk         (clk),
+      .lookup_bin  (ram_lookup_bin),
+      .read_enable (ram_read),
+      .read_both   (ram_read_both),
+      .read_bin    (ram_read_bin),
+      .write_enable(write_enable_reg),
+      .write_bin   (write_bin_reg),
+      .write_data  (write_value_reg),
+      .clear_enable(clear_enable_reg),
+      .clear_pair  (clear_pair_reg),
+      .rd_data     (ram_rd_data)
   );
 
   assign read_done = m_host_reg;
   assign read_data = m_stored;
-  assign busy = r_valid_reg || m_valid_reg || w1_valid_reg;
+  assign busy = l_valid_reg || r_valid_reg || m_valid_reg || w1_valid_reg;
 
-  wire unused_clear_word = clear_word_next[WORD_BITS];
+  wire unused_clear_pair = clear_pair_next[PAIR_BITS];
 
 endmodule

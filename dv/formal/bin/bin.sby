@@ -1,5 +1,6 @@
 # Histogram bins: each bin count equals its hits. The read-modify-write of
-# one bank at 8 bins of 2 bits, so saturation is reached, with hits on any bin
+# one bank at 8 bins of 2 bits, so saturation is reached, on its two one-port
+# copies and live-value table in flip-flops, with hits on any bin
 # in every clock, host reads, clears and soft resets free as the bank drives
 # them. One watched bin, free but constant, carries a shadow count; every write
 # of it and every read of it must match. Unbounded proof by PDR, about five
@@ -13,11 +14,12 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . --top bin_harness hl_ram_1r1w.v hl_hst_rmw.v bin_harness.sv
+read_slang -I . --top bin_harness hl_ram_1p.v hl_ram_count.v hl_hst_rmw.v bin_harness.sv
 prep -top bin_harness
 
 [files]
 rtl/include/hl_hst_defs.vh
-rtl/hl_ram_1r1w.v
+rtl/hl_ram_1p.v
+rtl/hl_ram_count.v
 rtl/hl_hst_rmw.v
 dv/formal/bin/bin_harness.sv

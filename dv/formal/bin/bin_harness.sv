@@ -86,10 +86,11 @@ module bin_harness #(
   logic                   watched;
   logic [VALUE_WIDTH-1:0] count_reg;
   logic [VALUE_WIDTH-1:0] count_next;
-  logic [2:0]             expect_valid_reg;
+  logic [3:0]             expect_valid_reg;
   logic [VALUE_WIDTH-1:0] expect_0_reg;
   logic [VALUE_WIDTH-1:0] expect_1_reg;
   logic [VALUE_WIDTH-1:0] expect_2_reg;
+  logic [VALUE_WIDTH-1:0] expect_3_reg;
 
   assign watched = hit_valid && (hit_bin == watch);
   assign count_next = (count_reg == TOP) ? count_reg : count_reg + 1'b1;
@@ -102,10 +103,11 @@ module bin_harness #(
       if (watched) begin
         count_reg <= count_next;
       end
-      expect_valid_reg <= {expect_valid_reg[1:0], watched};
+      expect_valid_reg <= {expect_valid_reg[2:0], watched};
       expect_0_reg <= count_next;
       expect_1_reg <= expect_0_reg;
       expect_2_reg <= expect_1_reg;
+      expect_3_reg <= expect_2_reg;
     end
   end
 
@@ -113,11 +115,11 @@ module bin_harness #(
   // its count so far, forwarding included, and a read of it returns the count.
   always_comb begin
     if (rst_n) begin
-      if (expect_valid_reg[2]) begin
-        assert (u_rmw.w1_valid_reg && u_rmw.w1_bin_reg == watch && u_rmw.w1_value_reg == expect_2_reg);
+      if (expect_valid_reg[3]) begin
+        assert (u_rmw.w1_valid_reg && u_rmw.w1_bin_reg == watch && u_rmw.w1_value_reg == expect_3_reg);
       end
       if (u_rmw.w1_valid_reg && u_rmw.w1_bin_reg == watch) begin
-        assert (expect_valid_reg[2]);
+        assert (expect_valid_reg[3]);
       end
       if (read_done && u_rmw.m_bin_reg == watch) begin
         assert (read_data == count_reg);
