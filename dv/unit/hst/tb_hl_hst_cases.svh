@@ -553,6 +553,72 @@
     read_bank(0);
   endtask
 
+  // Bins of one RAM word in consecutive clocks: rising runs of bins, and
+  // bursts of stops a few LSB apart that the bank bins one clock after another
+  task automatic case_neighbour_bins();
+    longint first;
+    longint at;
+    note("case neighbouring bins in consecutive clocks");
+    set_lags(0);
+    open_bank(0, bank_control(0, 0, 1, 1, 0, 12), 32'h0000_000E, 32'd0);
+    first = plan_start();
+    for (int round = 0; round < 30; round++) begin
+      at = first + round * 16 * BUS_PERIOD;
+      plan_event(0, 0, at);
+      for (int bin = 6; bin < 14; bin++) plan_event(1 + bin % 3, bin % 2, at + bin * BUS_PERIOD + 100);
+    end
+    plan_sort();
+    wait_plan();
+    close_bank(0);
+    wait_bank_idle(0);
+    read_bank(0);
+
+    open_bank(0, bank_control(0, 0, 1, 1, 0, 0), 32'h0000_000E, 32'd0);
+    first = plan_start();
+    for (int round = 0; round < 40; round++) begin
+      at = first + round * 6 * BUS_PERIOD;
+      plan_event(0, 0, at);
+      plan_event(1, 0, at + 6);
+      plan_event(2, 1, at + 7);
+      plan_event(3, round % 2, at + 6 + round % 2);
+    end
+    plan_sort();
+    wait_plan();
+    close_bank(0);
+    wait_bank_idle(0);
+    read_bank(0);
+    set_lags(3);
+  endtask
+
+  // Each bin hit every period clocks, with the other bins of the period in
+  // between. One start leads each group of stops, so stop r of a group falls
+  // into bin r at a bin width of one clock.
+  task automatic case_bin_periods();
+    longint first;
+    longint lead;
+    longint at;
+    for (int period = 2; period <= 5; period++) begin
+      note($sformatf("case one bin every %0d clocks", period));
+      set_lags(0);
+      clear_bank(0);
+      open_bank(0, bank_control(0, 0, 1, 1, 0, 12), 32'h0000_000E, 32'd0);
+      first = plan_start() + BUS_PERIOD;
+      lead = 1 + $urandom % (BUS_PERIOD - 2);
+      for (int group = 0; group < 60; group++) begin
+        at = first + group * period * BUS_PERIOD;
+        plan_event(0, 0, at - lead);
+        for (int step = 0; step < period; step++)
+          plan_event(1 + (group * period + step) % 3, step % 2, at + step * BUS_PERIOD);
+      end
+      plan_sort();
+      wait_plan();
+      close_bank(0);
+      wait_bank_idle(0);
+      read_bank(0);
+    end
+    set_lags(3);
+  endtask
+
   task automatic run_cases();
     int rounds = 2;
     void'($value$plusargs("rounds=%d", rounds));
@@ -572,4 +638,6 @@
     case_coincidence();
     case_clear();
     case_soft_reset();
+    case_neighbour_bins();
+    case_bin_periods();
   endtask
