@@ -590,9 +590,10 @@
     set_lags(3);
   endtask
 
-  // Each bin hit every period clocks, with the other bins of the period in
-  // between. One start leads each group of stops, so stop r of a group falls
-  // into bin r at a bin width of one clock.
+  // One bin hit every period clocks, with random other bins in between. One
+  // start leads each group of stops by less than a clock. At a bin width of
+  // 256 LSB the first stop of every group falls into the same bin, and the
+  // others, one per clock, into random bins further on.
   task automatic case_bin_periods();
     longint first;
     longint lead;
@@ -601,14 +602,15 @@
       note($sformatf("case one bin every %0d clocks", period));
       set_lags(0);
       clear_bank(0);
-      open_bank(0, bank_control(0, 0, 1, 1, 0, 12), 32'h0000_000E, 32'd0);
+      open_bank(0, bank_control(0, 0, 1, 1, 0, 8), 32'h0000_000E, 32'd0);
       first = plan_start() + BUS_PERIOD;
       lead = 1 + $urandom % (BUS_PERIOD - 2);
-      for (int group = 0; group < 60; group++) begin
+      for (int group = 0; group < 80; group++) begin
         at = first + group * period * BUS_PERIOD;
         plan_event(0, 0, at - lead);
-        for (int step = 0; step < period; step++)
-          plan_event(1 + (group * period + step) % 3, step % 2, at + step * BUS_PERIOD);
+        plan_event(1 + (group * period) % 3, 0, at);
+        for (int step = 1; step < period; step++)
+          plan_event(1 + (group * period + step) % 3, step % 2, at + step * BUS_PERIOD + $urandom % BUS_PERIOD);
       end
       plan_sort();
       wait_plan();
