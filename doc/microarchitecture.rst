@@ -569,6 +569,48 @@ the grant. The high half, which the bin only registers in its first clock, is
 selected in the next clock from the registered grant and the first registers
 of the buffers.
 
+The bins of a bank are counted by ``hl_hst_rmw`` in ``hl_ram_count``, which
+holds two copies of every bin in one-port macros (one bin per word,
+``fakeram7_2048x39``, eight per copy) and a live-value table of one flip-flop
+per bin that names the copy holding the bin's latest value. The table has
+16,384 bits per bank. It is the one array above 4,096 bits that is kept in
+flip-flops, because it needs a read and a write in every clock.
+
+In every clock the RAM can serve one read and one write-back. The read takes
+the copy that the table names for its bin, and the write-back goes to the other
+copy, whichever bin it is for, and sets its bin's table bit to the copy
+written. A clock without a read may write either copy. The clear engine writes
+zero into bin ``2k`` of copy 0 and bin ``2k + 1`` of copy 1 in the same clock
+and sets both table bits to match, so a clear still takes ``BINS / 2`` clocks.
+
+The table is a multiplexer of 16,384 inputs, so it is read a clock ahead of
+the RAM. A hit therefore spends one clock in a lookup stage, and every stage
+after it keeps its old timing relative to the RAM read:
+
+=======  ===================================================================
+Cycle    ``hl_hst_rmw``, hit on ``hit_valid`` in cycle ``h``
+=======  ===================================================================
+h        Table lookup of ``hit_bin``, with the table write of this clock
+         bypassed into it
+h + 1    RAM read of the copy looked up
+h + 2    Read data registered, bin compared with the three hits ahead of it
+h + 3    Newest value chosen from the RAM or the forwarded results, plus one
+h + 4    Write-back into the other copy, table bit updated
+=======  ===================================================================
+
+The lookup must bypass the table write of its own clock. Without it, a hit on
+a bin four clocks after the last hit on that bin would read the table before
+the earlier write-back has updated it, and take the copy without that count.
+Hits one to three clocks apart are forwarded from the results in flight as
+before, so the copy they read does not matter.
+
+A host read arrives only while the bank is idle, so no write-back competes
+with it. It reads both copies in its request clock and the table bit looked up
+in the same clock selects the data. ``read_done`` therefore still follows the
+request by two clocks. The ``hit`` and ``saturated`` outputs to the bank
+counters are set in cycle ``h + 3``, and ``busy`` is set from ``h + 1`` to
+``h + 4``.
+
 hl_cdt
 ~~~~~~
 
@@ -640,6 +682,13 @@ the host or from the write phase:
 * ``hl_cdt_count`` counts the hits of a run into one ``hl_cdt_histogram`` per
   line.
 * ``hl_cdt_build`` walks the histograms and issues the table and window writes.
+
+Each calibration histogram (192 bins of 25 bits) uses the same ``hl_ram_count``
+as the banks, with two copies in ``fakeram7_256x32`` macros. Its table has only
+192 bits, so it is read in the clock of the RAM read and adds no stage. The
+build walk reads a bin and clears it in one clock, which the two copies serve
+as a read of one copy and a write of the other. The walk data and the hit
+forwarding keep their timing.
 * ``hl_cdt_offset`` pairs the tags of an offset run with the reference and
   forms the proposals.
 
