@@ -21,10 +21,12 @@ module hl_ram_count #(
 
   localparam COPY_0 = 1'b0;
   localparam COPY_1 = 1'b1;
+  localparam integer SPAN = 1 << BIN_BITS;
 
   // Live-value table, one bit per bin naming the copy with its latest value.
   // It stays in flip-flops at every size, so a lookup needs no RAM port.
   reg  [    BINS-1:0] live_reg;
+  wire [    SPAN-1:0] live_span;
 
   wire                lookup_copy_next;
   reg                 select_reg;
@@ -41,6 +43,15 @@ module hl_ram_count #(
   wire [   WIDTH-1:0] copy_1_rd_data;
   wire [   WIDTH-1:0] copy_wr_data;
 
+  // Read the table over the whole address span, so that no lookup passes its end
+  generate
+    if (SPAN > BINS) begin : g_pad
+      assign live_span = {{(SPAN - BINS) {COPY_0}}, live_reg};
+    end else begin : g_full
+      assign live_span = live_reg;
+    end
+  endgenerate
+
   // Pick the copies. A read takes the copy that holds its bin, and a write
   // in the same clock goes to the other one, whichever bin it is for.
   generate
@@ -52,7 +63,7 @@ module hl_ram_count #(
       // the end of the clock, so this clock's write is bypassed into it.
       assign lookup_copy_next = (clear_enable && (clear_pair == lookup_bin[BIN_BITS-1:1])) ? lookup_bin[0] :
                                 (!clear_enable && write_enable && (write_bin == lookup_bin)) ? write_copy :
-                                live_reg[lookup_bin];
+                                live_span[lookup_bin];
 
       always @(posedge clk) begin
         lookup_copy_reg <= lookup_copy_next;
@@ -62,7 +73,7 @@ module hl_ram_count #(
 
     end else begin : g_direct
 
-      assign read_copy = live_reg[read_bin];
+      assign read_copy = live_span[read_bin];
       assign lookup_copy_next = read_copy;
 
       wire unused_lookup = ^lookup_bin;
