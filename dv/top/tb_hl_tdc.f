@@ -18,6 +18,8 @@ dv/bind/hl_reg_checker.sv
 dv/bind/hl_reg_bind.sv
 dv/bind/hl_cdt_checker.sv
 dv/bind/hl_cdt_bind.sv
+dv/bind/hl_ram_count_checker.sv
+dv/bind/hl_ram_count_bind.sv
 dv/bind/hl_unit_port_checker.sv
 dv/bind/hl_hst_checker.sv
 dv/bind/hl_hst_fifo_checker.sv

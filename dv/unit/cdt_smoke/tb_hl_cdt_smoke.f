@@ -26,6 +26,8 @@ dv/bind/hl_chq_checker.sv
 dv/bind/hl_unit_port_checker.sv
 dv/bind/hl_cdt_checker.sv
 dv/bind/hl_cdt_bind.sv
+dv/bind/hl_ram_count_checker.sv
+dv/bind/hl_ram_count_bind.sv
 dv/unit/cdt/hl_cdt_ports.sv
 dv/unit/cdt/hl_cdt_harness.sv
 dv/unit/cdt_smoke/tb_hl_cdt_smoke.sv

@@ -14,3 +14,5 @@ dv/bind/hl_hst_pair_checker.sv
 dv/bind/hl_hst_step_checker.sv
 dv/bind/hl_hst_near_checker.sv
 dv/bind/hl_hst_bind.sv
+dv/bind/hl_ram_count_checker.sv
+dv/bind/hl_ram_count_bind.sv
