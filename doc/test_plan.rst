@@ -483,7 +483,11 @@ formal-dma       Records leave in order, each at its ring    20, covers to   As 
 formal-swap      No tag mixes old and new tables             Unbounded,      Full size, host writes, swaps,
                                                              covers to 120   flushes and table soft resets free
 formal-bin       Each histogram bin count equals its hits    Unbounded       8 bins of 2 bits, with forwarding and
-                                                                             saturation
+                                                                             saturation, on two one-port copies and
+                                                                             the live-value table
+formal-live      The live-value table names the copy that    Unbounded       8 bins of 2 bits, reads, writes and
+                 holds each bin's last write, and every                      clears free, with and without the
+                 read returns that write                                     lookahead
 formal-pair      Every time in a start or stop buffer of a   24              2 channels (the start channel, also a
                  bank lies within a quarter of the low-bit                   stop channel, and one stop channel),
                  compare span of the horizon                                 buffers of 3, 24-bit times, 18-bit
