@@ -83,11 +83,12 @@ cdt        Tables and windows for K = 14 and K = 24 (the K = 24 run in     Pytho
            reset in mid-run with an access right after it, START in every
            clock of the clear after a time-out, table soft reset in that
            clear, ABORT one and two clocks after START
-hst        One bin every clock, neighbouring bins, stops and starts out    Python model
-           of time order by the largest bus step, several stops in one
-           clock, out-of-range bins, readout, clear, coincidences, soft
-           reset in mid-traffic, at 256 and 16,384 bins, ``idle`` low two
-           clocks after every bus event
+hst        One bin every clock, neighbouring bins in consecutive clocks,   Python model
+           one bin every 2, 3, 4 and 5 clocks among random other bins,
+           stops and starts out of time order by the largest bus step,
+           several stops in one clock, out-of-range bins, readout, clear,
+           coincidences, soft reset in mid-traffic, at 256 and 16,384
+           bins, ``idle`` low two clocks after every bus event
 msr-acc    Accumulators over 2^24 results of -2^47 and 2^47 - 1            Exact integer sums
 msr        Every mode at the normal rate and the capture limit, soft       Model in the
            reset in mid-run, ``idle`` low two clocks after every bus       testbench
