@@ -97,6 +97,7 @@ module hl_cdt_histogram (
       .LOOKAHEAD(0)
   ) u_bins (
       .clk         (clk),
+      .rst_n       (rst_n),
       .lookup_bin  (ram_read_code),
       .read_enable (ram_read),
       .read_both   (1'b0),

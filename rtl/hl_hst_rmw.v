@@ -202,6 +202,7 @@ module hl_hst_rmw #(
       .LOOKAHEAD(1)
   ) u_ram (
       .clk         (clk),
+      .rst_n       (rst_n),
       .lookup_bin  (ram_lookup_bin),
       .read_enable (ram_read),
       .read_both   (ram_read_both),

@@ -7,6 +7,7 @@ module hl_ram_count #(
     parameter integer BIN_BITS = $clog2(BINS)
 ) (
     input                 clk,
+    input                 rst_n,
     input  [BIN_BITS-1:0] lookup_bin,
     input                 read_enable,
     input                 read_both,
@@ -129,7 +130,9 @@ module hl_ram_count #(
   // Return the copy read. A read of both copies is selected by the lookup
   // made in its own clock, which the caller points at the read bin.
   always @(posedge clk) begin
-    if (read_enable) begin
+    if (!rst_n) begin
+      select_reg <= COPY_0;
+    end else if (read_enable) begin
       select_reg <= (LOOKAHEAD != 0 && read_both) ? lookup_copy_next : read_copy;
     end
   end

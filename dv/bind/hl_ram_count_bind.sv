@@ -6,6 +6,7 @@ bind hl_ram_count hl_ram_count_checker #(
   .BIN_BITS(BIN_BITS)
 ) u_hl_ram_count_checker (
   .clk          (clk),
+  .rst_n        (rst_n),
   .read_enable  (read_enable),
   .read_both    (read_both),
   .read_bin     (read_bin),

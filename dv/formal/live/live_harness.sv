@@ -21,6 +21,11 @@ module live_harness #(
   localparam int BIN_BITS = $clog2(BINS);
 
   logic [WIDTH-1:0] rd_data;
+  logic             first_step = 1'b1;
+  logic             rst_n;
+
+  // Reset in the first step only
+  assign rst_n = !first_step;
 
   hl_ram_count #(
     .BINS     (BINS),
@@ -28,6 +33,7 @@ module live_harness #(
     .LOOKAHEAD(LOOKAHEAD)
   ) u_count (
     .clk         (clk),
+    .rst_n       (rst_n),
     .lookup_bin  (lookup_bin),
     .read_enable (read_enable),
     .read_both   (read_both),
@@ -41,7 +47,6 @@ module live_harness #(
   );
 
   // Hold the watched bin from the first step
-  logic                first_step = 1'b1;
   logic [BIN_BITS-1:0] watch_reg;
   logic [BIN_BITS-1:0] lookup_reg;
 
