@@ -1,4 +1,4 @@
-# Histogram bin proof, unbounded by PDR
+# Histogram bin proof, unbounded by k-induction
 
 BIN_SBY := dv/formal/bin/bin.sby
 BIN_BUILD := $(BUILD)/formal/bin

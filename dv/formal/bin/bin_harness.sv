@@ -82,6 +82,59 @@ module bin_harness #(
     end
   end
 
+  // Follow the counting RAM at its ports: the last write of the watched bin,
+  // and the lookup that a read of the next clock relies on
+  logic                   lookup_valid_reg = 1'b0;
+  logic [BIN_BITS-1:0]    lookup_reg;
+  logic                   ram_written_reg = 1'b0;
+  logic [VALUE_WIDTH-1:0] ram_value_reg;
+  logic                   ram_expect_reg = 1'b0;
+  logic [VALUE_WIDTH-1:0] ram_expect_value_reg;
+
+  always_ff @(posedge clk) begin
+    lookup_valid_reg <= rst_n;
+    lookup_reg       <= u_rmw.u_ram.lookup_bin;
+    if (u_rmw.u_ram.copy_0_write && u_rmw.u_ram.copy_0_addr == watch) begin
+      ram_written_reg <= 1'b1;
+      ram_value_reg   <= u_rmw.u_ram.copy_wr_data;
+    end else if (u_rmw.u_ram.copy_1_write && u_rmw.u_ram.copy_1_addr == watch) begin
+      ram_written_reg <= 1'b1;
+      ram_value_reg   <= u_rmw.u_ram.copy_wr_data;
+    end
+    ram_expect_reg       <= ram_written_reg && u_rmw.u_ram.read_enable && u_rmw.u_ram.read_bin == watch;
+    ram_expect_value_reg <= ram_value_reg;
+  end
+
+  // The RAM keeps its rules: a read of both copies and a clear each have the
+  // clock to themselves, and a single read comes for the bin looked up a
+  // clock before. The lookup names the copy that the table names for the
+  // read, the copy that the table names holds the watched bin's last write,
+  // and a read of it returns that write.
+  always_comb begin
+    if (!first_step) begin
+      if (u_rmw.u_ram.read_enable && u_rmw.u_ram.read_both) begin
+        assert (!u_rmw.u_ram.write_enable && !u_rmw.u_ram.clear_enable);
+        assert (u_rmw.u_ram.lookup_bin == u_rmw.u_ram.read_bin);
+      end
+      if (u_rmw.u_ram.clear_enable) begin
+        assert (!u_rmw.u_ram.read_enable && !u_rmw.u_ram.write_enable);
+      end
+      if (u_rmw.u_ram.read_enable && !u_rmw.u_ram.read_both) begin
+        assert (lookup_valid_reg && u_rmw.u_ram.read_bin == lookup_reg);
+      end
+      if (ram_expect_reg) begin
+        assert (u_rmw.u_ram.rd_data == ram_expect_value_reg);
+      end
+      if (u_rmw.u_ram.read_enable && !u_rmw.u_ram.read_both) begin
+        assert (u_rmw.u_ram.g_lookahead.lookup_copy_reg == u_rmw.u_ram.live_reg[u_rmw.u_ram.read_bin]);
+      end
+      if (ram_written_reg) begin
+        assert ((u_rmw.u_ram.live_reg[watch] ? u_rmw.u_ram.u_copy_1.g_flops.memory[watch]
+                                             : u_rmw.u_ram.u_copy_0.g_flops.memory[watch]) == ram_value_reg);
+      end
+    end
+  end
+
   // Count the hits of the watched bin since the last clear, stopping at the top
   logic                   watched;
   logic [VALUE_WIDTH-1:0] count_reg;
@@ -123,6 +176,43 @@ module bin_harness #(
       end
       if (read_done && u_rmw.m_bin_reg == watch) begin
         assert (read_data == count_reg);
+      end
+    end
+  end
+
+  // Strengthen the induction: the value of the watched bin's last finished
+  // write-back, the progress of the clear, and the count against the hits in
+  // flight
+  localparam int PAIRS = BINS / 2;
+  logic [VALUE_WIDTH-1:0] stored_reg;
+  logic [2:0]             flight;
+  logic [VALUE_WIDTH+2:0] flight_sum;
+  logic [VALUE_WIDTH-1:0] flight_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || clear_start) begin
+      stored_reg <= '0;
+    end else if (expect_valid_reg[3]) begin
+      stored_reg <= expect_3_reg;
+    end
+  end
+
+  assign flight = 3'(expect_valid_reg[0]) + 3'(expect_valid_reg[1]) + 3'(expect_valid_reg[2]) +
+                  3'(expect_valid_reg[3]);
+  assign flight_sum = (VALUE_WIDTH + 3)'(stored_reg) + (VALUE_WIDTH + 3)'(flight);
+  assign flight_count = (flight_sum > (VALUE_WIDTH + 3)'(TOP)) ? TOP : flight_sum[VALUE_WIDTH-1:0];
+
+  always_comb begin
+    if (!first_step) begin
+      assert (u_rmw.clear_left_reg <= PAIRS + 1);
+      assert (count_reg == flight_count);
+      if (u_rmw.clearing) begin
+        assert (count_reg == '0 && stored_reg == '0 && expect_valid_reg == '0);
+        if (u_rmw.clear_left_reg <= PAIRS && (watch >> 1) >= u_rmw.clear_left_reg) begin
+          assert (ram_written_reg && ram_value_reg == '0);
+        end
+      end else begin
+        assert (ram_written_reg && ram_value_reg == stored_reg);
       end
     end
   end
