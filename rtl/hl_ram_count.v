@@ -25,7 +25,8 @@ module hl_ram_count #(
   localparam integer SPAN = 1 << BIN_BITS;
 
   // Live-value table, one bit per bin naming the copy with its latest value.
-  // It stays in flip-flops at every size, so a lookup needs no RAM port.
+  // It is read and written in every clock, so it stays in flip-flops at every
+  // size, 16,384 bits in a bank, as the one exception to the 4,096-bit limit.
   reg  [    BINS-1:0] live_reg;
   wire [    SPAN-1:0] live_span;
 
