@@ -83,11 +83,12 @@ cdt        Tables and windows for K = 14 and K = 24 (the K = 24 run in     Pytho
            reset in mid-run with an access right after it, START in every
            clock of the clear after a time-out, table soft reset in that
            clear, ABORT one and two clocks after START
-hst        One bin every clock, neighbouring bins, stops and starts out    Python model
-           of time order by the largest bus step, several stops in one
-           clock, out-of-range bins, readout, clear, coincidences, soft
-           reset in mid-traffic, at 256 and 16,384 bins, ``idle`` low two
-           clocks after every bus event
+hst        One bin every clock, neighbouring bins in consecutive clocks,   Python model
+           one bin every 2, 3, 4 and 5 clocks among random other bins,
+           stops and starts out of time order by the largest bus step,
+           several stops in one clock, out-of-range bins, readout, clear,
+           coincidences, soft reset in mid-traffic, at 256 and 16,384
+           bins, ``idle`` low two clocks after every bus event
 msr-acc    Accumulators over 2^24 results of -2^47 and 2^47 - 1            Exact integer sums
 msr        Every mode at the normal rate and the capture limit, soft       Model in the
            reset in mid-run, ``idle`` low two clocks after every bus       testbench
@@ -504,7 +505,11 @@ formal-dma       Records leave in order, each at its ring    20, covers to   As 
 formal-swap      No tag mixes old and new tables             Unbounded,      Full size, host writes, swaps,
                                                              covers to 120   flushes and table soft resets free
 formal-bin       Each histogram bin count equals its hits    Unbounded       8 bins of 2 bits, with forwarding and
-                                                                             saturation
+                                                                             saturation, on two one-port copies and
+                                                                             the live-value table
+formal-live      The live-value table names the copy that    Unbounded       8 bins of 2 bits, reads, writes and
+                 holds each bin's last write, and every                      clears free, with and without the
+                 read returns that write                                     lookahead
 formal-pair      Every time in a start or stop buffer of a   24              2 channels (the start channel, also a
                  bank lies within a quarter of the low-bit                   stop channel, and one stop channel),
                  compare span of the horizon                                 buffers of 3, 24-bit times, 18-bit

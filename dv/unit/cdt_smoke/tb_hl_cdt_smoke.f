@@ -2,6 +2,7 @@
 rtl/hl_ram_1r1w.v
 rtl/hl_ram_1p.v
 rtl/hl_ram_fifo.v
+rtl/hl_ram_count.v
 rtl/hl_priority_encoder.v
 rtl/hl_cap_line.v
 rtl/hl_cap.v
@@ -29,6 +30,8 @@ dv/bind/hl_ram_fifo_checker.sv
 dv/bind/hl_unit_port_checker.sv
 dv/bind/hl_cdt_checker.sv
 dv/bind/hl_cdt_bind.sv
+dv/bind/hl_ram_count_checker.sv
+dv/bind/hl_ram_count_bind.sv
 dv/unit/cdt/hl_cdt_ports.sv
 dv/unit/cdt/hl_cdt_harness.sv
 dv/unit/cdt_smoke/tb_hl_cdt_smoke.sv
