@@ -9,8 +9,7 @@ SEED ?= 1
 
 # ASAP7 macros and their simulation models
 PLATFORM := $(FLOW_HOME)/platforms/asap7
-MACRO_CELLS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
-	fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39
+MACRO_CELLS := fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39
 MACRO_MODELS := $(foreach cell,$(MACRO_CELLS),dv/models/$(cell).v)
 
 # Slow-corner libraries for synthesis

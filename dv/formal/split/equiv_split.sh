@@ -48,7 +48,7 @@ elaborate() {
   shift 3
   if [ "${RAM:-cut}" = model ]; then
     cat > "$run/$side.ys" <<YS
-read_verilog -I rtl/include rtl/hl_ram_1r1w.v dv/models/fakeregfile_*.v
+read_verilog -I rtl/include rtl/hl_ram_1r1w.v
 read_verilog -I rtl/include $*
 hierarchy -check -top $unit $chparams
 proc
