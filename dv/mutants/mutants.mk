@@ -1,11 +1,11 @@
 # Mutant draw and runs
 
-MUTANT_MACRO := dv/models/fakeregfile_128x64.v
-MUTANT_RAM := rtl/hl_ram_1r1w.v,$(MUTANT_MACRO)
+MUTANT_MACROS := dv/models/fakeram7_256x256.v,dv/models/fakeram7_64x256.v,dv/models/fakeram7_128x64.v,dv/models/fakeram7_256x32.v,dv/models/fakeram7_2048x39.v
+MUTANT_RAM := rtl/hl_ram_1r1w.v,rtl/hl_ram_1p.v,rtl/hl_ram_fifo.v,rtl/hl_ram_count.v,$(MUTANT_MACROS)
 
 # unit:catching test:top:files drawn from:other files of the build
 MUTANT_UNITS := \
-	ram:test-ram-sim:hl_ram_1r1w:rtl/hl_ram_1r1w.v:$(MUTANT_MACRO) \
+	ram:test-ram-sim:hl_ram_1p:rtl/hl_ram_1p.v:$(MUTANT_MACROS) \
 	cap:test-cap-sim:hl_cap:rtl/hl_cap.v,rtl/hl_cap_line.v,rtl/hl_priority_encoder.v: \
 	crs:test-fin-sim:hl_crs:rtl/hl_crs.v,rtl/hl_crs_counter.v: \
 	fin:test-fin-sim:hl_fin:rtl/hl_fin.v,rtl/hl_fin_linear.v,rtl/hl_fin_table.v,rtl/hl_fin_time.v:$(MUTANT_RAM) \
