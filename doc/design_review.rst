@@ -6,9 +6,10 @@ operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets. Each row gives the failing case, its severity,
 the fix now in the design, and the test or run that covers it. Rows DR11 to
 DR16 come from a second reading of the plan against the requirements. Rows DR17
-and DR18 come from the review of stream compression for release 1.1. Their
-fixes are in the specification, and the tests that cover them are planned but
-not yet written.
+and DR18 come from the review of stream compression, and rows DR19 to DR21 from
+the review of the storage on one-port macros. The fixes of DR17 and DR18 are in
+the specification, and the tests that cover them are planned but not yet
+written.
 
 Tests are named as in the test plan. A test without ``make`` in front of it is
 in ``dv/testlist.txt`` (``top-main`` stands for both of its halves), and a
@@ -223,6 +224,52 @@ The README's known-issues list names every test that fails.
        flush timeout, each with one and with two tags held and no later
        traffic, in which the ring head and the timer interrupt cover the held
        tags.
+   * - DR19
+     - One-port storage, two bins per word, no write mask. Hits on bins 6 and 7
+       of one word in consecutive clocks both read the word, and the second
+       write-back writes bin 6's stale value, losing a count. With an emulated
+       mask the live-value table flips per word and strands one half in the
+       other copy.
+     - high
+     - The two copies hold one bin per word and the live-value table has one
+       bit per bin (``hl_ram_count``).
+     - ``hst`` (runs of rising neighbouring bins and bursts of stops a few LSB
+       apart), ``top-hst-storage`` (neighbouring bins in consecutive clocks in
+       every bank, 595 pairs within one old word and 495 across words per
+       bank), ``make formal-bin`` (bin counts on the two copies) and
+       ``make formal-live``.
+   * - DR20
+     - The live-value table needs a read and a write every clock. Read a clock
+       early for timing, a hit on bin ``b`` four clocks after the last one
+       reads the table before the earlier write-back updates it and takes the
+       copy without that count.
+     - high
+     - The table is a flip-flop array (16,384 bits per bank, the named
+       exception to the 4,096-bit rule), read a clock ahead with a bypass of
+       the write of that clock, and the forwarding of the hits in flight is
+       unchanged. A write goes to the copy that the read of its clock does not
+       use.
+     - ``hst`` (one bin every 2, 3, 4 and 5 clocks among random other bins),
+       ``top-hst-storage`` (one bin every 3, 4 and 5 clocks and at spacings of
+       2 and 4 among other bins in every bank), ``make formal-bin`` and
+       ``make formal-live`` (the table names the copy with the bin's last
+       write, with and without the lookahead). Without the bypass the unit
+       test's four-clock case and both proofs fail.
+   * - DR21
+     - One macro per table version. 48 x 64 bits falls under the 4,096-bit
+       flip-flop rule, giving 393,216 flip-flops in the full build and about
+       49,000 in the layout build, or 128 mostly empty macros if forced.
+     - medium
+     - Both versions of a line stay in one macro. A lookup has the port in its
+       clock, and a table entry waits in a register for a clock without a
+       lookup, which comes within two clocks because capture never hands a
+       channel edges in three clocks in a row. Single host entries read, merge
+       and write in free clocks.
+     - ``make formal-swap`` (on the one-port table storage), ``fin`` (table
+       writes and swaps at capture's full rate), ``top-table-load`` (host
+       table loads and swaps on a channel at the capture limit while the other
+       channels stream) and the bound checker of the lookup bound in the
+       top-level tests and in ``fin``, ``top-smoke`` and ``cdt-smoke``.
 
 Changes found during design
 ---------------------------
