@@ -359,12 +359,19 @@ synth               Synthesis of the sixteen-channel build at the ASAP7 slow
                     the worst paths
 pnr                 Synthesis, placement and routing of the build with two
                     channels and one histogram bank, and its figures
+pnr-trials          Layout of one memory macro each with a few registers
+                    around it, through the layout's settings
 equiv               The routed netlist against its RTL in the equivalence
                     checker, macros compared at their pins
-test-gate           ``main`` (or ``GATE_TEST``) on the synthesized two-channel
-                    netlist, started from unknown values, with every control
-                    output required to be known after reset and the ring
-                    checked against the model
+equiv-synth         The synthesized two-channel netlist against its RTL, as
+                    ``equiv`` does
+test-gate           ``main``, ``load-back`` (histogram bank 0) and
+                    ``accuracy-short`` (calibration), or ``GATE_TESTS``, on the
+                    synthesized two-channel netlist, started from unknown
+                    values, with every control output required to be known
+                    after reset, the RTL run beside the netlist on the same
+                    inputs with every output and macro input compared, and the
+                    results checked against the model
 ==================  ============================================================
 
 Coverage

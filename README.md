@@ -44,7 +44,7 @@ s_axil_* <--> hl_reg (registers, apply token, interrupts, unit register port) --
   busy, so the analysis units need no reset after it.
 - 58-bit tags in 64-bit records (0.5086 ps LSB, a 40.7-hour wrap), with
   rollover markers and overflow records in the same stream.
-- Double-buffered 13-bit tables and window pairs per line in register-file
+- Double-buffered 13-bit tables and window pairs per line in one-port RAM
   macros, reset to a linear 16 ps table. The host writes the inactive version
   and swaps it in between two samples, and no tag mixes two tables. The table
   soft reset is safe on running channels.
@@ -149,25 +149,27 @@ make target:
 | `make test-top-stream-long` | The stream target, 2^20 tags, with every analysis unit loaded |
 | `make test-top-accuracy` | The interval accuracy target on the two-channel build, simulator only |
 | `make test-top-histogram` | The histogram intake target under both simulators (its simulator half is also in `make check`) |
-| `make check-top-verilator-long` | The Verilator halves of top-stream-analysis, top-cal-live, top-accuracy-short, top-analysis, top-cal-idle, top-cal-reset-write, top-hst-close, top-load-back, top-wander, top-offset-close, top-resets, top-stream, top-table-reset, top-load-guard and top-cal-clear, with the two-channel Verilator build. Their simulator halves run in `make check`. The line, branch and cover point figures were the same without the first thirteen; what the last two add was not measured |
+| `make check-top-verilator-long` | The Verilator halves of top-stream-analysis, top-cal-live, top-accuracy-short, top-analysis, top-cal-idle, top-cal-reset-write, top-hst-close, top-load-back, top-wander, top-offset-close, top-resets, top-stream, top-table-reset, top-load-guard, top-cal-clear, top-hst-storage and top-table-load, with the two-channel Verilator build. Their simulator halves run in `make check`. The line, branch and cover point figures were the same without the first thirteen; what the last four add was not measured |
 | `make test-top-cal-reset-075`, `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap` | Further top-level calibration tests |
 | `make test-cdt-long` | The K = 24 calibration unit run under the simulator |
 | `make formal-split` | The proofs that splitting hl_reg, hl_cdt and hl_dma into files changed no logic (read the files before and after each split from the git history) |
 | `make formal-msr-near` | The proof that removing the window-near clears left hl_msr_order unchanged (reads the earlier file from the git history) |
 | `make synth` | Synthesis of the sixteen-channel build |
 | `make pnr` | Synthesis and layout of the two-channel, one-bank build, and its figures |
+| `make pnr-trials` | Layout trials of one memory macro each, through the layout's settings (see `syn/README.rst`) |
 | `make equiv` | Equivalence of the routed netlist and its RTL |
-| `make test-gate` | The top-level test `main` on the synthesized two-channel netlist, from unknown values, with every control output checked to be known after reset |
+| `make equiv-synth` | Equivalence of the synthesized two-channel netlist and its RTL |
+| `make test-gate` | The top-level tests `main`, `load-back` (a histogram bank) and `accuracy-short` (calibration) on the synthesized two-channel netlist, from unknown values, each with every control output checked to be known after reset and the RTL run beside the netlist on the same inputs |
 | `make mutant-prove MUTANT=<id>` | The equivalence proof of one mutant row |
 
 ## Layout size
 
 Place and route runs on the build with two channels and one histogram bank
 (`CHANNELS = 2`, `HST_BANKS = 1`), with every unit present. The full block has
-about a million cells, far past the 40,000 cells at which the requirements let
+about 1.5 million cells, far past the 40,000 cells at which the requirements let
 a block be laid out at a reduced size, and the two-channel build is the
 smallest that still has a merge tree and a pair of channels for the histograms
-and coincidence counters. Even so it has about 326,000 cells after synthesis,
+and coincidence counters. Even so it has about 418,500 cells after synthesis,
 because the calibration, measurement, histogram and wander units do not scale
 with the channel count. The sixteen-channel build is synthesized and timed by
 `make synth`.
