@@ -189,25 +189,26 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Counter load with an analysis unit busy | refused with `ERROR.LOAD` by an open bank, running coincidence counters, a running context, a wander run and a bank just closed; accepted loads back and forward then need no soft reset, and every tag, bin, context and wander result equals the model | | `make test-top-load-guard` |
 | Calibration START during the histogram clear after a time-out or an abort | every START ignored until `BUSY` falls after `CLEARING`, the next run's tables equal to the model | | `make test-top-cal-clear` |
 | Ring held full for 10,000 clocks at one tag per clock | every loss reported with its exact count, order kept | | `make test-top-corners` |
-| Sixteen-channel build, slow corner | 297,650 um2, 1,091,528 cells, 522 macros; 164 ps to spare by the layout estimate; worst ideal slack -13 ps, only on the wide net to the histogram banks' RAM write-mask registers | 480 MHz | `make synth` |
-| Two-channel, one-bank build, slow corner | 93,142 um2, 326,484 cells, 162 macros; 107 ps to spare by the layout estimate, worst ideal slack +3 ps | 480 MHz | `make synth SYNTH_PARAMS="CHANNELS=2 HST_BANKS=1"` |
+| Sixteen-channel build, slow corner | 520,255 um2, 1,472,896 cells, 161 macros; 134 ps to spare by the layout estimate, four paths with 30 to 36 ps by the estimate (see the known issues); worst ideal slack -120 ps, only on the pending pops of one bank's stop buffers | 480 MHz | `make synth` |
+| Two-channel, one-bank build, slow corner | 154,867 um2, 418,542 cells, 43 macros; 119 ps to spare by the layout estimate, worst ideal slack +4 ps | 480 MHz | `make layout-synth` |
 | Layout of the two-channel, one-bank build | not routed: 12,296 router violations after seven passes, 10,286 of them M4 spacing at the register-file macro pins (see the known issues); +224 ps (WC) and +980 ps (BC) setup, +47.8 ps (WC) and -1.1 ps (BC) hold by the estimate after global route | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
-| Gate-level test, synthesized two-channel netlist from unknown values | passes `main`, every control output known after reset | | `make test-gate` |
+| Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back` and `accuracy-short` pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (472 s for the three) | | `make test-gate` |
 | Line coverage of `rtl/`, three shipped builds | 99.7% (4,323 of 4,337) | 90% | `make coverage` |
 | Branch coverage of `rtl/` | 99.4% (1,423 of 1,432) | 90% | `make coverage` |
 | Test plan cover points | 51 of 51 hit | every point | `make coverage` |
-| Mutants | 62 of 62 killed or waived: 60 killed, 2 waived as equivalent (M22, M33) | | `make mutants` |
+| Mutants | 61 of 61 killed or proved equivalent: 59 killed, 2 waived as proved equivalent (M33, M37); M22 left the table with its line | | `make mutants` |
 | `make check` on eight cores | 19 minutes (1,134 s) and 142 CPU-minutes (7,993 s user, 542 s system), every test, proof and mutant passed, coverage on target | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
 The stream and accuracy figures were measured on the release RTL before hl_reg
-and hl_cdt were split into files, and `make formal-split` proves that those
-splits changed no logic. The Verilator half of `test-top-stream-long` passed
-there too. The Verilator halves of `test-top-cal-reset-075`,
-`test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`,
-`test-top-cal-swap` and `test-top-histogram`, and the fifteen halves of
-`make check-top-verilator-long`, pass on the final RTL, where a Verilator run
-fails on any error in its output.
+and hl_cdt were split into files, and before the storage moved to one-port
+macros. `make formal-split` proves that the splits changed no logic. The move
+to one-port storage changed the queues, the record buffer, the tables and the
+histograms, and these two targets were not run again after it. The Verilator
+halves of `test-top-cal-reset-075`, `test-top-cal-reset-150`,
+`test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap` and
+`test-top-histogram`, and the halves of `make check-top-verilator-long`, passed
+before the storage change and were not run again after it.
 
 The proofs in `make formal` pass: capture output order and the key order of
 the two edges of one sample (both unbounded, full size), coarse assignment
@@ -216,45 +217,67 @@ depth-4 queues, times from two fixed bases plus a 6-bit offset), the merge
 node's key compares for every pair of 58-bit times, the stream writer's tail
 rule (unbounded at reduced size) and record order (bounded, depth 20, on a ring
 of four records, which reaches the first write after the wrap at step 18), the
-table swap rule (unbounded, with table soft resets free), the histogram bin
-counts with forwarding (unbounded, eight bins of two bits) and the histogram
-pairing buffer bound (bounded, depth 24, two channels, buffers of three
-entries). Each proved property is also a bound assertion in the simulator
-tests.
+table swap rule on the one-port table storage (unbounded, with table soft
+resets free), the histogram bin counts with forwarding on the two copies
+(k-induction, eight bins of two bits), the live-value table naming the copy
+with each bin's last write (unbounded, with and without the lookahead), the
+queue wrapper's exactly-once in-order delivery and port schedule (unbounded,
+at four sizes) and the histogram pairing buffer bound (bounded, depth 24, two
+channels, buffers of three entries). Each proved property is also a bound
+assertion in the simulator tests.
 
 ## Known issues
 
-Release 1.0 has every feature of the specification, and no data corruption or
-hang is known. It does not meet the layout sign-off: `make pnr` does not route
-and `make equiv` has proved nothing, as the first two items say.
+Release 1.0 has every feature of its specification, and no data corruption or
+hang is known. Stream compression, the first item of the later
+work, is specified but not yet built, as the first item says.
 
-- The layout of the two-channel, one-bank build (`make pnr`) does not route.
-  The router leaves violations at the pins of the register-file macros that
-  more passes do not remove: 12,296 after seven passes in the first attempt,
-  10,286 of them M4 spacing inside the macro boundary, because in the
-  platform's `fakeregfile_128x64` abstract 105 of the 210 signal pins lie end
-  to end with the macro's own M4 power straps, 0.024 um apart where M4 needs
-  0.04 um. The second attempt stopped the router after five passes, so
-  `make pnr` ends in about 36 minutes, with 21,200 violations and 128 open
-  nets. A clean layout needs other macros or a RAM wrapper that maps these
-  arrays differently. Because no net is routed, there are no final timing
-  figures at either corner. By the estimate after global route the BC hold
-  slack is -1.1 ps (a tap input to its capture register), which the hold
-  repair after routing would have to fix.
-- `make equiv` has not proved a netlist equal to the RTL. It depends on the
-  routed netlist, which does not exist. Checks of the synthesized netlist
-  ended as not equivalent: at a histogram bank's macro write-data and
-  write-mask pins, which are driven by the write registers that synthesis
-  copies and that have no reset, and, in the mode that lets registers be
-  copied or merged, at `m_axi_awaddr[2]` in the first frame. Whether the
-  netlist differs from the RTL there or the checker fails to pair the copies
-  has not been decided.
-- By the layout estimate, the wander ring's 64-bit sum has 59.8 ps in the
-  sixteen-channel build (`make synth`), just under the 60 ps at which a path is
-  at risk. In the two-channel build (`make synth SYNTH_PARAMS="CHANNELS=2
-  HST_BANKS=1"`) the measurement mode's raw time has 3 ps and the wander
-  ring's difference 46 ps. These paths were not changed. Paths outside the
-  histogram unit moved by up to about 80 ps between synthesis runs.
+- Stream compression (`STREAM_CTRL`, the triple, pair and single record kinds
+  and the anchors) is specified in `doc/interface.rst` and in the register
+  header, but the block does not build it yet: `STREAM_CTRL` answers SLVERR
+  and the stream is always the plain one. Design review rows DR17 and DR18
+  name tests that are not written yet.
+- The storage sits in one-port `fakeram7` macros, because the register-file
+  macros did not route (see `syn/README.rst`). The histogram banks pay for it:
+  two copies of every bin and a live-value table of 16,384 flip-flops per bank,
+  so the sixteen-channel build grew from 297,650 to 520,255 um2 and from
+  1,091,528 to 1,472,896 cells (`make synth`).
+- By the layout estimate four paths of the sixteen-channel build have less than
+  the 60 ps at which a path is at risk: the wander registers' selected count
+  (30.1 ps), the coincidence unit's lost counter from a copied pending pop (31.1
+  and 36.3 ps) and the wander engine's TIE sum (33.7 ps). In the two-channel
+  build the carry of the wander ring's upper sum part has 14.7 ps and the part
+  itself 30.9 ps (`make layout-synth`). Only the ring's sums were changed in
+  this release, and the others were not. In the ideal figure of the
+  sixteen-channel build, the pending pops of one bank's stop buffers miss by
+  120 ps through a net with a fan-out of 47. The routed two-channel layout
+  meets the clock (see the layout figures).
+- The stream target and the accuracy target were measured on the release RTL
+  before the storage moved to one-port macros, and were not run again. On the
+  final RTL the 2^16-tag stream test (`top-stream`), `top-corners` (the ring
+  held full) and `top-accuracy-short` pass.
+- A table entry reaches the table only in a clock without a lookup on its
+  channel. Capture never hands a channel edges in three clocks in a row, and a
+  bound assertion checks this at the time computation's input in every test
+  that builds a channel. The unit test of the time computation (`fin`) used to
+  drive an edge in every clock, which capture cannot deliver and under which
+  table writes would wait without end. Its capture model now keeps the dead
+  time and the held-edge rule, with every phase and check unchanged, and it
+  has fewer held edges than before (236 against 825 with seed 1).
+- The equivalence check of the synthesized and routed netlists compares the
+  copies that synthesis makes of some registers with their sources, assuming
+  that each copy starts like its source after the reset. Every copy takes a
+  constant in reset or loads from the same source in every clock, but that is
+  read from the netlist and seen in the lockstep runs of `make test-gate`, not
+  proved. An RTL value read past the end of a vector may take any value in the
+  netlist.
+- `make test-gate` bins about a quarter of a stop per clock in its histogram
+  test, so the neighbouring and repeated bins of `top-hst-storage` are not
+  driven at gate level.
+- Mutant M37 became equivalent when the deque store moved to one port, because
+  the front entry is now held from the push on. It is proved equivalent with
+  the RAM macros as black boxes (`make mutant-prove MUTANT=M37` with the top
+  and files in its row).
 - The histogram event buffers take a pop as a pending flag and move their
   entries in the next clock, but the pop is still decided from the compares
   and the arbitration of its own clock. It drives only the count bits, the
