@@ -191,7 +191,8 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Ring held full for 10,000 clocks at one tag per clock | every loss reported with its exact count, order kept | | `make test-top-corners` |
 | Sixteen-channel build, slow corner | 520,255 um2, 1,472,896 cells, 161 macros; 134 ps to spare by the layout estimate, four paths with 30 to 36 ps by the estimate (see the known issues); worst ideal slack -120 ps, only on the pending pops of one bank's stop buffers | 480 MHz | `make synth` |
 | Two-channel, one-bank build, slow corner | 154,867 um2, 418,542 cells, 43 macros; 119 ps to spare by the layout estimate, worst ideal slack +4 ps | 480 MHz | `make layout-synth` |
-| Layout of the two-channel, one-bank build | not routed: 12,296 router violations after seven passes, 10,286 of them M4 spacing at the register-file macro pins (see the known issues); +224 ps (WC) and +980 ps (BC) setup, +47.8 ps (WC) and -1.1 ps (BC) hold by the estimate after global route | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
+| Layout of the two-channel, one-bank build | every net routed, 0 router violations after 16 passes; setup -308.1 ps (WC, missed on one path from a capture tap to the channel's idle flag) and +951.2 ps (BC); hold +40.9 ps (WC) and +13.4 ps (BC); 507,584 cells, 43 macros, 164,144 um2 of cells at 47.4% utilization | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
+| Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 204,718 between the netlist and its copy-free form; the synthesized netlist also proves equal (`make equiv-synth`) | | `make equiv` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
 | Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back` and `accuracy-short` pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (472 s for the three) | | `make test-gate` |
 | Line coverage of `rtl/`, three shipped builds | 99.7% (4,323 of 4,337) | 90% | `make coverage` |
@@ -229,9 +230,20 @@ assertion in the simulator tests.
 ## Known issues
 
 Release 1.0 has every feature of its specification, and no data corruption or
-hang is known. Stream compression, the first item of the later
-work, is specified but not yet built, as the first item says.
+hang is known. The layout of the two-channel build routes clean but misses
+the clock at the slow corner on one path, as the first item says. Stream
+compression, the first item of the later work, is specified but not yet
+built.
 
+- The layout of the two-channel, one-bank build (`make pnr`) routes every net
+  with no router violation and meets hold at both corners and setup at the
+  fast corner, but its worst setup slack at the slow corner is -308.1 ps, on
+  the path from a tap register of channel 1's capture line to the channel's
+  idle flag, which takes the capture unit's busy term in the clock the taps
+  set it. The synthesis estimate did not list this path. It was the first
+  layout on the one-port storage; a second attempt with a lower utilization
+  and wider macro halos was stopped before routing for lack of time. The
+  routed netlist is proved equal to its RTL (`make equiv`).
 - Stream compression (`STREAM_CTRL`, the triple, pair and single record kinds
   and the anchors) is specified in `doc/interface.rst` and in the register
   header, but the block does not build it yet: `STREAM_CTRL` answers SLVERR
