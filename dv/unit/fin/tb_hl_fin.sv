@@ -904,6 +904,17 @@ module tb_hl_fin;
       directed_edge(codes, late, 1'($urandom_range(1)), floor_quarter(4 * entries[value] - 3 * 4096 + 2));
     end
 
+    // An edge placed two periods back in the first sample after the wrap, with
+    // the last boundary table still active (8191 on code 10 of every line)
+    $display("tb_hl_fin: edge before the period boundary in the first sample after the wrap");
+    codes = '{10, 10, 10, 10};
+    late = '{1'b0, 1'b0, 1'b0, 1'b0};
+    for (int delay = LOAD_DELAY + 3; delay < LOAD_DELAY + 43; delay++) begin
+      load_counter(COUNT_MODULUS - 24);
+      wait_cycles(delay);
+      directed_edge(codes, late, 1'b0, 8191);
+    end
+
     $display("tb_hl_fin: held edge keeps the count of its own sample");
     for (int pair = 0; pair < 20; pair++) begin
       automatic int sample = cycle + 2;
