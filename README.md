@@ -195,11 +195,11 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 204,718 between the netlist and its copy-free form; the synthesized netlist also proves equal (`make equiv-synth`) | | `make equiv` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
 | Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back` and `accuracy-short` pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (472 s for the three) | | `make test-gate` |
-| Line coverage of `rtl/`, three shipped builds | 99.7% (4,323 of 4,337) | 90% | `make coverage` |
-| Branch coverage of `rtl/` | 99.4% (1,423 of 1,432) | 90% | `make coverage` |
+| Line coverage of `rtl/`, three shipped builds | 99.7% (4,556 of 4,570) | 90% | `make coverage` |
+| Branch coverage of `rtl/` | 99.4% (1,509 of 1,518) | 90% | `make coverage` |
 | Test plan cover points | 51 of 51 hit | every point | `make coverage` |
 | Mutants | 61 of 61 killed or proved equivalent: 59 killed, 2 waived as proved equivalent (M33, M37); M22 left the table with its line | | `make mutants` |
-| `make check` on eight cores | 19 minutes (1,134 s) and 142 CPU-minutes (7,993 s user, 542 s system), every test, proof and mutant passed, coverage on target | 30 minutes, 150 CPU-minutes | `.ci/run` |
+| `make check` on eight cores | 52.7 minutes (3,163 s) and 321 CPU-minutes (18,322 s user, 950 s system) on a machine that ran a layout and an equivalence check at the same time; every test, proof and mutant passed, lines 99.7% and branches 99.4%, but the cover point `fin-rollover-edge` was missed, which the fin unit test's added directed edge now hits (its Verilator half was run again alone) | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
 The stream and accuracy figures were measured on the release RTL before hl_reg
 and hl_cdt were split into files, and before the storage moved to one-port
@@ -264,6 +264,12 @@ built.
   sixteen-channel build, the pending pops of one bank's stop buffers miss by
   120 ps through a net with a fan-out of 47. The routed two-channel layout
   meets the clock (see the layout figures).
+- `make check` took 52.7 minutes and 321 CPU-minutes in its last full run, on
+  eight cores shared with a layout and an equivalence check, against the aims
+  of 30 minutes and 150 CPU-minutes. The sixteen-channel Verilator build alone
+  took 1,476 s, and the one-port storage (the live-value tables, the queue
+  heads and the table registers) makes the simulations larger. It was not
+  measured on a quiet machine, and the longest tests have not been shortened.
 - The stream target and the accuracy target were measured on the release RTL
   before the storage moved to one-port macros, and were not run again. On the
   final RTL the 2^16-tag stream test (`top-stream`), `top-corners` (the ring
