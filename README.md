@@ -197,7 +197,7 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back` and `accuracy-short` pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (472 s for the three) | | `make test-gate` |
 | Line coverage of `rtl/`, three shipped builds | 99.7% (4,556 of 4,570) | 90% | `make coverage` |
 | Branch coverage of `rtl/` | 99.4% (1,509 of 1,518) | 90% | `make coverage` |
-| Test plan cover points | 51 of 51 hit | every point | `make coverage` |
+| Test plan cover points | 50 of 51 hit in the last full run; the missing `fin-rollover-edge` is hit (2 hits) by the fin unit test's Verilator half with its added directed edge | every point | `make coverage` |
 | Mutants | 61 of 61 killed or proved equivalent: 59 killed, 2 waived as proved equivalent (M33, M37); M22 left the table with its line | | `make mutants` |
 | `make check` on eight cores | 52.7 minutes (3,163 s) and 321 CPU-minutes (18,322 s user, 950 s system) on a machine that ran a layout and an equivalence check at the same time; every test, proof and mutant passed, lines 99.7% and branches 99.4%, but the cover point `fin-rollover-edge` was missed, which the fin unit test's added directed edge now hits (its Verilator half was run again alone) | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
