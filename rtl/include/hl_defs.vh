@@ -53,6 +53,16 @@
 `define HL_REC_SP_CHANNEL_LSB   56
 `define HL_KIND_ROLLOVER        3'd1
 `define HL_KIND_OVERFLOW        3'd2
+`define HL_KIND_TRIPLE          3'd3
+`define HL_KIND_PAIR            3'd4
+`define HL_KIND_SINGLE          3'd5
+
+// Coded entries: {edge, channel, delta}
+`define HL_CMP_ENTRY_WIDTH      30
+`define HL_CMP_DELTA_WIDTH      24
+`define HL_CMP_SMALL_WIDTH      20
+`define HL_CMP_SMALL_DELTA_WIDTH 14
+`define HL_CMP_CHANNEL_WIDTH    5
 `define HL_LOSS_COUNT_WIDTH     48
 
 // Queue entry
@@ -135,6 +145,8 @@
 `define HL_REG_FLUSH_TIMEOUT    20'h00064
 `define HL_REG_DMA_ERROR_LO     20'h00068
 `define HL_REG_DMA_ERROR_HI     20'h0006C
+`define HL_REG_STREAM_CTRL      20'h00070
+`define HL_STREAM_CTRL_COMPRESS 0
 `define HL_REG_TABLE_SELECT     20'h00080
 `define HL_REG_TABLE_DATA       20'h00084
 `define HL_REG_WINDOW_DATA      20'h00088

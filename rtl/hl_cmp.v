@@ -1,0 +1,470 @@
+// Stream compression encoder
+
+`include "hl_defs.vh"
+
+module hl_cmp #(
+    parameter integer TIME_WIDTH = 58,
+    parameter integer SHORT_BITS = 14,
+    parameter integer LONG_BITS  = 24,
+    parameter integer BLOCK_BITS = 5
+) (
+    input                         clk,
+    input                         rst_n,
+    input                         clear,
+    input                         compress,
+    input                         release_held,
+    input                         in_0_valid,
+    input  [`HL_RECORD_WIDTH-1:0] in_0_record,
+    input                         in_1_valid,
+    input  [`HL_RECORD_WIDTH-1:0] in_1_record,
+    output                        in_ready,
+    output                        out_0_valid,
+    output [`HL_RECORD_WIDTH-1:0] out_0_record,
+    output                        out_1_valid,
+    output [`HL_RECORD_WIDTH-1:0] out_1_record,
+    output [                 1:0] out_saved,
+    output                        released,
+    output [                 1:0] held_count,
+    output                        idle
+);
+
+  localparam integer RECORD_WIDTH = `HL_RECORD_WIDTH;
+  localparam integer ENTRY_WIDTH = `HL_CMP_ENTRY_WIDTH;
+  localparam integer DELTA_WIDTH = `HL_CMP_DELTA_WIDTH;
+  localparam integer LOW_WIDTH = (TIME_WIDTH + 1) / 2;
+  localparam integer HIGH_WIDTH = TIME_WIDTH - LOW_WIDTH;
+  localparam integer CHANNEL_PAD_WIDTH = `HL_CMP_CHANNEL_WIDTH - (`HL_REC_CHANNEL_MSB - `HL_REC_CHANNEL_LSB + 1);
+  localparam [1:0] HELD_NONE = 2'd0;
+
+  // Intake and delta halves
+
+  reg  [   LOW_WIDTH-1:0] reference_low_reg;
+  reg  [  HIGH_WIDTH-1:0] reference_high_reg;
+  reg  [  HIGH_WIDTH-1:0] reference_high_next_reg;
+  reg                     compress_previous_reg;
+  reg  [             1:0] slot_count_reg;
+  reg                     idle_reg;
+  wire                    in_tag_0;
+  wire                    in_tag_1;
+  wire                    in_tag;
+  wire [RECORD_WIDTH-1:0] in_tag_record;
+  wire [   LOW_WIDTH-1:0] in_time_low;
+  wire [  HIGH_WIDTH-1:0] in_time_high;
+  wire [     LOW_WIDTH:0] in_low_difference;
+  wire                    in_high_equal;
+  wire                    in_high_next;
+  wire                    plain_pass;
+  wire                    take;
+  wire                    mode_off;
+  wire                    mode_on;
+  wire                    first_on;
+  reg                     mode_on_reg;
+  wire                    release_request;
+
+  assign in_tag_0 = in_0_valid && !in_0_record[`HL_REC_SPECIAL_BIT];
+  assign in_tag_1 = in_1_valid && !in_1_record[`HL_REC_SPECIAL_BIT];
+  assign in_tag = in_tag_0 || in_tag_1;
+  assign in_tag_record = in_tag_1 ? in_1_record : in_0_record;
+  assign in_time_low = in_tag_record[LOW_WIDTH-1:0];
+  assign in_time_high = in_tag_record[TIME_WIDTH-1:LOW_WIDTH];
+
+  // Split the delta: the low half subtracts, the high half only compares, so the
+  // carry chain stays at the low half's width
+  assign in_low_difference = {1'b0, in_time_low} - {1'b0, reference_low_reg};
+  assign in_high_equal = in_time_high == reference_high_reg;
+  assign in_high_next = in_time_high == reference_high_next_reg;
+
+  assign plain_pass = !compress && idle_reg;
+  assign in_ready = clear || (compress ? (slot_count_reg != 2'd2) : idle_reg);
+  assign take = compress && !clear && in_0_valid && (slot_count_reg != 2'd2);
+  assign mode_off = compress_previous_reg && !compress;
+  assign mode_on = compress && !compress_previous_reg;
+  assign first_on = mode_on || mode_on_reg;
+  assign release_request = release_held || mode_off;
+
+  // Move the reference to each tag taken
+  always @(posedge clk) begin
+    if (in_tag && (take || plain_pass)) begin
+      reference_low_reg <= in_time_low;
+      reference_high_reg <= in_time_high;
+      reference_high_next_reg <= in_time_high + 1'b1;
+    end
+  end
+
+  // Queue of two intake entries
+
+  reg                     head_valid_reg;
+  reg                     head_record_0_valid_reg;
+  reg                     head_record_1_valid_reg;
+  reg                     head_tag_0_reg;
+  reg                     head_tag_1_reg;
+  reg  [RECORD_WIDTH-1:0] head_record_0_reg;
+  reg  [RECORD_WIDTH-1:0] head_record_1_reg;
+  reg  [     LOW_WIDTH:0] head_low_difference_reg;
+  reg                     head_high_equal_reg;
+  reg                     head_high_next_reg;
+  reg                     head_release_reg;
+  reg                     head_report_reg;
+  reg                     head_first_on_reg;
+  reg                     tail_valid_reg;
+  reg                     tail_record_1_valid_reg;
+  reg                     tail_tag_0_reg;
+  reg                     tail_tag_1_reg;
+  reg  [RECORD_WIDTH-1:0] tail_record_0_reg;
+  reg  [RECORD_WIDTH-1:0] tail_record_1_reg;
+  reg  [     LOW_WIDTH:0] tail_low_difference_reg;
+  reg                     tail_high_equal_reg;
+  reg                     tail_high_next_reg;
+  reg                     tail_release_reg;
+  reg                     tail_report_reg;
+  reg                     tail_first_on_reg;
+
+  // Coder state
+
+  reg  [             1:0] held_count_reg;
+  reg  [ ENTRY_WIDTH-1:0] held_0_reg;
+  reg                     held_0_short_reg;
+  reg  [ ENTRY_WIDTH-1:0] held_1_reg;
+  reg                     anchor_reg;
+  reg  [  BLOCK_BITS-1:0] number_reg;
+
+  // Classify the head entry's tag
+  wire                    head_high_zero;
+  wire                    head_short;
+  wire                    head_long;
+  wire [ ENTRY_WIDTH-1:0] head_entry_0;
+  wire [ ENTRY_WIDTH-1:0] head_entry_1;
+  wire [ DELTA_WIDTH-1:0] head_delta;
+  wire                    head_release;
+  wire                    head_report;
+
+  assign head_high_zero = head_low_difference_reg[LOW_WIDTH] ? head_high_next_reg : head_high_equal_reg;
+  assign head_short = head_high_zero && (head_low_difference_reg[LOW_WIDTH-1:SHORT_BITS] == {(LOW_WIDTH - SHORT_BITS) {1'b0}});
+  assign head_long = head_high_zero && (head_low_difference_reg[LOW_WIDTH-1:LONG_BITS] == {(LOW_WIDTH - LONG_BITS) {1'b0}});
+  assign head_delta = {{(DELTA_WIDTH - LONG_BITS) {1'b0}}, head_low_difference_reg[LONG_BITS-1:0]};
+  assign head_entry_0 = {
+    head_record_0_reg[`HL_REC_EDGE_BIT],
+    {CHANNEL_PAD_WIDTH{1'b0}},
+    head_record_0_reg[`HL_REC_CHANNEL_MSB:`HL_REC_CHANNEL_LSB],
+    head_delta
+  };
+  assign head_entry_1 = {
+    head_record_1_reg[`HL_REC_EDGE_BIT],
+    {CHANNEL_PAD_WIDTH{1'b0}},
+    head_record_1_reg[`HL_REC_CHANNEL_MSB:`HL_REC_CHANNEL_LSB],
+    head_delta
+  };
+
+  // A release with no newer record inside goes with the head, else with the tail
+  assign head_release = (head_valid_reg && head_release_reg) || (release_request && !take && !tail_valid_reg);
+  assign head_report = (head_valid_reg && head_report_reg) || (release_held && !take && !tail_valid_reg);
+
+  // Run the head's records and its release through three coding steps
+
+  wire [             1:0] step_held_count  [0:3];
+  wire [ ENTRY_WIDTH-1:0] step_held_0      [0:3];
+  wire                    step_held_0_short[0:3];
+  wire [ ENTRY_WIDTH-1:0] step_held_1      [0:3];
+  wire                    step_anchor      [0:3];
+  wire [  BLOCK_BITS-1:0] step_number      [0:3];
+  wire [             1:0] step_count       [0:2];
+  wire [RECORD_WIDTH-1:0] step_out_0       [0:2];
+  wire [RECORD_WIDTH-1:0] step_out_1       [0:2];
+  wire [             1:0] step_saved       [0:2];
+  wire                    step_valid       [0:2];
+  wire                    step_release     [0:2];
+  wire                    step_tag         [0:2];
+  wire [RECORD_WIDTH-1:0] step_record      [0:2];
+  wire [ ENTRY_WIDTH-1:0] step_entry       [0:2];
+
+  assign step_held_count[0] = held_count_reg;
+  assign step_held_0[0] = held_0_reg;
+  assign step_held_0_short[0] = held_0_short_reg;
+  assign step_held_1[0] = held_1_reg;
+  assign step_anchor[0] = anchor_reg || (head_valid_reg && head_first_on_reg);
+  assign step_number[0] = number_reg;
+
+  assign step_valid[0] = head_valid_reg && head_record_0_valid_reg;
+  assign step_release[0] = 1'b0;
+  assign step_tag[0] = head_tag_0_reg;
+  assign step_record[0] = head_record_0_reg;
+  assign step_entry[0] = head_entry_0;
+  assign step_valid[1] = head_valid_reg && head_record_1_valid_reg;
+  assign step_release[1] = 1'b0;
+  assign step_tag[1] = head_tag_1_reg;
+  assign step_record[1] = head_record_1_reg;
+  assign step_entry[1] = head_entry_1;
+  assign step_valid[2] = head_release;
+  assign step_release[2] = 1'b1;
+  assign step_tag[2] = 1'b0;
+  assign step_record[2] = head_record_1_reg;
+  assign step_entry[2] = head_entry_1;
+
+  genvar step;
+
+  generate
+    for (step = 0; step < 3; step = step + 1) begin : g_step
+      hl_cmp_step #(
+          .BLOCK_BITS(BLOCK_BITS)
+      ) u_step (
+          .held_count       (step_held_count[step]),
+          .held_0           (step_held_0[step]),
+          .held_0_short     (step_held_0_short[step]),
+          .held_1           (step_held_1[step]),
+          .anchor           (step_anchor[step]),
+          .number           (step_number[step]),
+          .event_valid      (step_valid[step]),
+          .event_release    (step_release[step]),
+          .event_tag        (step_tag[step]),
+          .event_record     (step_record[step]),
+          .event_short      (head_short),
+          .event_long       (head_long),
+          .event_entry      (step_entry[step]),
+          .held_count_next  (step_held_count[step+1]),
+          .held_0_next      (step_held_0[step+1]),
+          .held_0_short_next(step_held_0_short[step+1]),
+          .held_1_next      (step_held_1[step+1]),
+          .anchor_next      (step_anchor[step+1]),
+          .number_next      (step_number[step+1]),
+          .out_count        (step_count[step]),
+          .out_0            (step_out_0[step]),
+          .out_1            (step_out_1[step]),
+          .saved            (step_saved[step])
+      );
+    end
+  endgenerate
+
+  // Take the longest run of steps whose records fit the two output slots
+  wire [             2:0] first_two_count;
+  wire                    accept_1;
+  wire                    accept_2;
+  wire [             1:0] count_1;
+  wire [             1:0] count_2;
+  wire [             1:0] out_count;
+  wire [             1:0] saved_total;
+  reg  [RECORD_WIDTH-1:0] coded_0;
+  reg  [RECORD_WIDTH-1:0] coded_1;
+
+  assign first_two_count = {1'b0, step_count[0]} + {1'b0, step_count[1]};
+  assign accept_1 = first_two_count <= 3'd2;
+  assign accept_2 = accept_1 && (first_two_count + {1'b0, step_count[2]} <= 3'd2);
+  assign count_1 = accept_1 ? step_count[1] : 2'd0;
+  assign count_2 = accept_2 ? step_count[2] : 2'd0;
+  assign out_count = step_count[0] + count_1 + count_2;
+  assign saved_total = step_saved[0] + (accept_1 ? step_saved[1] : 2'd0) + (accept_2 ? step_saved[2] : 2'd0);
+
+  // Pack the records of the accepted steps in order
+  always @* begin
+    if (step_count[0] != 2'd0) begin
+      coded_0 = step_out_0[0];
+    end else if (count_1 != 2'd0) begin
+      coded_0 = step_out_0[1];
+    end else begin
+      coded_0 = step_out_0[2];
+    end
+
+    if (step_count[0] == 2'd2) begin
+      coded_1 = step_out_1[0];
+    end else if (step_count[0] == 2'd1) begin
+      coded_1 = (count_1 != 2'd0) ? step_out_0[1] : step_out_0[2];
+    end else if (count_1 == 2'd2) begin
+      coded_1 = step_out_1[1];
+    end else if (count_1 == 2'd1) begin
+      coded_1 = step_out_0[2];
+    end else begin
+      coded_1 = step_out_1[2];
+    end
+  end
+
+  // Queue update
+
+  wire                    rest_valid;
+  wire                    rest_record_0_valid;
+  wire                    rest_tag_0;
+  wire [RECORD_WIDTH-1:0] rest_record_0;
+  wire                    tail_release;
+  wire                    tail_report;
+  wire                    to_head_from_rest;
+  wire                    to_head_from_tail;
+  wire                    to_head_from_input;
+  wire                    to_tail_from_tail;
+  wire                    to_tail_from_input;
+  wire [             1:0] slot_count_next;
+
+  // What is left of the head: its later record when only the first fitted, or its release
+  assign rest_valid = !accept_2 && (head_valid_reg || head_release);
+  assign rest_record_0_valid = !accept_1;
+  assign rest_tag_0 = head_tag_1_reg;
+  assign rest_record_0 = head_record_1_reg;
+  assign tail_release = tail_release_reg || (release_request && !take);
+  assign tail_report = tail_report_reg || (release_held && !take);
+
+  assign to_head_from_rest = rest_valid;
+  assign to_head_from_tail = !rest_valid && tail_valid_reg;
+  assign to_head_from_input = !rest_valid && !tail_valid_reg && take;
+  assign to_tail_from_tail = rest_valid && tail_valid_reg;
+  assign to_tail_from_input = take && (rest_valid || tail_valid_reg);
+  assign slot_count_next = {1'b0, rest_valid} + {1'b0, tail_valid_reg} + {1'b0, take};
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      head_valid_reg <= 1'b0;
+      head_record_0_valid_reg <= 1'b0;
+      head_record_1_valid_reg <= 1'b0;
+      head_release_reg <= 1'b0;
+      head_report_reg <= 1'b0;
+      head_first_on_reg <= 1'b0;
+      tail_valid_reg <= 1'b0;
+      tail_record_1_valid_reg <= 1'b0;
+      tail_release_reg <= 1'b0;
+      tail_report_reg <= 1'b0;
+      tail_first_on_reg <= 1'b0;
+      slot_count_reg <= 2'd0;
+      mode_on_reg <= 1'b0;
+    end else begin
+      mode_on_reg <= first_on && !take;
+      slot_count_reg <= slot_count_next;
+      head_valid_reg <= to_head_from_rest || to_head_from_tail || to_head_from_input;
+      if (to_head_from_rest) begin
+        head_record_0_valid_reg <= rest_record_0_valid;
+        head_record_1_valid_reg <= 1'b0;
+        head_release_reg <= head_release;
+        head_report_reg <= head_report;
+        head_first_on_reg <= 1'b0;
+      end else if (to_head_from_tail) begin
+        head_record_0_valid_reg <= 1'b1;
+        head_record_1_valid_reg <= tail_record_1_valid_reg;
+        head_release_reg <= tail_release;
+        head_report_reg <= tail_report;
+        head_first_on_reg <= tail_first_on_reg;
+      end else begin
+        head_record_0_valid_reg <= 1'b1;
+        head_record_1_valid_reg <= in_1_valid;
+        head_release_reg <= release_request;
+        head_report_reg <= release_held;
+        head_first_on_reg <= first_on;
+      end
+      tail_valid_reg <= to_tail_from_tail || to_tail_from_input;
+      if (to_tail_from_tail) begin
+        tail_record_1_valid_reg <= tail_record_1_valid_reg;
+        tail_release_reg <= tail_release;
+        tail_report_reg <= tail_report;
+      end else begin
+        tail_record_1_valid_reg <= in_1_valid;
+        tail_release_reg <= release_request;
+        tail_report_reg <= release_held;
+        tail_first_on_reg <= first_on;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (to_head_from_rest) begin
+      if (!accept_1) begin
+        head_record_0_reg <= rest_record_0;
+        head_tag_0_reg <= rest_tag_0;
+      end
+    end else if (to_head_from_tail) begin
+      head_record_0_reg <= tail_record_0_reg;
+      head_record_1_reg <= tail_record_1_reg;
+      head_tag_0_reg <= tail_tag_0_reg;
+      head_tag_1_reg <= tail_tag_1_reg;
+      head_low_difference_reg <= tail_low_difference_reg;
+      head_high_equal_reg <= tail_high_equal_reg;
+      head_high_next_reg <= tail_high_next_reg;
+    end else if (to_head_from_input) begin
+      head_record_0_reg <= in_0_record;
+      head_record_1_reg <= in_1_record;
+      head_tag_0_reg <= in_tag_0;
+      head_tag_1_reg <= in_tag_1;
+      head_low_difference_reg <= in_low_difference;
+      head_high_equal_reg <= in_high_equal;
+      head_high_next_reg <= in_high_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (to_tail_from_input) begin
+      tail_record_0_reg <= in_0_record;
+      tail_record_1_reg <= in_1_record;
+      tail_tag_0_reg <= in_tag_0;
+      tail_tag_1_reg <= in_tag_1;
+      tail_low_difference_reg <= in_low_difference;
+      tail_high_equal_reg <= in_high_equal;
+      tail_high_next_reg <= in_high_next;
+    end
+  end
+
+  // Coder state and output registers
+
+  reg                     out_0_valid_reg;
+  reg                     out_1_valid_reg;
+  reg  [RECORD_WIDTH-1:0] out_0_record_reg;
+  reg  [RECORD_WIDTH-1:0] out_1_record_reg;
+  reg  [             1:0] out_saved_reg;
+  reg                     released_reg;
+  wire [             1:0] held_count_next;
+  wire [             1:0] plain_count;
+
+  assign held_count_next = accept_2 ? step_held_count[3] : accept_1 ? step_held_count[2] : step_held_count[1];
+  assign plain_count = plain_pass ? ({1'b0, in_0_valid} + {1'b0, in_1_valid}) : 2'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      held_count_reg <= HELD_NONE;
+      anchor_reg <= 1'b1;
+      number_reg <= {BLOCK_BITS{1'b0}};
+      out_0_valid_reg <= 1'b0;
+      out_1_valid_reg <= 1'b0;
+      out_saved_reg <= 2'd0;
+      released_reg <= 1'b0;
+      compress_previous_reg <= 1'b0;
+      idle_reg <= 1'b1;
+    end else begin
+      held_count_reg <= held_count_next;
+      if (accept_2) begin
+        anchor_reg <= step_anchor[3];
+        number_reg <= step_number[3];
+      end else if (accept_1) begin
+        anchor_reg <= step_anchor[2];
+        number_reg <= step_number[2];
+      end else begin
+        anchor_reg <= step_anchor[1];
+        number_reg <= step_number[1];
+      end
+
+      // Count plain records as the ring does, and keep the anchor set for the mode change
+      if (plain_pass) begin
+        anchor_reg <= 1'b1;
+        number_reg <= number_reg + {{(BLOCK_BITS - 2) {1'b0}}, plain_count};
+      end
+      out_0_valid_reg <= out_count != 2'd0;
+      out_1_valid_reg <= out_count == 2'd2;
+      out_saved_reg <= saved_total;
+      released_reg <= accept_2 && head_report;
+      compress_previous_reg <= compress;
+      idle_reg <= (slot_count_next == 2'd0) && (held_count_next == HELD_NONE) && (out_count == 2'd0);
+    end
+  end
+
+  always @(posedge clk) begin
+    held_0_reg <= accept_2 ? step_held_0[3] : accept_1 ? step_held_0[2] : step_held_0[1];
+    held_0_short_reg <= accept_2 ? step_held_0_short[3] : accept_1 ? step_held_0_short[2] : step_held_0_short[1];
+    held_1_reg <= accept_2 ? step_held_1[3] : accept_1 ? step_held_1[2] : step_held_1[1];
+    out_0_record_reg <= coded_0;
+    out_1_record_reg <= coded_1;
+  end
+
+  // Plain records pass straight through once the coder is empty
+  assign out_0_valid = plain_pass ? in_0_valid : out_0_valid_reg;
+  assign out_1_valid = plain_pass ? in_1_valid : out_1_valid_reg;
+  assign out_0_record = plain_pass ? in_0_record : out_0_record_reg;
+  assign out_1_record = plain_pass ? in_1_record : out_1_record_reg;
+  assign out_saved = plain_pass ? 2'd0 : out_saved_reg;
+
+  wire unused_tag_bits = ^in_tag_record[RECORD_WIDTH-1:TIME_WIDTH];
+  assign released = released_reg;
+  assign held_count = held_count_reg;
+  assign idle = idle_reg;
+
+endmodule
