@@ -32,6 +32,7 @@ module hl_dma #(
     input      [                    1:0] m_axi_bresp,
     input                                enable,
     input                                flush,
+    input                                compress,
     input      [ `HL_AXI_ADDR_WIDTH-1:0] ring_base,
     input      [                    4:0] ring_size,
     input      [ `HL_POINTER_WIDTH-1:0] ring_tail,
@@ -137,6 +138,20 @@ module hl_dma #(
   reg  reset_done_reg;
   wire reset_finish;
 
+  // Encoder handshake
+
+  wire                    cmp_in_ready;
+  wire                    cmp_idle;
+  wire                    cmp_released;
+  wire                    cmp_release;
+  wire                    cmp_out_0_valid;
+  wire                    cmp_out_1_valid;
+  wire [RECORD_WIDTH-1:0] cmp_out_0_record;
+  wire [RECORD_WIDTH-1:0] cmp_out_1_record;
+  wire [             1:0] cmp_out_saved;
+  wire [             1:0] cmp_held_count;
+  wire                    buffer_in_ready;
+
   // Input expansion and staging
 
   reg                     stage_valid_reg;
@@ -150,6 +165,7 @@ module hl_dma #(
   wire [RECORD_WIDTH-1:0] in_overflow;
   wire [ LEVEL_WIDTH-1:0] in_count;
   wire [ LEVEL_WIDTH-1:0] stage_count;
+  wire [ LEVEL_WIDTH-1:0] buffer_in_count;
 
   assign in_fire = in_valid && in_ready;
   assign in_loss = in_record[`HL_MREC_LOSS_BIT];
@@ -163,7 +179,11 @@ module hl_dma #(
     in_record[`HL_MREC_COUNT_MSB:`HL_MREC_COUNT_LSB]
   };
   assign in_count = !in_fire ? {LEVEL_WIDTH{1'b0}} : in_pair ? LEVEL_TWO : LEVEL_ONE;
-  assign stage_count = !stage_valid_reg ? {LEVEL_WIDTH{1'b0}} : stage_pair_reg ? LEVEL_TWO : LEVEL_ONE;
+  assign stage_count = !cmp_out_0_valid ? {LEVEL_WIDTH{1'b0}} : cmp_out_1_valid ? LEVEL_TWO : LEVEL_ONE;
+
+  // Give back the slots that coded records saved, so the level counts ring records
+  assign buffer_in_count = in_count - {{(LEVEL_WIDTH - 2) {1'b0}}, cmp_out_saved};
+  assign in_ready = buffer_in_ready && cmp_in_ready;
 
   // Stage the accepted entry as one or two records
   always @(posedge clk) begin
@@ -171,8 +191,8 @@ module hl_dma #(
       stage_valid_reg <= 1'b0;
       stage_pair_reg <= 1'b0;
     end else begin
-      stage_valid_reg <= in_fire;
-      stage_pair_reg <= in_fire && in_pair;
+      stage_valid_reg <= in_fire || (stage_valid_reg && !cmp_in_ready);
+      stage_pair_reg <= in_fire ? in_pair : stage_pair_reg;
     end
   end
 
@@ -182,6 +202,29 @@ module hl_dma #(
       stage_second_reg <= in_tag;
     end
   end
+
+  // Encoder between the intake and the assembly buffer
+
+  hl_cmp u_cmp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (soft_reset || resetting_reg),
+      .compress    (compress),
+      .release_held(cmp_release),
+      .in_0_valid  (stage_valid_reg),
+      .in_0_record (stage_first_reg),
+      .in_1_valid  (stage_valid_reg && stage_pair_reg),
+      .in_1_record (stage_second_reg),
+      .in_ready    (cmp_in_ready),
+      .out_0_valid (cmp_out_0_valid),
+      .out_0_record(cmp_out_0_record),
+      .out_1_valid (cmp_out_1_valid),
+      .out_1_record(cmp_out_1_record),
+      .out_saved   (cmp_out_saved),
+      .released    (cmp_released),
+      .held_count  (cmp_held_count),
+      .idle        (cmp_idle)
+  );
 
   // Assembly buffer and input ready
 
@@ -206,12 +249,12 @@ module hl_dma #(
       .clear           (reset_finish),
       .soft_reset      (soft_reset),
       .resetting       (resetting_reg),
-      .in_ready        (in_ready),
-      .in_count        (in_count),
-      .stage_valid     (stage_valid_reg),
-      .stage_pair      (stage_pair_reg),
-      .stage_first     (stage_first_reg),
-      .stage_second    (stage_second_reg),
+      .in_ready        (buffer_in_ready),
+      .in_count        (buffer_in_count),
+      .stage_valid     (cmp_out_0_valid),
+      .stage_pair      (cmp_out_1_valid),
+      .stage_first     (cmp_out_0_record),
+      .stage_second    (cmp_out_1_record),
       .stage_count     (stage_count[POSITION_WIDTH-1:0]),
       .now             (now_reg),
       .next_block_index(next_block_index),
@@ -283,7 +326,8 @@ module hl_dma #(
   assign burst_last_beat = burst_end_offset[BLOCK_BITS-1:1] - {{(BEAT_INDEX_WIDTH - 1) {1'b0}}, burst_end_offset[0] == 1'b0};
 
   assign burst_wanted = block_complete ||
-                        ((waiting_reg != {LEVEL_WIDTH{1'b0}}) && ((flush_records_reg != {LEVEL_WIDTH{1'b0}}) || expired_reg));
+                        ((waiting_reg != {LEVEL_WIDTH{1'b0}}) &&
+                         ((flush_records_reg != {LEVEL_WIDTH{1'b0}}) || (expired_reg && cmp_idle)));
 
   // Issue only with the room computed from the current issue pointer, and not behind an error response
   assign burst_allowed = enable && !stopped && !error_arriving && !resetting_reg && !awvalid_reg &&
@@ -316,8 +360,30 @@ module hl_dma #(
   assign flush_after_block = (flush_records_reg > block_end_wide) ? flush_records_reg - block_end_wide
                                                                     : {LEVEL_WIDTH{1'b0}};
 
+  // A flush or timeout with records in the encoder first asks it to write its held tags,
+  // and covers the waiting records once those have come out
+  reg  release_wait_reg;
+  wire flush_direct;
+  wire timeout_release;
+  wire flush_now;
+
+  assign flush_direct = flush && (stopped || (cmp_idle && !compress));
+  assign timeout_release = expired_reg && !cmp_idle && !release_wait_reg && !stopped;
+  assign cmp_release = (flush && !flush_direct) || timeout_release;
+  assign flush_now = flush_direct || cmp_released;
+
+  always @(posedge clk) begin
+    if (!rst_n || reset_finish) begin
+      release_wait_reg <= 1'b0;
+    end else if (cmp_release) begin
+      release_wait_reg <= 1'b1;
+    end else if (cmp_released) begin
+      release_wait_reg <= 1'b0;
+    end
+  end
+
   always @* begin
-    if (flush) begin
+    if (flush_now) begin
       flush_records_next = waiting_next;
     end else if (issue) begin
       flush_records_next = block_complete ? flush_after_block : {LEVEL_WIDTH{1'b0}};
@@ -375,7 +441,11 @@ module hl_dma #(
 
   // Age of the oldest waiting record, which restarts when a burst takes it. The next oldest
   // time is formed for both outcomes, so the issue decision drives only the last select.
-  assign oldest_start = (waiting_reg == {LEVEL_WIDTH{1'b0}}) && stage_valid_reg;
+  // Records inside the encoder wait like the others, from the clock they entered it
+  wire records_inside;
+
+  assign records_inside = (waiting_reg != {LEVEL_WIDTH{1'b0}}) || !cmp_idle;
+  assign oldest_start = !records_inside && stage_valid_reg;
   assign oldest_restart = issue || oldest_start;
   assign oldest_time_issued = block_overrun ? next_block_time : now_reg;
   assign oldest_time_held = oldest_start ? now_reg : oldest_time_reg;
@@ -389,7 +459,7 @@ module hl_dma #(
     end else begin
       oldest_time_reg <= issue ? oldest_time_issued : oldest_time_held;
       age_reg <= pointer_difference(now_reg, oldest_time_reg);
-      age_fresh_reg <= !oldest_restart && (waiting_reg != {LEVEL_WIDTH{1'b0}});
+      age_fresh_reg <= !oldest_restart && records_inside;
       expired_reg <= !oldest_restart && age_fresh_reg && (flush_timeout != {POINTER_WIDTH{1'b0}}) &&
                      (age_reg >= flush_timeout);
     end
@@ -565,6 +635,8 @@ module hl_dma #(
   assign soft_reset_done = reset_done_reg;
   assign running = enable && !stopped && !resetting_reg;
   assign outstanding_none = outstanding == {OUTSTANDING_WIDTH{1'b0}};
-  assign empty = (waiting_reg == {LEVEL_WIDTH{1'b0}}) && !stage_valid_reg;
+  assign empty = (waiting_reg == {LEVEL_WIDTH{1'b0}}) && !stage_valid_reg && cmp_idle;
+
+  wire unused_held_count = ^cmp_held_count;
 
 endmodule

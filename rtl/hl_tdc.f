@@ -21,6 +21,8 @@ rtl/hl_dma_data.v
 rtl/hl_dma_irq.v
 rtl/hl_dma_buffer.v
 rtl/hl_dma_response.v
+rtl/hl_cmp_step.v
+rtl/hl_cmp.v
 rtl/hl_dma.v
 rtl/hl_reg_channel.v
 rtl/hl_reg_read.v

@@ -25,9 +25,9 @@ reach: smtbmc yices
 order: abc bmc3
 
 [script]
-space: read_slang --single-unit --top hl_dma_formal hl_defs.vh hl_dma_sizes.vh hl_ram_1r1w.v hl_dma_data.v hl_dma_irq.v hl_dma_buffer.v hl_dma_response.v hl_dma.v hl_dma_formal.sv
-order: read_slang --single-unit -D HL_DMA_ORDER -G RING_SIZE=5 --top hl_dma_formal hl_defs.vh hl_dma_sizes.vh hl_ram_1r1w.v hl_dma_data.v hl_dma_irq.v hl_dma_buffer.v hl_dma_response.v hl_dma.v hl_dma_formal.sv
-reach: read_slang --single-unit -D HL_DMA_ORDER -G RING_SIZE=5 --top hl_dma_formal hl_defs.vh hl_dma_sizes.vh hl_ram_1r1w.v hl_dma_data.v hl_dma_irq.v hl_dma_buffer.v hl_dma_response.v hl_dma.v hl_dma_formal.sv
+space: read_slang --single-unit --top hl_dma_formal hl_defs.vh hl_dma_sizes.vh hl_ram_1r1w.v hl_dma_data.v hl_dma_irq.v hl_dma_buffer.v hl_dma_response.v hl_cmp_step.v hl_cmp.v hl_dma.v hl_dma_formal.sv
+order: read_slang --single-unit -D HL_DMA_ORDER -G RING_SIZE=5 --top hl_dma_formal hl_defs.vh hl_dma_sizes.vh hl_ram_1r1w.v hl_dma_data.v hl_dma_irq.v hl_dma_buffer.v hl_dma_response.v hl_cmp_step.v hl_cmp.v hl_dma.v hl_dma_formal.sv
+reach: read_slang --single-unit -D HL_DMA_ORDER -G RING_SIZE=5 --top hl_dma_formal hl_defs.vh hl_dma_sizes.vh hl_ram_1r1w.v hl_dma_data.v hl_dma_irq.v hl_dma_buffer.v hl_dma_response.v hl_cmp_step.v hl_cmp.v hl_dma.v hl_dma_formal.sv
 prep -top hl_dma_formal
 flatten
 order: memory_map
@@ -43,5 +43,7 @@ hl_dma_sizes.vh
 ../../../rtl/hl_dma_irq.v
 ../../../rtl/hl_dma_buffer.v
 ../../../rtl/hl_dma_response.v
+../../../rtl/hl_cmp_step.v
+../../../rtl/hl_cmp.v
 ../../../rtl/hl_dma.v
 hl_dma_formal.sv

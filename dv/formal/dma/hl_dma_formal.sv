@@ -93,6 +93,7 @@ module hl_dma_formal #(
     .m_axi_bresp     (`HL_RESP_OKAY),
     .enable          (1'b1),
     .flush           (flush),
+    .compress        (1'b0),
     .ring_base       (RING_BASE),
     .ring_size       (RING_SIZE),
     .ring_tail       (ring_tail),

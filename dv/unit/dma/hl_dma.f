@@ -5,4 +5,6 @@ rtl/hl_dma_data.v
 rtl/hl_dma_irq.v
 rtl/hl_dma_buffer.v
 rtl/hl_dma_response.v
+rtl/hl_cmp_step.v
+rtl/hl_cmp.v
 rtl/hl_dma.v

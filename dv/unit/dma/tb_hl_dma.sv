@@ -71,6 +71,7 @@ module tb_hl_dma;
     .m_axi_bresp     (m_axi_bresp),
     .enable          (enable),
     .flush           (flush),
+    .compress        (1'b0),
     .ring_base       (ring_base),
     .ring_size       (ring_size),
     .ring_tail       (ring_tail),
