@@ -93,6 +93,7 @@ module hl_reg #(
     output [                   31:0] irq_threshold,
     output [                   31:0] irq_timer,
     output [                   31:0] flush_timeout,
+    output                           stream_compress,
     output                           dma_soft_reset,
     input                            dma_soft_reset_done,
     input  [`HL_POINTER_WIDTH-1:0]   ring_head,
@@ -167,6 +168,8 @@ module hl_reg #(
   wire                         write_irq_threshold;
   wire                         write_irq_timer;
   wire                         write_flush_timeout;
+  wire                         write_stream_ctrl;
+  wire                         stream_compress_written;
   wire                         write_table_select;
   wire                         write_table_data;
   wire                         write_window_data;
@@ -261,6 +264,7 @@ module hl_reg #(
       .write_irq_threshold (write_irq_threshold),
       .write_irq_timer     (write_irq_timer),
       .write_flush_timeout (write_flush_timeout),
+      .write_stream_ctrl   (write_stream_ctrl),
       .write_table_select  (write_table_select),
       .write_table_data    (write_table_data),
       .write_window_data   (write_window_data),
@@ -314,6 +318,7 @@ module hl_reg #(
       .write_irq_threshold (write_irq_threshold),
       .write_irq_timer     (write_irq_timer),
       .write_flush_timeout (write_flush_timeout),
+      .write_stream_ctrl   (write_stream_ctrl),
       .write_table_swap    (write_table_swap),
       .apply_request       (apply_request),
       .reset_request       (reset_request),
@@ -330,6 +335,8 @@ module hl_reg #(
       .irq_threshold       (irq_threshold),
       .irq_timer           (irq_timer),
       .flush_timeout       (flush_timeout),
+      .stream_compress_written(stream_compress_written),
+      .stream_compress     (stream_compress),
       .dma_flush           (dma_flush),
       .table_swap          (table_swap),
       .load_valid          (load_valid),
@@ -485,6 +492,7 @@ module hl_reg #(
       .irq_threshold       (irq_threshold),
       .irq_timer           (irq_timer),
       .flush_timeout       (flush_timeout),
+      .stream_compress_written(stream_compress_written),
       .table_channel       (table_channel),
       .table_line          (table_line),
       .table_code          (table_code),

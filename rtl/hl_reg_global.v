@@ -26,6 +26,7 @@ module hl_reg_global #(
     input                              write_irq_threshold,
     input                              write_irq_timer,
     input                              write_flush_timeout,
+    input                              write_stream_ctrl,
     input                              write_table_swap,
     input                              apply_request,
     input                              reset_request,
@@ -44,6 +45,8 @@ module hl_reg_global #(
     output [      `HL_AXIL_DATA_WIDTH-1:0] irq_threshold,
     output [      `HL_AXIL_DATA_WIDTH-1:0] irq_timer,
     output [      `HL_AXIL_DATA_WIDTH-1:0] flush_timeout,
+    output                                 stream_compress_written,
+    output                                 stream_compress,
 
     // Command pulses
     output                dma_flush,
@@ -72,6 +75,8 @@ module hl_reg_global #(
   reg  [       DATA_WIDTH-1:0] irq_threshold_reg;
   reg  [       DATA_WIDTH-1:0] irq_timer_reg;
   reg  [       DATA_WIDTH-1:0] flush_timeout_reg;
+  reg                          compress_written_reg;
+  reg                          compress_reg;
   reg                          dma_flush_reg;
   reg  [         CHANNELS-1:0] table_swap_reg;
   reg                          load_valid_reg;
@@ -92,6 +97,7 @@ module hl_reg_global #(
       irq_threshold_reg <= {DATA_WIDTH{1'b0}};
       irq_timer_reg <= {DATA_WIDTH{1'b0}};
       flush_timeout_reg <= {DATA_WIDTH{1'b0}};
+      compress_written_reg <= 1'b0;
     end else if (write_execute) begin
       if (write_scratch) begin
         scratch_reg <= (scratch_reg & ~write_mask) | write_bits;
@@ -135,6 +141,19 @@ module hl_reg_global #(
       if (write_flush_timeout) begin
         flush_timeout_reg <= (flush_timeout_reg & ~write_mask) | write_bits;
       end
+      if (write_stream_ctrl) begin
+        compress_written_reg <= (compress_written_reg & ~write_mask[`HL_STREAM_CTRL_COMPRESS]) |
+                                write_bits[`HL_STREAM_CTRL_COMPRESS];
+      end
+    end
+  end
+
+  // Put the stream mode in force in the clock after the apply write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      compress_reg <= 1'b0;
+    end else if (apply_request) begin
+      compress_reg <= compress_written_reg;
     end
   end
 
@@ -165,6 +184,8 @@ module hl_reg_global #(
   assign irq_threshold = irq_threshold_reg;
   assign irq_timer = irq_timer_reg;
   assign flush_timeout = flush_timeout_reg;
+  assign stream_compress_written = compress_written_reg;
+  assign stream_compress = compress_reg;
   assign dma_flush = dma_flush_reg;
   assign table_swap = table_swap_reg;
   assign load_valid = load_valid_reg;

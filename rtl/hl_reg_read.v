@@ -37,6 +37,7 @@ module hl_reg_read #(
     input [                 `HL_AXIL_DATA_WIDTH-1:0] irq_threshold,
     input [                 `HL_AXIL_DATA_WIDTH-1:0] irq_timer,
     input [                 `HL_AXIL_DATA_WIDTH-1:0] flush_timeout,
+    input                                            stream_compress_written,
     input [                   `HL_CHANNEL_WIDTH-1:0] table_channel,
     input [                                     1:0] table_line,
     input [                      `HL_CODE_WIDTH-1:0] table_code,
@@ -237,6 +238,7 @@ module hl_reg_read #(
       `HL_REG_IRQ_THRESHOLD: global_read_data = irq_threshold;
       `HL_REG_IRQ_TIMER: global_read_data = irq_timer;
       `HL_REG_FLUSH_TIMEOUT: global_read_data = flush_timeout;
+      `HL_REG_STREAM_CTRL: global_read_data[`HL_STREAM_CTRL_COMPRESS] = stream_compress_written;
       `HL_REG_DMA_ERROR_LO: global_read_data = dma_error_address[DATA_WIDTH-1:0];
       `HL_REG_DMA_ERROR_HI: global_read_data = dma_error_address[2*DATA_WIDTH-1:DATA_WIDTH];
       `HL_REG_TABLE_SELECT: begin

@@ -44,6 +44,7 @@ module hl_reg_write #(
     output reg                   write_irq_threshold,
     output reg                   write_irq_timer,
     output reg                   write_flush_timeout,
+    output reg                   write_stream_ctrl,
     output reg                   write_table_select,
     output reg                   write_table_data,
     output reg                   write_window_data,
@@ -176,6 +177,7 @@ module hl_reg_write #(
     write_irq_threshold = 1'b0;
     write_irq_timer = 1'b0;
     write_flush_timeout = 1'b0;
+    write_stream_ctrl = 1'b0;
     write_table_select = 1'b0;
     write_table_data = 1'b0;
     write_window_data = 1'b0;
@@ -203,6 +205,7 @@ module hl_reg_write #(
       `HL_REG_IRQ_THRESHOLD: write_irq_threshold = 1'b1;
       `HL_REG_IRQ_TIMER: write_irq_timer = 1'b1;
       `HL_REG_FLUSH_TIMEOUT: write_flush_timeout = 1'b1;
+      `HL_REG_STREAM_CTRL: write_stream_ctrl = 1'b1;
       `HL_REG_TABLE_SELECT: write_table_select = 1'b1;
       `HL_REG_TABLE_DATA: write_table_data = 1'b1;
       `HL_REG_WINDOW_DATA: write_window_data = 1'b1;

@@ -193,6 +193,7 @@ module hl_tdc #(
   wire [                 `HL_POINTER_WIDTH-1:0] irq_threshold;
   wire [                 `HL_POINTER_WIDTH-1:0] irq_timer;
   wire [                 `HL_POINTER_WIDTH-1:0] flush_timeout;
+  wire                                       stream_compress;
   wire                                       dma_soft_reset;
   wire                                       dma_soft_reset_done;
   wire [                 `HL_POINTER_WIDTH-1:0] ring_head;
@@ -280,6 +281,7 @@ module hl_tdc #(
       .irq_threshold       (irq_threshold),
       .irq_timer           (irq_timer),
       .flush_timeout       (flush_timeout),
+      .stream_compress     (stream_compress),
       .dma_soft_reset      (dma_soft_reset),
       .dma_soft_reset_done (dma_soft_reset_done),
       .ring_head           (ring_head),
@@ -446,6 +448,7 @@ module hl_tdc #(
       .m_axi_bresp     (m_axi_bresp),
       .enable          (dma_enable),
       .flush           (dma_flush),
+      .compress        (stream_compress),
       .ring_base       (ring_base),
       .ring_size       (ring_size),
       .ring_tail       (ring_tail),
