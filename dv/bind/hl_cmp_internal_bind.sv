@@ -1,0 +1,22 @@
+// Compression encoder checker binding
+
+bind hl_cmp hl_cmp_internal_checker #(
+    .TIME_WIDTH(TIME_WIDTH),
+    .BLOCK_BITS(BLOCK_BITS)
+) u_hl_cmp_internal_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (clear),
+    .compress    (compress),
+    .in_ready    (in_ready),
+    .in_0_valid  (in_0_valid),
+    .in_0_record (in_0_record),
+    .in_1_valid  (in_1_valid),
+    .in_1_record (in_1_record),
+    .out_0_valid (out_0_valid),
+    .out_0_record(out_0_record),
+    .out_1_valid (out_1_valid),
+    .out_1_record(out_1_record),
+    .held_count  (held_count),
+    .idle        (idle)
+);

@@ -1,0 +1,157 @@
+// Compression encoder checker
+
+`include "hl_defs.vh"
+
+module hl_cmp_internal_checker #(
+    parameter int TIME_WIDTH = 58,
+    parameter int BLOCK_BITS = 5
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        clear,
+    input logic        compress,
+    input logic        in_ready,
+    input logic        in_0_valid,
+    input logic [63:0] in_0_record,
+    input logic        in_1_valid,
+    input logic [63:0] in_1_record,
+    input logic        out_0_valid,
+    input logic [63:0] out_0_record,
+    input logic        out_1_valid,
+    input logic [63:0] out_1_record,
+    input logic [ 1:0] held_count,
+    input logic        idle
+);
+
+  logic [63:0] expected[$];
+  longint unsigned taken;
+  longint unsigned decoded;
+  longint unsigned written;
+  logic [TIME_WIDTH-1:0] reference;
+  bit reference_known;
+  bit block_full_seen;
+  bit mode_full_due;
+  longint unsigned mode_index;
+  bit compress_previous;
+  bit decode_error;
+  bit anchor_error;
+  bit count_error;
+  bit idle_error;
+
+  // Compare one decoded tag or record with the oldest input not yet seen
+  function automatic bit next_matches(input logic [63:0] value);
+    logic [63:0] wanted;
+    if (expected.size() == 0) return 1'b0;
+    wanted = expected.pop_front();
+    decoded++;
+    return wanted == value;
+  endfunction
+
+  // Decode one output record as a host would
+  task automatic decode(input logic [63:0] record);
+    logic [29:0] entries[3];
+    int count;
+    count = 0;
+    if (!record[63]) begin
+      if (!next_matches(record)) decode_error = 1'b1;
+      reference = record[TIME_WIDTH-1:0];
+      reference_known = 1'b1;
+      block_full_seen = 1'b1;
+      if (mode_full_due && decoded > mode_index) mode_full_due = 1'b0;
+    end else if (record[62:60] == `HL_KIND_ROLLOVER || record[62:60] == `HL_KIND_OVERFLOW) begin
+      if (!next_matches(record)) decode_error = 1'b1;
+    end else begin
+      case (record[62:60])
+        `HL_KIND_TRIPLE: begin
+          count = 3;
+          entries[0] = {record[19:14], 10'd0, record[13:0]};
+          entries[1] = {record[39:34], 10'd0, record[33:20]};
+          entries[2] = {record[59:54], 10'd0, record[53:40]};
+        end
+        `HL_KIND_PAIR: begin
+          count = 2;
+          entries[0] = record[29:0];
+          entries[1] = record[59:30];
+        end
+        `HL_KIND_SINGLE: begin
+          count = 1;
+          entries[0] = record[29:0];
+        end
+        default: decode_error = 1'b1;
+      endcase
+      if (!reference_known || !block_full_seen) anchor_error = 1'b1;
+      for (int index = 0; index < count; index++) begin
+        if (mode_full_due && decoded >= mode_index) anchor_error = 1'b1;
+        reference = reference + TIME_WIDTH'(entries[index][23:0]);
+        if (!next_matches({1'b0, entries[index][29], entries[index][27:24], {(58 - TIME_WIDTH) {1'b0}}, reference})) begin
+          decode_error = 1'b1;
+        end
+      end
+    end
+    written++;
+    if (written % (1 << BLOCK_BITS) == 0) block_full_seen = 1'b0;
+  endtask
+
+  // Follow the records in and out
+  always @(posedge clk) begin
+    decode_error = 1'b0;
+    anchor_error = 1'b0;
+    count_error = 1'b0;
+    idle_error = 1'b0;
+    if (!rst_n || clear) begin
+      expected.delete();
+      taken = 0;
+      decoded = 0;
+      written = 0;
+      reference_known = 1'b0;
+      block_full_seen = 1'b0;
+      mode_full_due = 1'b0;
+      compress_previous = 1'b0;
+    end else begin
+      idle_error = idle && expected.size() != 0;
+      if (compress && !compress_previous) begin
+        mode_full_due = 1'b1;
+        mode_index = taken;
+      end
+      compress_previous = compress;
+      if (in_ready && in_0_valid) begin
+        expected.push_back(in_0_record);
+        taken++;
+        if (in_1_valid) begin
+          expected.push_back(in_1_record);
+          taken++;
+        end
+      end
+      if (out_0_valid) decode(out_0_record);
+      if (out_1_valid) decode(out_1_record);
+      count_error = decoded > taken || written > taken;
+    end
+  end
+
+  // Every record decodes to the input of its place
+  a_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) !decode_error)
+  else $error("hl_cmp: output record %0d does not decode to its input", written);
+
+  // Every coded record follows a full tag of its block, and of the mode
+  a_anchor :
+  assert property (@(posedge clk) disable iff (!rst_n) !anchor_error)
+  else $error("hl_cmp: coded record %0d without a full tag before it", written);
+
+  // No more records or tags come out than went in
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !count_error)
+  else $error("hl_cmp: %0d tags and %0d records out for %0d in", decoded, written, taken);
+
+  // An idle encoder has written every record it took
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !idle_error)
+  else $error("hl_cmp: idle with %0d records not written", expected.size());
+
+  a_out_order :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) out_1_valid |-> out_0_valid);
+
+  a_held_count :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) held_count != 2'd3);
+
+endmodule

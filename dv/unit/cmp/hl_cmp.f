@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/hl_cmp_step.v
+rtl/hl_cmp.v
