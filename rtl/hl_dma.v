@@ -368,7 +368,8 @@ module hl_dma #(
   wire flush_now;
 
   assign flush_direct = flush && (stopped || (cmp_idle && !compress));
-  assign timeout_release = expired_reg && !cmp_idle && !release_wait_reg && !stopped;
+  assign timeout_release = expired_reg && !cmp_idle && !release_wait_reg && !stopped &&
+                           (flush_records_reg == {LEVEL_WIDTH{1'b0}});
   assign cmp_release = (flush && !flush_direct) || timeout_release;
   assign flush_now = flush_direct || cmp_released;
 
