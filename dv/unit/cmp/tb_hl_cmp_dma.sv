@@ -1,0 +1,236 @@
+// Held tags in the stream writer
+
+`include "hl_defs.vh"
+
+module tb_hl_cmp_dma;
+
+  localparam logic [63:0] RING_BASE = 64'h0000_0004_0000_0000;
+  localparam int TIMEOUT = 100;
+  localparam int TIMEOUT_SLACK = 12;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic                      in_valid;
+  logic                      in_ready;
+  logic [`HL_MREC_WIDTH-1:0] in_record;
+  logic                      enable;
+  logic                      flush;
+  logic                      compress;
+  logic [63:0]               ring_base;
+  logic [4:0]                ring_size;
+  logic [31:0]               ring_tail;
+  logic [31:0]               flush_timeout;
+  logic                      soft_reset;
+  logic                      soft_reset_done;
+  logic [31:0]               ring_head;
+  logic                      running;
+  logic                      stopped;
+  logic [1:0]                error_response;
+  logic                      outstanding_none;
+  logic                      empty;
+  logic [63:0]               error_address;
+  logic                      threshold_event;
+  logic                      timer_event;
+  logic                      error_event;
+
+  `include "hl_axi_mem_instance.svh"
+
+  hl_dma u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (in_valid),
+      .in_ready        (in_ready),
+      .in_record       (in_record),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awlock    (m_axi_awlock),
+      .m_axi_awcache   (m_axi_awcache),
+      .m_axi_awprot    (m_axi_awprot),
+      .m_axi_awqos     (m_axi_awqos),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .enable          (enable),
+      .flush           (flush),
+      .compress        (compress),
+      .ring_base       (ring_base),
+      .ring_size       (ring_size),
+      .ring_tail       (ring_tail),
+      .irq_threshold   (32'd0),
+      .irq_timer       (32'd0),
+      .flush_timeout   (flush_timeout),
+      .soft_reset      (soft_reset),
+      .soft_reset_done (soft_reset_done),
+      .ring_head       (ring_head),
+      .running         (running),
+      .stopped         (stopped),
+      .error_response  (error_response),
+      .outstanding_none(outstanding_none),
+      .empty           (empty),
+      .error_address   (error_address),
+      .threshold_event (threshold_event),
+      .timer_event     (timer_event),
+      .error_event     (error_event)
+  );
+
+  int errors;
+  int unsigned written;
+  longint unsigned cycle;
+
+  always @(posedge clk) cycle++;
+
+  function automatic void fail(string message);
+    $error("tb_hl_cmp_dma: %s", message);
+    errors++;
+  endfunction
+
+  function automatic logic [63:0] tag(input logic [3:0] channel, input logic [57:0] time_value);
+    return {1'b0, 1'b0, channel, time_value};
+  endfunction
+
+  function automatic logic [29:0] entry(input logic [3:0] channel, input logic [23:0] delta);
+    return {1'b0, 1'b0, channel, delta};
+  endfunction
+
+  function automatic logic [63:0] single(input logic [29:0] first);
+    return {1'b1, `HL_KIND_SINGLE, 30'd0, first};
+  endfunction
+
+  function automatic logic [63:0] pair(input logic [29:0] first, input logic [29:0] second);
+    return {1'b1, `HL_KIND_PAIR, second, first};
+  endfunction
+
+  task automatic send(input logic [63:0] record);
+    @(negedge clk);
+    in_valid = 1'b1;
+    in_record = {2'b00, 48'd0, record};
+    @(posedge clk);
+    while (!in_ready) @(posedge clk);
+    @(negedge clk);
+    in_valid = 1'b0;
+  endtask
+
+  task automatic host_flush();
+    @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+  endtask
+
+  task automatic wait_head(input int unsigned head, input int limit, output int waited);
+    waited = 0;
+    while (ring_head != head && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (ring_head != head) fail($sformatf("head %0d, expected %0d after %0d clocks", ring_head, head, limit));
+  endtask
+
+  task automatic expect_record(input int unsigned slot, input logic [63:0] value, input string what);
+    logic [63:0] seen = u_memory.read64(RING_BASE + 64'(slot) * 8);
+    if (seen !== value) fail($sformatf("%s: slot %0d holds %016h, expected %016h", what, slot, seen, value));
+  endtask
+
+  task automatic dma_reset();
+    @(negedge clk);
+    soft_reset = 1'b1;
+    @(negedge clk);
+    soft_reset = 1'b0;
+    while (!soft_reset_done) @(negedge clk);
+  endtask
+
+  initial begin
+    int waited;
+    longint unsigned sent_cycle;
+    in_valid = 1'b0;
+    in_record = '0;
+    enable = 1'b0;
+    flush = 1'b0;
+    compress = 1'b0;
+    ring_base = RING_BASE;
+    ring_size = 5'd13;
+    ring_tail = 32'd0;
+    flush_timeout = 32'd0;
+    soft_reset = 1'b0;
+    u_memory.set_ring(RING_BASE, 13);
+    u_memory.latency_min = 4;
+    u_memory.latency_max = 8;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    enable = 1'b1;
+    compress = 1'b1;
+
+    $display("tb_hl_cmp_dma: host flush with one held tag");
+    send(tag(4'd1, 58'h1000));
+    send(tag(4'd2, 58'h1010));
+    repeat (200) @(posedge clk);
+    if (ring_head != 0) fail("a partial burst went out without a flush");
+    if (empty) fail("stream writer empty with a record waiting and a tag held");
+    host_flush();
+    wait_head(2, 100, waited);
+    expect_record(0, tag(4'd1, 58'h1000), "anchor after reset");
+    expect_record(1, single(entry(4'd2, 24'h10)), "single released by the flush");
+
+    $display("tb_hl_cmp_dma: host flush with two held tags");
+    send(tag(4'd3, 58'h1020));
+    send(tag(4'd4, 58'h1021));
+    repeat (50) @(posedge clk);
+    if (u_dut.u_cmp.held_count != 2'd2) fail("two short tags not held");
+    if (empty) fail("stream writer empty with two tags held");
+    host_flush();
+    wait_head(3, 100, waited);
+    expect_record(2, pair(entry(4'd3, 24'h10), entry(4'd4, 24'h1)), "pair released by the flush");
+    repeat (5) @(posedge clk);
+    if (!empty) fail("stream writer not empty after the flush");
+
+    $display("tb_hl_cmp_dma: flush timeout with one held tag");
+    flush_timeout = TIMEOUT;
+    send(tag(4'd5, 58'h5000));
+    sent_cycle = cycle;
+    wait_head(4, TIMEOUT + 100, waited);
+    $display("tb_hl_cmp_dma: lone tag written %0d clocks after it was sent", cycle - sent_cycle);
+    if (cycle - sent_cycle < TIMEOUT) fail("timeout burst too early");
+    if (cycle - sent_cycle > TIMEOUT + TIMEOUT_SLACK + 20) fail("timeout burst too late");
+    expect_record(3, single(entry(4'd5, 24'h3FDF)), "single released by the timeout");
+
+    $display("tb_hl_cmp_dma: flush timeout with two held tags");
+    send(tag(4'd6, 58'h5001));
+    send(tag(4'd7, 58'h5003));
+    sent_cycle = cycle;
+    wait_head(5, TIMEOUT + 100, waited);
+    $display("tb_hl_cmp_dma: two tags written %0d clocks after the second was sent", cycle - sent_cycle);
+    expect_record(4, pair(entry(4'd6, 24'h1), entry(4'd7, 24'h2)), "pair released by the timeout");
+
+    $display("tb_hl_cmp_dma: DMA soft reset drops a held tag");
+    flush_timeout = 0;
+    send(tag(4'd8, 58'h5004));
+    repeat (10) @(posedge clk);
+    if (u_dut.u_cmp.held_count != 2'd1) fail("tag not held");
+    dma_reset();
+    if (!empty) fail("held tag kept after a DMA soft reset");
+    send(tag(4'd9, 58'h5005));
+    host_flush();
+    wait_head(1, 100, waited);
+    expect_record(0, tag(4'd9, 58'h5005), "anchor after the DMA soft reset");
+
+    if (errors != 0) $fatal(1, "tb_hl_cmp_dma: FAIL, %0d errors", errors);
+    $display("tb_hl_cmp_dma: PASS");
+    $finish;
+  end
+
+endmodule
