@@ -286,7 +286,7 @@ module tb_hl_reg #(
     logic [19:0] addresses[$];
     logic [31:0] data;
     $display("test: SLVERR on unmapped, analysis and absent channel addresses");
-    addresses = '{20'h0001C, 20'h00070, 20'h00074, 20'h0007C, 20'h00094, 20'h000FC, 20'h00A00, 20'h00900,
+    addresses = '{20'h0001C, 20'h00078, 20'h00074, 20'h0007C, 20'h00094, 20'h000FC, 20'h00A00, 20'h00900,
                   20'h01800, 20'h03100, 20'h04000, 20'h80000, 20'hFFFFC};
     for (int channel = CHANNELS; channel < 16; channel++) begin
       addresses.push_back(channel_address(channel, 6'h00));
