@@ -10,9 +10,9 @@ Structure
 ---------
 
 ``hl_tdc`` contains one ``hl_reg``, one ``hl_crs``, one ``hl_channel`` per
-channel, one ``hl_mrg`` and one ``hl_dma``. ``hl_channel`` contains the channel
-pipeline ``hl_cap``, ``hl_fin`` and ``hl_chq``, which is identical for every
-channel. Nothing upstream of the queue in ``hl_chq`` ever stalls.
+channel, one ``hl_mrg`` and one ``hl_dma``, which contains the stream encoder
+``hl_cmp``. ``hl_channel`` contains the channel pipeline ``hl_cap``, ``hl_fin``
+and ``hl_chq``, which is identical for every channel. Nothing upstream of the queue in ``hl_chq`` ever stalls.
 
 ::
 
@@ -289,6 +289,7 @@ hl_dma
 ``m_axi_*``             \-   \-        See the interface specification
 ``enable``              in   1         ``DMA_CTRL.ENABLE``
 ``flush``               in   1         Pulse, ``DMA_CTRL.FLUSH``
+``compress``            in   1         ``STREAM_CTRL.COMPRESS`` in force
 ``ring_base``           in   64
 ``ring_size``           in   5         Log2 of bytes
 ``ring_tail``           in   32
@@ -302,12 +303,122 @@ hl_dma
 ``stopped``             out  1
 ``error_response``      out  2
 ``outstanding_none``    out  1         No burst outstanding
-``empty``               out  1         No record waiting for a burst
+``empty``               out  1         No record waiting for a burst and no tag held
 ``error_address``       out  64
 ``threshold_event``     out  1         Pulse
 ``timer_event``         out  1         Pulse
 ``error_event``         out  1         Pulse
 ======================  ===  ========  ==========================================================
+
+hl_cmp
+~~~~~~
+
+``hl_cmp`` is the stream encoder inside ``hl_dma``. It takes the records of the
+intake stage (an overflow record and its flagged tag arrive as one pair) and
+hands its output to the beat buffer in place of the stage. With compression
+off and nothing left inside, the records pass through without a register, so
+the plain stream keeps its timing clock for clock.
+
+==================  ===  =====  ==============================================================
+Port                Dir  Width  Meaning
+==================  ===  =====  ==============================================================
+``clear``           in   1      DMA soft reset in progress: drops every record inside,
+                                number 0, anchor set
+``compress``        in   1      ``STREAM_CTRL.COMPRESS`` in force
+``release_held``    in   1      Flush or timeout: write the held tags after the records taken
+                                up to this clock
+``in_0_valid``      in   1      Earlier record of the clock
+``in_0_record``     in   64
+``in_1_valid``      in   1      Later record, only with ``in_0_valid``
+``in_1_record``     in   64
+``in_ready``        out  1      The clock's records are taken
+``out_0_valid``     out  1      Earlier output record
+``out_0_record``    out  64
+``out_1_valid``     out  1      Later output record, only with ``out_0_valid``
+``out_1_record``    out  64
+``out_saved``       out  2      Ring slots saved by the coded records of this clock
+``released``        out  1      The records of a ``release_held`` are out in this clock
+``held_count``      out  2      Tags held
+``idle``            out  1      No tag held and no record inside
+==================  ===  =====  ==============================================================
+
+The parameters ``TIME_WIDTH`` (58), ``SHORT_BITS`` (14), ``LONG_BITS`` (24) and
+``BLOCK_BITS`` (5) are reduced only in the proof.
+
+Pipeline
+^^^^^^^^
+
+With compression on a record takes two clocks from ``in_0_valid`` to the
+output registers.
+
+=====  ====================================================================
+Clock  Work
+=====  ====================================================================
+0      The tag's time is split at bit 29. The low half is subtracted from
+       the reference with its borrow kept, and the high half is compared with
+       the reference's high half and with that half plus one, which is formed
+       when the reference is taken. The entry goes into a two-entry queue.
+1      The high half of the delta is zero when it equals the reference's high
+       half plus the borrow, so the class comes from the low half and two
+       compares. Three coding steps (``hl_cmp_step``) then run the head
+       entry's two records and its release in order, and the records of the
+       steps that fit two output slots go to the output registers.
+=====  ====================================================================
+
+No stage holds more than a 30-bit subtract. The coding steps hold only
+selects, a 5-bit record number add and the rules of the specification.
+
+Each step can write two records, so a clock can need up to four. The steps
+that do not fit stay at the head of the queue for the next clock. The queue
+holds two entries and ``in_ready`` is low while both are taken, so an entry that
+needs a second clock costs the intake one clock. ``in_ready`` is a decode of
+registers and ``compress``, and ``hl_dma`` holds its stage while it is low.
+
+Releases and mode changes
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A release rides on the last entry taken at or before its clock and runs after
+that entry's records, so it falls exactly between the records that entered
+before the flush and those after it. ``released`` is raised with the output of
+the release step. ``hl_dma`` sends ``release_held`` for a host flush or an
+expired timeout while the encoder is not idle, and applies the flush to its
+waiting count only when ``released`` comes back, so the partial burst covers
+the single or pair. It sends one release per timeout and none while stopped on
+an error. A flush on an idle encoder in plain mode is applied at once, as
+before.
+
+When ``compress`` falls the encoder releases its held tags after the entries
+already taken, and ``in_ready`` stays low until it is idle, so no plain record
+passes a coded one. When ``compress`` rises the next entry taken carries a flag
+that sets the anchor before its first step. While the encoder is idle in plain
+mode it counts the records that pass, so the record number stays the ring's.
+
+Buffer level and waiting time
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The beat buffer reserves space for every record the intake takes. A coded
+record returns the slots it saved through ``out_saved``, which ``hl_dma``
+subtracts from the buffer's intake count, so the level counts ring records.
+
+``hl_dma`` counts a record as waiting from the clock it reaches the stage, as
+before, and treats a busy encoder as holding waiting records. The oldest
+waiting time therefore starts with the first tag held. After a burst the
+restart time comes from the beat buffer, so a tag taken by the encoder up to
+two clocks before a burst can be timed from up to two clocks after its arrival.
+The expired timeout issues a burst only once the encoder is idle or has
+released.
+
+Proof
+^^^^^
+
+``make formal-cmp`` checks ``hl_cmp`` at a 12-bit time, short deltas below 4,
+long deltas below 32 and blocks of four records, with ``clear``,
+``compress``, ``release_held`` and the intake records free. A host decoder in
+the harness follows a chosen input record. The proof shows that the record
+decodes to that input at its place, that every coded record follows a full tag
+of its block, that the first tag after the mode is turned on is full, that no
+more records or tags come out than went in, and that an idle encoder has
+written every record it took. It is bounded to depth 16.
 
 hl_reg
 ~~~~~~
