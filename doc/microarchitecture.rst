@@ -411,14 +411,18 @@ released.
 Proof
 ^^^^^
 
-``make formal-cmp`` checks ``hl_cmp`` at a 12-bit time, short deltas below 4,
-long deltas below 32 and blocks of four records, with ``clear``,
-``compress``, ``release_held`` and the intake records free. A host decoder in
-the harness follows a chosen input record. The proof shows that the record
-decodes to that input at its place, that every coded record follows a full tag
-of its block, that the first tag after the mode is turned on is full, that no
-more records or tags come out than went in, and that an idle encoder has
-written every record it took. It is bounded to depth 16.
+``make formal-cmp`` checks ``hl_cmp`` at a 10-bit time, short deltas below 4,
+long deltas below 16 and blocks of four records, with ``clear``, ``compress``,
+``release_held`` and the intake records free. A host decoder in the harness
+follows a chosen input record. The proof shows that the record decodes to that
+input at its place, that every coded record follows a full tag of its block,
+that the first tag after the mode is turned on is full, that no more records or
+tags come out than went in, and that an idle encoder has written every record
+it took. It is bounded to depth 8, which a cover task shows is deep enough to
+reach a triple, an intake stall, a release that writes a pair, a special record
+in a block's first slot and a mode change with tags held. The bound checker
+``hl_cmp_internal_checker`` states the same properties for simulation, at the
+shipped sizes.
 
 hl_reg
 ~~~~~~
