@@ -53,6 +53,10 @@ module hl_cmp #(
   wire [     LOW_WIDTH:0] in_low_difference;
   wire                    in_high_equal;
   wire                    in_high_next;
+  wire                    in_high_zero;
+  wire                    in_short;
+  wire                    in_long;
+  wire [ DELTA_WIDTH-1:0] in_delta;
   wire                    plain_pass;
   wire                    take;
   wire                    mode_off;
@@ -73,6 +77,12 @@ module hl_cmp #(
   assign in_low_difference = {1'b0, in_time_low} - {1'b0, reference_low_reg};
   assign in_high_equal = in_time_high == reference_high_reg;
   assign in_high_next = in_time_high == reference_high_next_reg;
+
+  // Class the tag: the high half of the delta is zero when the high halves differ by the borrow
+  assign in_high_zero = in_low_difference[LOW_WIDTH] ? in_high_next : in_high_equal;
+  assign in_short = in_high_zero && (in_low_difference[LOW_WIDTH-1:SHORT_BITS] == {(LOW_WIDTH - SHORT_BITS) {1'b0}});
+  assign in_delta = {{(DELTA_WIDTH - LONG_BITS) {1'b0}}, in_low_difference[LONG_BITS-1:0]};
+  assign in_long = in_high_zero && (in_low_difference[LOW_WIDTH-1:LONG_BITS] == {(LOW_WIDTH - LONG_BITS) {1'b0}});
 
   assign plain_pass = !compress && idle_reg;
   assign in_ready = clear || (compress ? (slot_count_reg != 2'd2) : idle_reg);
@@ -100,9 +110,9 @@ module hl_cmp #(
   reg                     head_tag_1_reg;
   reg  [RECORD_WIDTH-1:0] head_record_0_reg;
   reg  [RECORD_WIDTH-1:0] head_record_1_reg;
-  reg  [     LOW_WIDTH:0] head_low_difference_reg;
-  reg                     head_high_equal_reg;
-  reg                     head_high_next_reg;
+  reg  [ DELTA_WIDTH-1:0] head_delta_reg;
+  reg                     head_short_reg;
+  reg                     head_long_reg;
   reg                     head_release_reg;
   reg                     head_report_reg;
   reg                     head_first_on_reg;
@@ -112,9 +122,9 @@ module hl_cmp #(
   reg                     tail_tag_1_reg;
   reg  [RECORD_WIDTH-1:0] tail_record_0_reg;
   reg  [RECORD_WIDTH-1:0] tail_record_1_reg;
-  reg  [     LOW_WIDTH:0] tail_low_difference_reg;
-  reg                     tail_high_equal_reg;
-  reg                     tail_high_next_reg;
+  reg  [ DELTA_WIDTH-1:0] tail_delta_reg;
+  reg                     tail_short_reg;
+  reg                     tail_long_reg;
   reg                     tail_release_reg;
   reg                     tail_report_reg;
   reg                     tail_first_on_reg;
@@ -128,20 +138,14 @@ module hl_cmp #(
   reg                     anchor_reg;
   reg  [  BLOCK_BITS-1:0] number_reg;
 
-  // Classify the head entry's tag
-  wire                    head_high_zero;
-  wire                    head_short;
-  wire                    head_long;
+  // Form the head entry's coded fields
   wire [ ENTRY_WIDTH-1:0] head_entry_0;
   wire [ ENTRY_WIDTH-1:0] head_entry_1;
   wire [ DELTA_WIDTH-1:0] head_delta;
   wire                    head_release;
   wire                    head_report;
 
-  assign head_high_zero = head_low_difference_reg[LOW_WIDTH] ? head_high_next_reg : head_high_equal_reg;
-  assign head_short = head_high_zero && (head_low_difference_reg[LOW_WIDTH-1:SHORT_BITS] == {(LOW_WIDTH - SHORT_BITS) {1'b0}});
-  assign head_long = head_high_zero && (head_low_difference_reg[LOW_WIDTH-1:LONG_BITS] == {(LOW_WIDTH - LONG_BITS) {1'b0}});
-  assign head_delta = {{(DELTA_WIDTH - LONG_BITS) {1'b0}}, head_low_difference_reg[LONG_BITS-1:0]};
+  assign head_delta = head_delta_reg;
   assign head_entry_0 = {
     head_record_0_reg[`HL_REC_EDGE_BIT],
     {CHANNEL_PAD_WIDTH{1'b0}},
@@ -217,8 +221,8 @@ module hl_cmp #(
           .event_release    (step_release[step]),
           .event_tag        (step_tag[step]),
           .event_record     (step_record[step]),
-          .event_short      (head_short),
-          .event_long       (head_long),
+          .event_short      (head_short_reg),
+          .event_long       (head_long_reg),
           .event_entry      (step_entry[step]),
           .held_count_next  (step_held_count[step+1]),
           .held_0_next      (step_held_0[step+1]),
@@ -369,29 +373,31 @@ module hl_cmp #(
       head_record_1_reg <= tail_record_1_reg;
       head_tag_0_reg <= tail_tag_0_reg;
       head_tag_1_reg <= tail_tag_1_reg;
-      head_low_difference_reg <= tail_low_difference_reg;
-      head_high_equal_reg <= tail_high_equal_reg;
-      head_high_next_reg <= tail_high_next_reg;
+      head_delta_reg <= tail_delta_reg;
+      head_short_reg <= tail_short_reg;
+      head_long_reg <= tail_long_reg;
     end else if (to_head_from_input) begin
       head_record_0_reg <= in_0_record;
       head_record_1_reg <= in_1_record;
       head_tag_0_reg <= in_tag_0;
       head_tag_1_reg <= in_tag_1;
-      head_low_difference_reg <= in_low_difference;
-      head_high_equal_reg <= in_high_equal;
-      head_high_next_reg <= in_high_next;
+      head_delta_reg <= in_delta;
+      head_short_reg <= in_short;
+      head_long_reg <= in_long;
     end
   end
 
+  // Load the tail with every record taken, which is harmless when the record goes to the
+  // head instead, and keeps the coding steps off the load enable
   always @(posedge clk) begin
-    if (to_tail_from_input) begin
+    if (take) begin
       tail_record_0_reg <= in_0_record;
       tail_record_1_reg <= in_1_record;
       tail_tag_0_reg <= in_tag_0;
       tail_tag_1_reg <= in_tag_1;
-      tail_low_difference_reg <= in_low_difference;
-      tail_high_equal_reg <= in_high_equal;
-      tail_high_next_reg <= in_high_next;
+      tail_delta_reg <= in_delta;
+      tail_short_reg <= in_short;
+      tail_long_reg <= in_long;
     end
   end
 
