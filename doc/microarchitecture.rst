@@ -355,14 +355,15 @@ output registers.
 Clock  Work
 =====  ====================================================================
 0      The tag's time is split at bit 29. The low half is subtracted from
-       the reference with its borrow kept, and the high half is compared with
-       the reference's high half and with that half plus one, which is formed
-       when the reference is taken. The entry goes into a two-entry queue.
-1      The high half of the delta is zero when it equals the reference's high
-       half plus the borrow, so the class comes from the low half and two
-       compares. Three coding steps (``hl_cmp_step``) then run the head
-       entry's two records and its release in order, and the records of the
-       steps that fit two output slots go to the output registers.
+       the reference with its borrow, and the high half is compared with the
+       reference's high half and with that half plus one, which is formed
+       when the reference is taken. The high half of the delta is zero when
+       the compare that the borrow selects is true, so the class comes from
+       that and two zero checks of the low half. The entry goes into a
+       two-entry queue with its class and its low 24 delta bits.
+1      Three coding steps (``hl_cmp_step``) run the head entry's two records
+       and its release in order, and the records of the steps that fit two
+       output slots go to the output registers.
 =====  ====================================================================
 
 No stage holds more than a 30-bit subtract. The coding steps hold only
