@@ -361,25 +361,33 @@ module hl_dma #(
                                                                     : {LEVEL_WIDTH{1'b0}};
 
   // A flush or timeout with records in the encoder first asks it to write its held tags,
-  // and covers the waiting records once those have come out
+  // and covers the waiting records once those have come out. The request waits while the
+  // encoder holds off the stage, so the stage's records are written ahead of the release.
   reg  release_wait_reg;
+  reg  release_pending_reg;
   wire flush_direct;
   wire timeout_release;
+  wire release_asked;
   wire flush_now;
 
   assign flush_direct = flush && (stopped || (cmp_idle && !compress));
   assign timeout_release = expired_reg && !cmp_idle && !release_wait_reg && !stopped &&
                            (flush_records_reg == {LEVEL_WIDTH{1'b0}});
-  assign cmp_release = (flush && !flush_direct) || timeout_release;
+  assign release_asked = (flush && !flush_direct) || timeout_release;
+  assign cmp_release = (release_asked || release_pending_reg) && (!stage_valid_reg || cmp_in_ready);
   assign flush_now = flush_direct || cmp_released;
 
   always @(posedge clk) begin
     if (!rst_n || reset_finish) begin
       release_wait_reg <= 1'b0;
-    end else if (cmp_release) begin
-      release_wait_reg <= 1'b1;
-    end else if (cmp_released) begin
-      release_wait_reg <= 1'b0;
+      release_pending_reg <= 1'b0;
+    end else begin
+      if (release_asked) begin
+        release_wait_reg <= 1'b1;
+      end else if (cmp_released) begin
+        release_wait_reg <= 1'b0;
+      end
+      release_pending_reg <= (release_asked || release_pending_reg) && !cmp_release;
     end
   end
 
