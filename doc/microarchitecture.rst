@@ -384,8 +384,10 @@ before the flush and those after it. ``released`` is raised with the output of
 the release step. ``hl_dma`` sends ``release_held`` for a host flush or an
 expired timeout while the encoder is not idle, and applies the flush to its
 waiting count only when ``released`` comes back, so the partial burst covers
-the single or pair. It sends one release per timeout and none while stopped on
-an error. A flush on an idle encoder in plain mode is applied at once, as
+the single or pair. A request waits while the encoder holds off the stage, so
+the records of the stage go ahead of the release. It sends one release per
+timeout, none while a flush is still pending and none while stopped on an
+error. A flush on an idle encoder in plain mode is applied at once, as
 before.
 
 When ``compress`` falls the encoder releases its held tags after the entries
