@@ -9,8 +9,8 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from hl_model import (calibration, capfile, capture, channel, guard, histogram, measure, records,  # noqa: E402
-                      stream, timing, wander)
+from hl_model import (calibration, capfile, capture, channel, compress, guard, histogram, measure,  # noqa: E402
+                      records, stream, timing, wander)
 
 LINES = capture.LINES
 TAPS = capture.TAPS
@@ -1268,6 +1268,224 @@ def test_load_guard_close_read_back():
     assert checker.finalize(loads[0], horizon).verdict == "refused" and loads[0].settled == ["bank 2"]
     late = guard.LoadGuard((0,)).replay(accesses[:2] + [host_write(10010, guard.REG_LOAD, 1)] + accesses[3:])
     assert guard.LoadGuard((0,)).finalize(late[0], horizon).verdict == "unknown"
+
+
+
+# Stream compression
+
+def test_compress_example():
+    plain = [records.tag(0, 0, 0x100000000), records.tag(1, 3, 0x1000003E8), records.tag(0, 5, 0x1000003E8),
+             records.tag(0, 1, 0x1000043E7), records.tag(1, 2, 0x1000083E7), records.tag(1, 0, 0x10000844B),
+             records.tag(0, 7, 0x10100844B), records.tag(0, 4, 0x101008450), records.overflow(9, 3),
+             records.tag(0, 9, 0x101008464)]
+    encoder = compress.encode(plain)
+    words = ["0000000100000000", "B07FFF140008C3E8", "C800001922004000", "1C0000010100844B", "D000000004000005",
+             "A900000000000003", "D000000009000014"]
+    assert [f"{record:016X}" for record in encoder.records()] == words
+    assert [item.cause for item in encoder.out] == ["anchor", "triple", "pair", "wide", "single-special",
+                                                      "special", "single-flush"]
+    assert compress.decode(encoder.records()).records == plain
+    assert compress.entries(encoder.records()[1]) == [(1, 3, 1000), (0, 5, 0), (0, 1, 16383)]
+
+
+def test_compress_off_is_plain():
+    plain = [records.tag(0, 1, 5), records.tag(0, 2, 6), records.rollover(1), records.tag(1, 3, 7)]
+    encoder = compress.encode(plain, compress=False)
+    assert encoder.records() == plain
+
+
+def test_compress_delta_classes():
+    assert compress.delta_class(0) == compress.SHORT
+    assert compress.delta_class((1 << 14) - 1) == compress.SHORT
+    assert compress.delta_class(1 << 14) == compress.LONG
+    assert compress.delta_class((1 << 24) - 1) == compress.LONG
+    assert compress.delta_class(1 << 24) == compress.WIDE
+    base = records.TIME_MASK - 100
+    times = [base, base, base + (1 << 14) - 1, base + 2 * (1 << 14) - 1, base + 2 * (1 << 14) - 1 + (1 << 24) - 1,
+             base + 2 * (1 << 14) - 1 + 2 * (1 << 24) - 1, base + (1 << 40)]
+    plain = [records.tag(0, index, time) for index, time in enumerate(times)]
+    plain.insert(2, records.rollover(7))
+    encoder = compress.encode(plain)
+    causes = [item.cause for item in encoder.out]
+    assert causes == ["anchor", "single-special", "special", "pair", "single-wide", "wide", "wide"], causes
+    deltas = [delta for record in encoder.records() for _, _, delta in compress.entries(record)]
+    assert deltas == [0, (1 << 14) - 1, 1 << 14, (1 << 24) - 1], deltas
+    assert compress.decode(encoder.records()).records == plain
+
+
+def anchor_prefix(encoder, number):
+    """Drive the encoder to record number with the anchor flag clear and no tag held."""
+    time = 1 << 30
+    while encoder.number < number:
+        if encoder.flag:
+            encoder.take(records.tag(0, 0, time))
+        else:
+            encoder.take(records.overflow(15, 1))
+    assert not encoder.flag and not encoder.held
+    return time
+
+
+def anchor_case(number, held, middle, after=3):
+    """Tags held at record number, then middle (records), then short tags; the causes from the number on."""
+    encoder = compress.Encoder(compress=True)
+    time = anchor_prefix(encoder, number)
+    for _ in range(held):
+        time += 10
+        encoder.take(records.tag(0, 1, time))
+    for item in middle:
+        if item == "long":
+            time += 1 << 20
+            encoder.take(records.tag(0, 2, time))
+        elif item == "short":
+            time += 10
+            encoder.take(records.tag(0, 2, time))
+        elif item == "flagged":
+            time += 10
+            encoder.take(records.overflow(2, 5))
+            encoder.take(records.tag(0, 2, time))
+        else:
+            encoder.take(records.rollover(1))
+    for _ in range(after):
+        time += 10
+        encoder.take(records.tag(0, 3, time))
+    encoder.release("flush")
+    assert not compress.anchor_faults(encoder.records())
+    assert not compress.block_decode_faults(encoder.records())
+    return [(item.number, item.cause) for item in encoder.out if item.number >= number]
+
+
+def test_compress_anchor_cases():
+    assert anchor_case(63, 1, ["flagged"]) == [(63, "single-special"), (64, "special"), (65, "anchor"),
+                                                 (66, "triple")]
+    assert anchor_case(63, 2, ["flagged"]) == [(63, "pair-special"), (64, "special"), (65, "anchor"),
+                                                 (66, "triple")]
+    assert anchor_case(62, 1, ["flagged"], 0) == [(62, "single-special"), (63, "special"), (64, "anchor")]
+    assert anchor_case(63, 2, ["long"], 0) == [(63, "pair-hold"), (64, "anchor")]
+    assert anchor_case(63, 2, ["short"], 1) == [(63, "triple"), (64, "anchor")]
+    assert anchor_case(63, 1, ["rollover"], 4) == [(63, "single-special"), (64, "special"), (65, "anchor"),
+                                                  (66, "triple")]
+
+
+def random_plain(rng, count, wide=0.02, special=0.03):
+    """Plain records in merge order with deltas of every class."""
+    out = []
+    time = int(rng.integers(0, 1 << 58))
+    for _ in range(count):
+        draw = rng.random()
+        if draw < special:
+            out.append(records.overflow(int(rng.integers(0, 16)), int(rng.integers(1, 100))) if rng.random() < 0.7
+                       else records.rollover(int(rng.integers(0, 1 << 32))))
+            continue
+        if draw < special + wide:
+            time += int(rng.integers(1 << 24, 1 << 50))
+        elif draw < 0.2:
+            time += int(rng.integers(1 << 14, 1 << 24))
+        else:
+            time += int(rng.choice([0, 1, int(rng.integers(0, 1 << 14)), (1 << 14) - 1]))
+        out.append(records.tag(int(rng.integers(0, 2)), int(rng.integers(0, 16)), time & records.TIME_MASK))
+    return out
+
+
+def test_compress_random_round_trip():
+    rng = np.random.default_rng(22)
+    for _ in range(40):
+        plain = random_plain(rng, int(rng.integers(1, 400)))
+        encoder = compress.encode(plain)
+        coded = encoder.records()
+        assert compress.decode(coded).records == plain
+        assert len(coded) <= len(plain)
+        assert not compress.anchor_faults(coded)
+        assert not compress.block_decode_faults(coded)
+        assert sum(item.tags for item in encoder.out) == sum(1 for record in plain if compress.is_tag(record))
+
+
+def test_compress_ratio_at_full_rate():
+    rng = np.random.default_rng(5)
+    time = 0
+    plain = []
+    for _ in range(30000):
+        time += int(rng.integers(0, 2 * 4096))
+        plain.append(records.tag(0, int(rng.integers(0, 16)), time))
+    coded = compress.encode(plain).records()
+    assert compress.decode(coded).records == plain
+    assert len(plain) / len(coded) > 2.8, len(plain) / len(coded)
+
+
+def random_clocks(rng, plain, clears=True):
+    """Clock log of the unit's inputs: one or two records a clock with stalls, flushes, clears and mode changes."""
+    clocks = []
+    position = 0
+    mode = 1
+    number = 0
+    while position < len(plain):
+        draw = rng.random()
+        clear = int(clears and draw < 0.003)
+        if draw > 0.99:
+            mode ^= 1
+        release = int(rng.random() < 0.02)
+        taken = []
+        if rng.random() < 0.8:
+            taken.append(plain[position])
+            position += 1
+            if position < len(plain) and not compress.is_tag(taken[0]) and compress.is_tag(plain[position]):
+                taken.append(plain[position])
+                position += 1
+        clocks.append(compress.Clock(number, clear, mode, release, taken, []))
+        number += 1
+    clocks.append(compress.Clock(number, 0, mode, 1, [], []))
+    return clocks
+
+
+def test_compress_clock_replay():
+    rng = np.random.default_rng(7)
+    for _ in range(20):
+        plain = random_plain(rng, 2000, special=0.05)
+        clocks = random_clocks(rng, plain)
+        epochs = compress.replay(clocks)
+        taken = []
+        for item in clocks:
+            if item.clear:
+                taken.append([])
+            elif not taken:
+                taken.append([])
+            taken[-1].extend(item.taken)
+        if clocks[0].clear:
+            taken.insert(0, [])
+        assert len(epochs) == len(taken)
+        for (encoder, _), inputs in zip(epochs, taken):
+            # A clear drops the tags still held
+            coded = encoder.records()
+            dropped = [encoder.full(tag.falling, tag.channel, tag.time) for tag in encoder.held]
+            assert compress.decode(coded).records + dropped == inputs
+            assert len(coded) <= len(inputs)
+            assert not compress.anchor_faults(coded)
+            assert not compress.block_decode_faults(coded)
+
+
+def test_compress_mode_change_and_clear():
+    encoder = compress.Encoder(compress=True)
+    encoder.take(records.tag(0, 1, 100))
+    encoder.take(records.tag(0, 2, 110))
+    encoder.take(records.tag(0, 3, 120))
+    encoder.set_mode(False)
+    encoder.take(records.tag(0, 4, 130))
+    assert [item.cause for item in encoder.out] == ["anchor", "pair-mode", "plain"]
+    encoder.set_mode(True)
+    encoder.take(records.tag(0, 5, 140))
+    encoder.take(records.tag(0, 6, 150))
+    assert [item.cause for item in encoder.out][-1] == "anchor" and len(encoder.held) == 1
+    encoder.clear()
+    assert encoder.number == 0 and not encoder.held and encoder.flag
+    encoder.take(records.tag(0, 7, 160))
+    assert encoder.out[-1].cause == "anchor" and encoder.out[-1].number == 0
+
+
+def test_compress_decoder_unknown_reference():
+    coded = compress.encode([records.tag(0, 1, 100), records.tag(0, 2, 110), records.tag(0, 3, 120)]).records()
+    part = compress.decode(coded[1:])
+    assert part.unknown == [0] and not part.records
+    assert compress.anchor_faults(coded[1:]) == [(0, coded[1])]
+    assert compress.decode([(1 << 63) | (6 << 60)]).skipped == 1
 
 
 def main():
