@@ -252,25 +252,25 @@ class Clock:
 def replay(clocks, time_bits=records.TIME_BITS):
     """Run the encoder over logged clocks, one epoch per clear.
 
-    In a clock the clear comes first, then a mode change, then the release of a flush, then the
-    records taken in that clock in order. Returns the epochs, each a (encoder, written) pair where
-    written lists the records the unit wrote in that epoch.
+    The records the unit writes in a clock belong to the epoch before that clock's clear. The
+    clear comes next, then a mode change, then the release of a flush, then the records taken in
+    that clock in order. Returns the epochs, each a (encoder, written) pair where written lists
+    the records the unit wrote in that epoch.
     """
     epochs = []
     encoder = Encoder(time_bits=time_bits)
     written = []
     for item in clocks:
+        written.extend(item.written)
         if item.clear:
             epochs.append((encoder, written))
-            mode = encoder.compress
-            encoder = Encoder(time_bits=time_bits, compress=mode)
+            encoder = Encoder(time_bits=time_bits, compress=encoder.compress)
             written = []
         encoder.set_mode(item.compress)
         if item.release:
             encoder.release("flush")
         for record in item.taken:
             encoder.take(record)
-        written.extend(item.written)
     epochs.append((encoder, written))
     return epochs
 
