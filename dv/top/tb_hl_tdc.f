@@ -14,6 +14,8 @@ dv/bind/hl_mrg_checker.sv
 dv/bind/hl_mrg_bind.sv
 dv/bind/hl_dma_checker.sv
 dv/bind/hl_dma_bind.sv
+dv/bind/hl_cmp_checker.sv
+dv/bind/hl_cmp_bind.sv
 dv/bind/hl_reg_checker.sv
 dv/bind/hl_reg_bind.sv
 dv/bind/hl_cdt_checker.sv

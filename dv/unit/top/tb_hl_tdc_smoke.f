@@ -8,6 +8,8 @@ dv/bind/hl_crs_checker.sv
 dv/bind/hl_chq_checker.sv
 dv/bind/hl_dma_checker.sv
 dv/bind/hl_dma_bind.sv
+dv/bind/hl_cmp_checker.sv
+dv/bind/hl_cmp_bind.sv
 dv/bind/hl_reg_checker.sv
 dv/bind/hl_reg_bind.sv
 dv/bind/hl_channel_checker.sv
