@@ -193,8 +193,19 @@ module hl_cmp_checker #(
 
   initial begin
     string path;
+    string folder;
+    bit    named;
+    bit    bare;
+    bit    folder_given;
+
+    // Log into a named file, or with a bare +CMP_LOG into the run's output folder
     log_file = 0;
-    if ($value$plusargs("CMP_LOG=%s", path)) begin
+    path = "";
+    named = $value$plusargs("CMP_LOG=%s", path);
+    bare = $test$plusargs("CMP_LOG");
+    folder_given = $value$plusargs("OUT=%s", folder);
+    if (!named && bare && folder_given) path = {folder, "/cmp.txt"};
+    if (path != "") begin
       log_file = $fopen(path, "w");
       if (log_file == 0) $fatal(1, "hl_cmp_checker: cannot write %s", path);
     end

@@ -119,7 +119,8 @@ class Encoder:
     """The coding procedure of the specification, one record at a time.
 
     time_bits is 58 in the block and smaller in the proof. Every written record goes to out with
-    the ring number it takes and the rule that wrote it.
+    the ring number it takes and the rule that wrote it. deltas keeps (delta, crossed the wrap) for
+    every tag coded in compressed mode, and releases keeps (cause, tags held) for every release.
     """
 
     time_bits: int = records.TIME_BITS
@@ -129,6 +130,8 @@ class Encoder:
     flag: bool = True
     reference: int = 0
     out: list = field(default_factory=list)
+    deltas: list = field(default_factory=list)
+    releases: list = field(default_factory=list)
 
     @property
     def time_mask(self):
@@ -155,6 +158,7 @@ class Encoder:
 
     # Release the held tags as a single or a pair
     def release(self, cause):
+        self.releases.append((cause, len(self.held)))
         if len(self.held) == 1:
             tag = self.held.pop(0)
             self.write(single(tag.fields), f"single-{cause}", tags=1)
@@ -193,6 +197,7 @@ class Encoder:
 
         falling, channel, time = self.split_tag(record)
         delta = (time - self.reference) & self.time_mask
+        self.deltas.append((delta, time < self.reference))
         self.reference = time
         tag = Held(falling, channel, delta, time)
         kind = delta_class(delta)
@@ -255,7 +260,8 @@ def replay(clocks, time_bits=records.TIME_BITS):
     The records the unit writes in a clock belong to the epoch before that clock's clear. The
     clear comes next, then a mode change, then the release of a flush, then the records taken in
     that clock in order. Returns the epochs, each a (encoder, written) pair where written lists
-    the records the unit wrote in that epoch.
+    the records the unit wrote in that epoch. The tags an encoder still holds at the end of its
+    epoch were dropped by the clear.
     """
     epochs = []
     encoder = Encoder(time_bits=time_bits)
