@@ -11,6 +11,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
+import check_cmp  # noqa: E402
 import hl_check  # noqa: E402
 from hl_check import Report  # noqa: E402
 from hl_model import capture, guard, records, stream, timing  # noqa: E402
@@ -1020,6 +1021,12 @@ def main(argv=None):
         slot = stream.ring_slot(known[-1] if known else stream.RING_SIZE_RESET, number)
         if record not in written.get(slot, []):
             report.error("ring", f"ring epoch {epoch} record {number} not written at ring index {slot}")
+
+    # A compressed ring is compared in its decoded form
+    events.compression = None
+    if check_cmp.compression_used(events):
+        events.compression = check_cmp.check_stream(run, ring, report)
+        ring = events.compression.ring
 
     expected, alternatives, accepted, window_misses = predict(line_log, settings, args.channels, report)
     report.note(f"model: {len(expected)} accepted edges, {sum(1 for entry in expected if entry.streamed)} streamed, "
