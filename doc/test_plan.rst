@@ -35,7 +35,11 @@ model      Self-tests of the reference model: the time equation and        Value
            counts, merge order, ring layout, calibration tables, hits      specification
            and offsets, close tags, histogram and coincidence rules,
            measurement modes and the wander statistics against a direct
-           computation
+           computation, and the compression encoder on the
+           specification's example and block-start cases with its
+           decoder returning the plain stream, from every block start
+           and over random clock logs with clears, flushes and mode
+           changes
 ram        RAM wrapper in flip-flops and in macro tiles: read latency,     Model in the
            read during write, write masks, random traffic                  testbench
 cap-smoke  Capture on hand-built tap vectors, each cycle's outputs         Worked out by hand
@@ -242,6 +246,37 @@ top-errors-wander    Runs on every tau0 preset stopped before their first tick,
                      missing with three missing windows in a row, empty windows
                      and missing windows before a snapshot and the stop, and a
                      run with both roles on one channel and edge
+top-cmp-random       Compression on with sixteen channels at about 0.7 tags per
+                     clock and host flushes, an overload burst and sparse
+                     traffic with long and wide deltas: the ring decoded as the
+                     host does against the model's plain stream, a decode from
+                     every block start, and the ring and the unit's output bit
+                     for bit against the model's encoder replaying the unit's
+                     logged inputs
+top-cmp-held         A host flush and the flush timeout, each with one and with
+                     two tags held and no later traffic: nothing written before
+                     the flush, then ``RING_HEAD`` and the timer interrupt
+                     covering the single or pair
+top-cmp-anchors      A rollover marker in a block's first slot after a held tag
+                     released as a single, then two channels at the capture
+                     limit until an overflow record lands in a block's first
+                     slot, once after a pair of held tags with its flagged tag
+                     full behind it
+top-cmp-deltas       Deltas of exactly 0, 2^14 - 1, 2^14, 2^24 - 1 and 2^24 from
+                     channel offsets on mirrored lines, a delta above 2^40 after
+                     a counter load, and coded deltas across the 58-bit wrap
+                     with the rollover marker between them
+top-cmp-modes        Compression turned off and on six times at one tag per
+                     clock, turned off with tags held, DMA soft resets with tags
+                     held and in mid-traffic, and an error stop with a flush
+                     that writes nothing
+top-cmp-held-full    The ring held full for 10,000 clocks at one tag per clock
+                     with compression on, then released: overflow counts exact
+                     and no loss after the release
+top-cmp-stream       The stream target with compression, 2^16 tags at one per
+                     clock with offsets at both ends of the range: no loss, no
+                     overflow record and the compression ratio printed and
+                     required to reach 2.5 tags per record
 top-check-faults     Faults planted in a copy of the top-corners log (two tags of
                      different channels swapped, two tags swapped in the ring
                      log alone, a tag written one slot up, a tag dropped, an
@@ -263,7 +298,7 @@ fails at its end on any error it reported, as in the simulator. The Verilator
 halves of top-analysis, top-cal-live, top-cal-idle, top-accuracy-short,
 top-stream-analysis, top-cal-reset-write, top-hst-close, top-load-back,
 top-load-guard, top-cal-clear, top-wander, top-offset-close, top-resets,
-top-stream and top-table-reset are listed apart (kind ``top-verilator-long``),
+top-stream, top-table-reset and the seven compression tests are listed apart (kind ``top-verilator-long``),
 so ``make test`` and ``make check-top-verilator-long`` run them and ``make
 check`` does not. Their simulator halves run the same tests with every
 assertion, and the coverage measured without them has the same lines, branches
@@ -308,6 +343,10 @@ test-top-accuracy         The accuracy target: 2^18 hits per line, offsets from
                           drawn from the seed, sigma and mean judged
 test-top-stream-long      The stream target: top-stream-analysis with 2^20 tags
                           and every bin of every bank read back
+test-top-cmp-stream-long  The compressed stream target: top-cmp-stream with 2^20
+                          tags into the memory model at a write latency of 100 to
+                          400 clocks, with the compression ratio required to reach
+                          2.5 tags per record
 test-cdt-long             The K = 24 run of the calibration unit test under the
                           simulator
 check-top-verilator-long  The Verilator halves of kind ``top-verilator-long``
@@ -315,7 +354,7 @@ check-top-verilator-long  The Verilator halves of kind ``top-verilator-long``
 ========================  ========================================================
 
 The targets ``test-top``, ``test-top-cal``, ``test-top-analysis-all``,
-``test-top-hardening`` and ``test-top-errors`` run groups of the top-level
+``test-top-hardening``, ``test-top-errors`` and ``test-top-cmp`` run groups of the top-level
 tests above under both simulators. ``test-top-cal`` includes the longer
 calibration runs.
 

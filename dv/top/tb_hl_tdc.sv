@@ -213,6 +213,8 @@ module tb_hl_tdc;
   longint      overflow_records = 0;
   longint      rollover_records = 0;
   longint      tag_records = 0;
+  longint      coded_records = 0;
+  longint      coded_tags = 0;
   logic [31:0] last_head = 0;
 
   task automatic consume_once();
@@ -231,6 +233,11 @@ module tb_hl_tdc;
       if (record[63] && record[62:60] == `HL_KIND_OVERFLOW) overflow_records++;
       else if (record[63] && record[62:60] == `HL_KIND_ROLLOVER) rollover_records++;
       else if (!record[63]) tag_records++;
+      else if (cmp_tags_in(record) != 0) begin
+        coded_records++;
+        coded_tags += cmp_tags_in(record);
+      end
+      cmp_observe(consumed, record);
       consumed++;
       if (consumed - longint'(head) > records) begin
         fail($sformatf("head 0x%08h runs more than a ring ahead of the tail", head));
@@ -819,6 +826,7 @@ module tb_hl_tdc;
   `include "tb_hl_tdc_hardening.svh"
   `include "tb_hl_tdc_bounds.svh"
   `include "tb_hl_tdc_errors.svh"
+  `include "tb_hl_tdc_compress.svh"
 
   // Run
   longint wall_clocks = 0;
@@ -862,6 +870,7 @@ module tb_hl_tdc;
         if (!found) run_hardening_test(test_name, found);
         if (!found) run_bounds_test(test_name, found);
         if (!found) run_errors_test(test_name, found);
+        if (!found) run_compress_test(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase
@@ -872,7 +881,7 @@ module tb_hl_tdc;
     $fdisplay(log_file, "CLOCKS %0d", clocks - wall_clocks);
     $fdisplay(log_file, "END %0d %0d", edge_now(), errors);
     $display("%s: %0d clocks, %0d records consumed, %0d bubbles drawn, %0d tap samples logged",
-             test_name, clocks, tag_records + overflow_records + rollover_records, u_line.bubbles,
+             test_name, clocks, tag_records + overflow_records + rollover_records + coded_records, u_line.bubbles,
              u_line.logged_samples);
     $fclose(log_file);
     $fclose(ring_file);

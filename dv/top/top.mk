@@ -101,9 +101,10 @@ $(eval $(call TOP_TEST_RULES,stream,+TAGS=65536 +TIMEOUT=400000))
 $(eval $(call TOP_TEST_RULES,corners,))
 $(eval $(call TOP_TEST_RULES,resets,))
 
-# The analysis, calibration and hardening tests, whose files are read before this one,
+# The analysis, calibration, compression and hardening tests, whose files are read before this one,
 # run the same builds
 $(foreach test,$(TOP_ANALYSIS_TESTS),test-top-$(test)-verilator) test-top-stream-long-verilator \
+	$(foreach test,$(TOP_CMP_TESTS),test-top-$(test)-verilator) test-top-cmp-stream-long-verilator \
 	$(foreach test,$(CAL_TOP_TESTS),test-top-$(test)-verilator) \
 	$(foreach test,$(HARDENING_CAL_TESTS) $(HARDENING_TOP_TESTS),test-top-$(test)-verilator): $(TOP_VERILATOR_BIN)
 test-top-accuracy-short-verilator test-top-offset-close-verilator: $(TOP_TWO_VERILATOR_BIN)
