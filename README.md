@@ -338,3 +338,8 @@ and `make equiv` has proved nothing, as the first two items say.
   last slot, so the read never does.
 - `make formal-split` reads the files before and after each split from the git
   history, so it needs a full clone. It is not in `make check`.
+- The fourteen halves of the stream compression tests (`top-cmp-*` in
+  `dv/testlist.txt`) are listed as known-fail until `hl_cmp` is in the design.
+  Their testbench, the bound checker and the model replay are written from the
+  specification and the unit's port contract, and they have not yet run against
+  a compression unit.
