@@ -7,6 +7,9 @@
   localparam logic [2:0] CMP_KIND_SINGLE = 3'd5;
   // A tag more than this many clocks after the one before it is wide
   localparam int CMP_WIDE_CLOCKS = 4200;
+  localparam int CMP_QUEUE_DEPTH = 1024;
+  localparam int CMP_LOSSY = 15;
+  localparam int CMP_EXTRA = 14;
 
   // Block-start cases the ring consumer has seen, numbered from each DMA reset
   logic [63:0] cmp_previous_record = '0;
@@ -24,7 +27,12 @@
     endcase
   endfunction
 
+  // Records of the current DMA epoch
+  logic [63:0] cmp_epoch[$];
+
   function automatic void cmp_observe(longint number, logic [63:0] record);
+    if (number == 0) cmp_epoch.delete();
+    cmp_epoch.push_back(record);
     if (number % CMP_BLOCK == 0 && record[63]) begin
       if (record[62:60] == `HL_KIND_ROLLOVER) cmp_rollover_first++;
       if (record[62:60] == `HL_KIND_OVERFLOW) begin
@@ -141,6 +149,35 @@
     wait_clocks(200);
   endtask
 
+  // Records and held tags after a run of short tags from a DMA reset: the first tag of each block goes out
+  // full and the others in triples
+  function automatic void cmp_short_run(int tags, output int number, output int held);
+    bit flag = 1;
+    number = 0;
+    held = 0;
+    repeat (tags) begin
+      if (flag || held == 2) begin
+        flag = 0;
+        held = 0;
+        number++;
+        if (number % CMP_BLOCK == 0) flag = 1;
+      end else begin
+        held++;
+      end
+    end
+  endfunction
+
+  // The shortest run, from a given length on, that leaves two tags held before a block's last slot
+  function automatic int cmp_boundary_run(int from);
+    for (int tags = from; tags < from + 200; tags++) begin
+      int number;
+      int held;
+      cmp_short_run(tags, number, held);
+      if (held == 2 && number % CMP_BLOCK == CMP_BLOCK - 1) return tags;
+    end
+    return from;
+  endfunction
+
   // Random traffic with host flushes, an overload burst and sparse traffic
   task automatic test_cmp_random();
     int     offsets[CHANNELS];
@@ -248,7 +285,8 @@
     logic [31:0] head;
     longint      wrap_edge;
     longint      start;
-    int          rounds = 0;
+    int          tries = 0;
+    int          extra;
     foreach (offsets[channel]) offsets[channel] = 0;
     u_memory.latency_min = 10;
     u_memory.latency_max = 40;
@@ -280,35 +318,82 @@
     if (cmp_rollover_first == 0) fail("no rollover marker in a block's first slot");
     segment("cmp_wrap", first, edge_now(), "exact", 0, 0);
 
-    // Three channels above the merge rate: the queues stay full and lose tags now and then
-    $display("cmp-anchors: three channels above the merge rate, overflow records at block starts");
-    first = edge_now();
+    // Overflow record behind a pair in a block's first slot. A DMA reset starts the numbering on a full queue
+    // of short tags, and every tag older than the flagged one goes ahead of it. Tags of a second channel set
+    // how many, so that two are held before a block's last slot. The tags ahead of the overflow record are
+    // counted in the ring after each try and the count corrected. The queue's share varies by a few tags
+    // from try to try (those discarded with the stream writer's buffer), so a try can miss.
+    $display("cmp-anchors: flagged tag and its overflow record at a block boundary with two tags held");
     u_memory.latency_min = 100;
     u_memory.latency_max = 400;
-    write_register(`HL_REG_FLUSH_TIMEOUT, 32'd64);
-    set_channels(16'h0700, 32'h0F);
-    for (int channel = 8; channel < 11; channel++) begin
-      interval_period[channel] = PERIOD * ((channel < 10) ? 1.52 + 0.002 * channel : 3.0);
-      next_edge[channel] = u_line.edge_time(edge_now() + 4) + random_real(0.0, PERIOD);
-      traffic[channel] = TRAFFIC_PERIODIC;
+    set_channels((16'h1 << CMP_LOSSY) | (16'h1 << CMP_EXTRA), 32'h0F);
+    extra = cmp_boundary_run(CMP_QUEUE_DEPTH + 12) - CMP_QUEUE_DEPTH - 12;
+    while (tries < 8 && cmp_pair_boundary == 0) begin
+      logic [31:0] level;
+      int          ahead;
+      int          overflow_at;
+      int          target;
+      tries++;
+      first = edge_now();
+
+      // Stop the stream writer with an error, fill the queue until it drops tags, and add the other tags
+      write_register(`HL_REG_FLUSH_TIMEOUT, 32'd64);
+      u_memory.error_burst = u_memory.bursts;
+      interval_period[CMP_LOSSY] = PERIOD * 1.52;
+      next_edge[CMP_LOSSY] = u_line.edge_time(edge_now() + 4);
+      traffic[CMP_LOSSY] = TRAFFIC_PERIODIC;
+      wait_clocks(800);
+      for (int index = 0; index < extra; index++)
+        u_line.add_edge(CMP_EXTRA, u_line.edge_time(edge_now() + 4 + 2 * index) + 0.37 * PERIOD,
+                        !u_line.current_level(CMP_EXTRA));
+      wait_clocks(2000);
+      traffic_stop();
+      read_register(channel_register(CMP_LOSSY, `HL_CH_QUEUE_LEVEL), level);
+      if (level != CMP_QUEUE_DEPTH) fail($sformatf("try %0d: queue level %0d after the error stop", tries, level));
+
+      // Restart from record 0, then the flagged tag
+      u_memory.error_burst = -1;
+      write_register(`HL_REG_FLUSH_TIMEOUT, 32'd0);
+      consumer_pause();
+      note($sformatf("SOFT %0d", `HL_RESET_DMA));
+      write_register(`HL_REG_SOFT_RESET, 32'h1 << `HL_RESET_DMA);
+      note("SOFT_END");
+      ring_epoch++;
+      consumed = 0;
+      write_register(`HL_REG_DMA_CTRL, 32'h1);
+      clear_irq();
+      consumer_resume();
+      u_line.add_edge(CMP_LOSSY, u_line.edge_time(edge_now() + 4) + 0.37 * PERIOD, 1);
+      u_line.add_edge(CMP_LOSSY, u_line.edge_time(edge_now() + 12) + 0.37 * PERIOD, 0);
+      wait_clocks(1400);
+      write_register(`HL_REG_DMA_CTRL, 32'h3);
+      wait_clocks(700);
+
+      // Tags ahead of the overflow record in this epoch
+      ahead = 0;
+      overflow_at = -1;
+      foreach (cmp_epoch[index]) begin
+        if (cmp_epoch[index][63] && cmp_epoch[index][62:60] == `HL_KIND_OVERFLOW) begin
+          overflow_at = index;
+          break;
+        end
+        ahead += cmp_tags_in(cmp_epoch[index]);
+      end
+      target = cmp_boundary_run(ahead - extra);
+      $display("cmp-anchors: try %0d, %0d tags of channel %0d: %0d tags ahead of the overflow record in record %0d, %0d wanted",
+               tries, extra, CMP_EXTRA, ahead, overflow_at, target);
+      segment($sformatf("cmp_boundary_%0d", tries), first, edge_now(), "gap", ring_epoch - 1, ring_epoch);
+      if (overflow_at < 0) begin
+        fail($sformatf("try %0d: no overflow record after the DMA reset", tries));
+        break;
+      end
+      extra += target - ahead;
+      if (extra < 0) extra = 0;
     end
-    consumer_pause();
-    wait_clocks(4500);
-    poll_min = 4;
-    poll_max = 8;
-    consumer_resume();
-    while (rounds < 12 && (cmp_overflow_first == 0 || cmp_pair_boundary == 0)) begin
-      wait_clocks(1000);
-      rounds++;
-    end
-    traffic_stop();
-    drain();
-    $display("cmp-anchors: after %0d rounds, %0d overflow records in a block's first slot, %0d of them after a pair",
-             rounds, cmp_overflow_first, cmp_pair_boundary);
     if (cmp_overflow_first == 0) fail("no overflow record in a block's first slot");
     if (cmp_pair_boundary == 0) fail("no overflow record in a block's first slot after a pair");
+    drain();
     log_counters("cmp-anchors");
-    segment("cmp_overload", first, edge_now(), "exact", 0, 0);
   endtask
 
   // Deltas of exactly 0, 2^14 - 1, 2^14, 2^24 - 1 and 2^24 from channel offsets on mirrored lines
