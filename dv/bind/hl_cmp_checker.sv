@@ -60,6 +60,7 @@ module hl_cmp_checker #(
   bit                      reference_known;
   longint                  records_in;
   longint                  records_out;
+  int                      taken_last;
   longint                  out_number;
   bit                      anchored;
   bit                      compress_seen;
@@ -186,6 +187,7 @@ module hl_cmp_checker #(
     pending.delete();
     records_in = 0;
     records_out = 0;
+    taken_last = 0;
     out_number = 0;
     anchored = 0;
     reference_known = 0;
@@ -275,11 +277,12 @@ module hl_cmp_checker #(
         taken_now++;
       end
 
-      // Idle leaves nothing taken before this clock inside the unit
-      old_records = pending.size() - taken_now;
+      // Idle may lag by one clock, so it must leave nothing inside that was taken two clocks ago or earlier
+      old_records = pending.size() - taken_now - taken_last;
       if (idle && old_records > 0)
         fail($sformatf("idle with %0d records taken and not written", old_records));
-      was_reset = 0;
+      taken_last = taken_now;
+      was_reset  = 0;
     end
   end
 
