@@ -72,6 +72,12 @@
     u_line.add_edge(channel, at + 5.0 * PERIOD, 0);
   endfunction
 
+  // One tag on a rising-only channel from a pulse of one period, so that the next can follow three periods on
+  function automatic void cmp_pulse_short(int channel, real at);
+    u_line.add_edge(channel, at, 1);
+    u_line.add_edge(channel, at + PERIOD, 0);
+  endfunction
+
   task automatic cmp_wait_head(logic [31:0] expected, int limit, string what);
     logic [31:0] head;
     int          waited = 0;
@@ -327,6 +333,8 @@
     u_memory.latency_min = 100;
     u_memory.latency_max = 400;
     set_channels((16'h1 << CMP_LOSSY) | (16'h1 << CMP_EXTRA), 32'h0F);
+    write_register(channel_register(CMP_EXTRA, `HL_CH_CTRL), 32'h07);
+    write_register(`HL_REG_APPLY, 32'h1);
     extra = cmp_boundary_run(CMP_QUEUE_DEPTH + 12) - CMP_QUEUE_DEPTH - 12;
     while (tries < 8 && cmp_pair_boundary == 0) begin
       logic [31:0] level;
@@ -344,8 +352,7 @@
       traffic[CMP_LOSSY] = TRAFFIC_PERIODIC;
       wait_clocks(800);
       for (int index = 0; index < extra; index++)
-        u_line.add_edge(CMP_EXTRA, u_line.edge_time(edge_now() + 4 + 2 * index) + 0.37 * PERIOD,
-                        !u_line.current_level(CMP_EXTRA));
+        cmp_pulse_short(CMP_EXTRA, u_line.edge_time(edge_now() + 4 + 3 * index) + 0.37 * PERIOD);
       wait_clocks(2000);
       traffic_stop();
       read_register(channel_register(CMP_LOSSY, `HL_CH_QUEUE_LEVEL), level);
@@ -365,7 +372,7 @@
       consumer_resume();
       u_line.add_edge(CMP_LOSSY, u_line.edge_time(edge_now() + 4) + 0.37 * PERIOD, 1);
       u_line.add_edge(CMP_LOSSY, u_line.edge_time(edge_now() + 12) + 0.37 * PERIOD, 0);
-      wait_clocks(1400);
+      wait_clocks(2000);
       write_register(`HL_REG_DMA_CTRL, 32'h3);
       wait_clocks(700);
 
