@@ -241,6 +241,14 @@ def check_ratio(result, report):
         report.error("cmp-case", f"stream: {result.kinds['overflow']} overflow records")
 
 
+def check_held_full(result, report):
+    report.note(f"held-full: {result.kinds['triple']} triples and {result.kinds['overflow']} overflow records")
+    if not result.kinds["triple"]:
+        report.error("cmp-case", "held-full: no triple record in the ring")
+    if result.kinds["overflow"] < 4:
+        report.error("cmp-case", f"held-full: {result.kinds['overflow']} overflow records, at least 4 wanted")
+
+
 def check_kinds(result, report):
     for name in ("full", "triple", "pair", "single"):
         if not result.kinds[name]:
@@ -253,7 +261,7 @@ CASES = {
     "cmp-anchors": [check_anchors],
     "cmp-deltas": [check_deltas],
     "cmp-modes": [check_modes],
-    "cmp-held-full": [check_kinds],
+    "cmp-held-full": [check_held_full],
     "cmp-stream": [check_ratio],
 }
 
