@@ -253,6 +253,11 @@ def check_kinds(result, report):
     for name in ("full", "triple", "pair", "single"):
         if not result.kinds[name]:
             report.error("cmp-case", f"no {name} record in the ring")
+    flushes = Counter(count for encoder in result.ring_epochs() for cause, count in encoder.releases
+                      if cause == "flush")
+    report.note(f"random: flushes found {dict(sorted(flushes.items()))} tags held")
+    if not flushes[1] and not flushes[2]:
+        report.error("cmp-case", "random: no flush found a held tag")
 
 
 CASES = {
