@@ -287,10 +287,12 @@ module hl_cmp_checker #(
   end
 
   final begin
+    $display("hl_cmp_checker: %0d records taken (%0d tags), %0d written", total_in, tags_in,
+             total_out);
     $display(
-        "hl_cmp_checker: %0d records taken (%0d tags), %0d written: %0d full tags, %0d triples, %0d pairs, %0d singles, %0d special",
-        total_in, tags_in, total_out, full_tags_out, kinds[KIND_TRIPLE], kinds[KIND_PAIR],
-        kinds[KIND_SINGLE], kinds[KIND_ROLLOVER] + kinds[KIND_OVERFLOW]);
+        "hl_cmp_checker: %0d full tags, %0d triples, %0d pairs, %0d singles, %0d special records written",
+        full_tags_out, kinds[KIND_TRIPLE], kinds[KIND_PAIR], kinds[KIND_SINGLE],
+        kinds[KIND_ROLLOVER] + kinds[KIND_OVERFLOW]);
     $display(
         "hl_cmp_checker: %0d clears, %0d releases, %0d mode changes, %0d records dropped at clears, %0d errors",
         clears, releases, mode_changes, dropped, error_count);

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Stream compression checks: the ring decoded as the host does it, and the unit's log replayed on the model's encoder."""
+"""Stream compression checks: the ring decoded as the host does it and the unit's log replayed on the model."""
 
 import sys
 from collections import Counter, defaultdict

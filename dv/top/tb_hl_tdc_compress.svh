@@ -87,7 +87,8 @@
       waited += 20;
       read_register(`HL_REG_RING_HEAD, head);
     end
-    if (head != expected) fail($sformatf("%s: RING_HEAD %0d after %0d clocks, expected %0d", what, head, waited, expected));
+    if (head != expected)
+      fail($sformatf("%s: RING_HEAD %0d after %0d clocks, expected %0d", what, head, waited, expected));
   endtask
 
   // Flush until the head stays put, with the memory answering in 10 to 40 clocks
@@ -387,8 +388,9 @@
         ahead += cmp_tags_in(cmp_epoch[index]);
       end
       target = cmp_boundary_run(ahead - extra);
-      $display("cmp-anchors: try %0d, %0d tags of channel %0d: %0d tags ahead of the overflow record in record %0d, %0d wanted",
-               tries, extra, CMP_EXTRA, ahead, overflow_at, target);
+      $display("cmp-anchors: try %0d, %0d tags of channel %0d: %0d tags ahead of the overflow record", tries, extra,
+               CMP_EXTRA, ahead);
+      $display("cmp-anchors: overflow record in record %0d, %0d tags wanted ahead of it", overflow_at, target);
       segment($sformatf("cmp_boundary_%0d", tries), first, edge_now(), "gap", ring_epoch - 1, ring_epoch);
       if (overflow_at < 0) begin
         fail($sformatf("try %0d: no overflow record after the DMA reset", tries));
@@ -633,7 +635,8 @@
     $display("cmp-stream: %0d tags at one per clock with compression, offsets -32768 and +32767", stream_tags);
     while (total_edges() < stream_tags) begin
       wait_clocks(4096);
-      if (edge_now() % 65536 < 4096) $display("cmp-stream: %0d edges driven, %0d records consumed", total_edges(), consumed);
+      if (edge_now() % 65536 < 4096)
+        $display("cmp-stream: %0d edges driven, %0d records consumed", total_edges(), consumed);
     end
     traffic_stop();
     drain();
