@@ -154,7 +154,7 @@ def causes_of(encoder):
     return [item.cause for item in encoder.out]
 
 
-def check_held(result, report):
+def check_held(result, report, events):
     """Two rounds each of a host flush and of the timeout, with one and then two tags held and no later traffic."""
     expected = ["anchor", "single-flush", "wide", "pair-flush", "wide", "single-flush", "wide", "pair-flush"]
     encoders = [encoder for encoder in result.ring_epochs() if encoder.out]
@@ -190,7 +190,7 @@ def find_anchor_cases(encoder):
     return found
 
 
-def check_anchors(result, report):
+def check_anchors(result, report, events):
     found = Counter()
     for encoder in result.ring_epochs():
         found.update(find_anchor_cases(encoder))
@@ -201,7 +201,7 @@ def check_anchors(result, report):
             report.error("cmp-case", f"anchors: no {name}")
 
 
-def check_deltas(result, report):
+def check_deltas(result, report, events):
     deltas = [item for encoder in result.ring_epochs() for item in encoder.deltas]
     values = {delta for delta, _ in deltas}
     bounds = [0, (1 << 14) - 1, 1 << 14, (1 << 24) - 1, 1 << 24]
@@ -219,20 +219,24 @@ def check_deltas(result, report):
         report.error("cmp-case", "deltas: no coded delta across the 58-bit wrap")
 
 
-def check_modes(result, report):
+def check_modes(result, report, events):
     mode_releases = [count for encoder, _ in result.epochs for cause, count in encoder.releases
                      if cause == "mode" and count]
     dropped = [len(encoder.held) for encoder, _ in result.epochs[:-1] if encoder.held]
     anchors = sum(1 for encoder, _ in result.epochs for item in encoder.out if item.cause == "anchor")
     report.note(f"modes: {len(mode_releases)} mode changes released held tags, {len(dropped)} clears dropped held "
                 f"tags, {anchors} anchor tags")
+    for segment in events.segments:
+        if segment["name"] == "cmp_error" and segment["epochs"][0] in result.matched:
+            encoder = result.epochs[result.matched[segment["epochs"][0]]][0]
+            report.note(f"modes: the DMA reset after the error stop dropped {len(encoder.held)} held tags")
     if not mode_releases:
         report.error("cmp-case", "modes: no change to plain mode released a held tag")
     if not dropped:
         report.error("cmp-case", "modes: no DMA reset found a held tag")
 
 
-def check_ratio(result, report):
+def check_ratio(result, report, events):
     report.note(f"stream: compression ratio {result.ratio:.3f} tags per record ({result.tags} tags in "
                 f"{result.records} records)")
     if result.ratio < RATIO_REQUIRED:
@@ -241,7 +245,7 @@ def check_ratio(result, report):
         report.error("cmp-case", f"stream: {result.kinds['overflow']} overflow records")
 
 
-def check_held_full(result, report):
+def check_held_full(result, report, events):
     report.note(f"held-full: {result.kinds['triple']} triples and {result.kinds['overflow']} overflow records")
     if not result.kinds["triple"]:
         report.error("cmp-case", "held-full: no triple record in the ring")
@@ -249,7 +253,7 @@ def check_held_full(result, report):
         report.error("cmp-case", f"held-full: {result.kinds['overflow']} overflow records, at least 4 wanted")
 
 
-def check_kinds(result, report):
+def check_kinds(result, report, events):
     for name in ("full", "triple", "pair", "single"):
         if not result.kinds[name]:
             report.error("cmp-case", f"no {name} record in the ring")
@@ -281,4 +285,4 @@ def check(run, events, settings, expected, report):
         report.error("cmp-case", f"{events.test}: compression was never turned on")
         return
     for case in CASES[events.test]:
-        case(result, report)
+        case(result, report, events)
