@@ -264,8 +264,9 @@ top-cmp-anchors      A rollover marker in a block's first slot after a held tag
                      full behind it
 top-cmp-deltas       Deltas of exactly 0, 2^14 - 1, 2^14, 2^24 - 1 and 2^24 from
                      channel offsets on mirrored lines, a delta above 2^40 after
-                     a counter load, and coded deltas across the 58-bit wrap
-                     with the rollover marker between them
+                     a counter load, and a tag every period across the 58-bit
+                     wrap, one of them coded across it next to the rollover
+                     marker
 top-cmp-modes        Compression turned off and on six times at one tag per
                      clock, turned off with tags held, DMA soft resets with tags
                      held and in mid-traffic, and an error stop with a flush

@@ -446,17 +446,18 @@
     cmp_settle(head);
     segment("cmp_far", first, edge_now(), "exact", 0, 0);
 
-    // Tags 2 periods before and 1 and 2 periods after the wrap, the first two coded across it
-    $display("cmp-deltas: tags across the 58-bit wrap with the rollover marker between them");
+    // A tag every period from 20 before the wrap to 20 after it, so that one is coded across the wrap
+    $display("cmp-deltas: a tag every period across the 58-bit wrap with the rollover marker among them");
     cmp_load((64'd1 << 46) - 64'd2000, 16'h00FF, 32'h07, start);
     first = edge_now();
     wrap_edge = start + 2000;
     if (wrap_edge - edge_now() < 500) fail("counter load too slow to reach the wrap");
     note($sformatf("WRAP %0d", wrap_edge));
     cmp_pulse(6, cmp_at(wrap_edge - 400, phase));
-    cmp_pulse(7, cmp_at(wrap_edge - 2, phase));
-    cmp_pulse(0, cmp_at(wrap_edge + 1, phase));
-    cmp_pulse(1, cmp_at(wrap_edge + 2, phase));
+    for (int index = 0; index < 40; index++) begin
+      int channels[4] = '{0, 1, 6, 7};
+      cmp_pulse_short(channels[index % 4], cmp_at(wrap_edge - 20 + index, phase));
+    end
     while (edge_now() < wrap_edge + 200) @(negedge clk);
     expect_irq(`HL_IRQ_ROLLOVER, 1, "rollover");
     cmp_settle(head);
