@@ -27,7 +27,6 @@ module hl_cmp_checker #(
   localparam logic [2:0] KIND_PAIR = 3'd4;
   localparam logic [2:0] KIND_SINGLE = 3'd5;
   localparam int BLOCK_RECORDS = 32;
-  localparam logic [TIME_WIDTH-1:0] TIME_ONES = '1;
 
   default clocking checker_clock @(posedge clk);
   endclocking
@@ -85,12 +84,12 @@ module hl_cmp_checker #(
     $error("hl_cmp_checker: %s", text);
   endfunction
 
-  function automatic logic [63:0] tag_record(logic falling, logic [4:0] channel,
+  function automatic logic [63:0] tag_record(logic falling, logic [3:0] channel,
                                              logic [TIME_WIDTH-1:0] time_value);
     logic [63:0] record;
     record = '0;
     record[62] = falling;
-    record[61:58] = channel[3:0];
+    record[61:58] = channel;
     record[TIME_WIDTH-1:0] = time_value;
     return record;
   endfunction
@@ -116,7 +115,7 @@ module hl_cmp_checker #(
       fail($sformatf("output record %0d has an entry with channel bit 4 set", number));
     next_time = reference + TIME_WIDTH'(delta);
     reference = next_time;
-    expect_record(tag_record(falling, channel, next_time), number);
+    expect_record(tag_record(falling, channel[3:0], next_time), number);
   endfunction
 
   // Decode one output record as the host does
