@@ -9,4 +9,6 @@ dv/bind/hl_dma_checker.sv
 dv/bind/hl_dma_bind.sv
 dv/bind/hl_cmp_internal_checker.sv
 dv/bind/hl_cmp_internal_bind.sv
+dv/bind/hl_cmp_checker.sv
+dv/bind/hl_cmp_bind.sv
 dv/unit/dma/tb_hl_dma.sv
