@@ -84,7 +84,8 @@ module hl_cmp #(
   assign in_delta = {{(DELTA_WIDTH - LONG_BITS) {1'b0}}, in_low_difference[LONG_BITS-1:0]};
   assign in_long = in_high_zero && (in_low_difference[LOW_WIDTH-1:LONG_BITS] == {(LOW_WIDTH - LONG_BITS) {1'b0}});
 
-  assign plain_pass = !compress && idle_reg;
+  // A DMA soft reset drops what it finds, the records of its own clocks included
+  assign plain_pass = !compress && idle_reg && !clear;
   assign in_ready = clear || (compress ? (slot_count_reg != 2'd2) : idle_reg);
   assign take = compress && !clear && in_0_valid && (slot_count_reg != 2'd2);
   assign mode_off = compress_previous_reg && !compress;

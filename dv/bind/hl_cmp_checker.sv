@@ -226,7 +226,7 @@ module hl_cmp_checker #(
     foreach (kinds[kind]) kinds[kind] = 0;
   end
 
-  // One clock: outputs first, then the clear, then the records taken
+  // One clock
   always @(posedge clk) begin
     automatic int taken_now = 0;
     automatic int old_records;
@@ -260,21 +260,28 @@ module hl_cmp_checker #(
         if (compress) reference_known = 0;
       end
       compress_seen = compress;
+      // Take the clock's records ahead of its outputs, since with compression
+      // off a record passes through in the clock it is taken. A clear drops
+      // the records of its own clock, and its outputs belong to the epoch
+      // before it.
+      if (!clear) begin
+        if (taking_0) begin
+          take_input(in_0_record);
+          taken_now++;
+        end
+        if (taking_1) begin
+          take_input(in_1_record);
+          taken_now++;
+        end
+      end
       if (out_0_valid) take_output(out_0_record);
       if (out_1_valid) take_output(out_1_record);
       if (clear) begin
         restart();
         clears++;
+        dropped += longint'(taking_0) + longint'(taking_1);
       end
       if (release_held) releases++;
-      if (taking_0) begin
-        take_input(in_0_record);
-        taken_now++;
-      end
-      if (taking_1) begin
-        take_input(in_1_record);
-        taken_now++;
-      end
 
       // Idle may lag by one clock, so it must leave nothing inside that was taken two clocks ago or earlier
       old_records = pending.size() - taken_now - taken_last;

@@ -27,5 +27,14 @@ bind hl_dma hl_dma_checker u_hl_dma_checker (
   .stopped            (stopped),
   .in_pair            (in_pair),
   .in_record          (in_record),
+  .stage_valid        (stage_valid_reg),
+  .stage_pair         (stage_pair_reg),
+  .stage_first        (stage_first_reg),
+  .stage_second       (stage_second_reg),
+  .stage_taken        (cmp_in_ready),
+  .encoded_0_valid    (cmp_out_0_valid),
+  .encoded_0_record   (cmp_out_0_record),
+  .encoded_1_valid    (cmp_out_1_valid),
+  .encoded_1_record   (cmp_out_1_record),
   .ring_base          (ring_base_reg)
 );

@@ -29,6 +29,15 @@ module hl_dma_checker (
   input logic                          stopped,
   input logic                          in_pair,
   input logic [`HL_MREC_WIDTH-1:0]     in_record,
+  input logic                          stage_valid,
+  input logic                          stage_pair,
+  input logic [`HL_RECORD_WIDTH-1:0]   stage_first,
+  input logic [`HL_RECORD_WIDTH-1:0]   stage_second,
+  input logic                          stage_taken,
+  input logic                          encoded_0_valid,
+  input logic [`HL_RECORD_WIDTH-1:0]   encoded_0_record,
+  input logic                          encoded_1_valid,
+  input logic [`HL_RECORD_WIDTH-1:0]   encoded_1_record,
   input logic [`HL_AXI_ADDR_WIDTH-1:0] ring_base
 );
 
@@ -195,10 +204,11 @@ module hl_dma_checker (
 
     if (rst_n) begin
       if (m_axi_awvalid && m_axi_awready && !soft_reset_done) burst_addresses.push_back(m_axi_awaddr);
-      if (in_valid && in_ready) begin
-        if (in_record[`HL_MREC_LOSS_BIT]) expected_records.push_back(overflow_record(in_record));
-        if (!in_record[`HL_MREC_TAGLESS_BIT]) expected_records.push_back(in_record[`HL_MREC_RECORD_MSB:0]);
-      end
+      // Expect on W the records that the encoder hands to the buffer. The
+      // encoder's checkers compare them with its input, and with compression
+      // off they are that input.
+      if (encoded_0_valid) expected_records.push_back(encoded_0_record);
+      if (encoded_1_valid) expected_records.push_back(encoded_1_record);
 
       // Pair each burst address with the number of the first record of its data
       while (burst_addresses.size() > 0 && burst_firsts.size() > 0) begin
@@ -211,6 +221,40 @@ module hl_dma_checker (
       end
     end
   end
+
+  // The intake's records, with the overflow record placed ahead of its
+  // flagged tag, must reach the encoder in order
+  record_t intake_records[$];
+  logic    intake_wrong;
+  record_t intake_seen;
+  record_t intake_wanted;
+
+  always @(posedge clk) begin
+    intake_wrong <= 1'b0;
+    if (!rst_n || soft_reset_done) begin
+      intake_records.delete();
+    end else if (stage_valid && stage_taken) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (slot == 0 || stage_pair) begin
+          intake_seen <= (slot == 0) ? stage_first : stage_second;
+          if (intake_records.size() == 0) begin
+            intake_wrong <= 1'b1;
+          end else begin
+            intake_wanted <= intake_records[0];
+            if (((slot == 0) ? stage_first : stage_second) != intake_records[0]) intake_wrong <= 1'b1;
+            void'(intake_records.pop_front());
+          end
+        end
+      end
+    end
+    if (rst_n && in_valid && in_ready) begin
+      if (in_record[`HL_MREC_LOSS_BIT]) intake_records.push_back(overflow_record(in_record));
+      if (!in_record[`HL_MREC_TAGLESS_BIT]) intake_records.push_back(in_record[`HL_MREC_RECORD_MSB:0]);
+    end
+  end
+
+  assert_intake_order: assert property (!intake_wrong)
+    else $error("hl_dma_checker: the encoder took %h where the record %h comes next", intake_seen, intake_wanted);
 
   assert_record_order: assert property (!record_wrong)
     else $error("hl_dma_checker: W carried %h where the record %h comes next", record_seen, record_wanted);
