@@ -509,7 +509,35 @@ wnd-missing-sample            A tau0 window has no tested or reference edge
 wnd-ring-wrap                 A sample is written to the last slot of the ring
 wnd-reset-running             The analysis soft reset reaches the wander unit
                               while its engine is busy
+cmp-triple                    The encoder writes a triple (``cmp``)
+cmp-pair                      The encoder writes a pair (``cmp``)
+cmp-single                    The encoder writes a single (``cmp``)
+cmp-anchor-overflow           A tag taken with compression on is written
+                              full as the first tag of a block whose first
+                              slot holds an overflow record (``cmp``)
+cmp-anchor-rollover           The same behind a rollover marker in the
+                              block's first slot (``cmp``)
+cmp-anchor-reset              The first tag after a DMA soft reset that found
+                              compression on and tags taken is written full
+                              (``cmp``)
+cmp-anchor-mode-on            The first tag taken after compression is turned
+                              on is written full, in a block that already
+                              holds a tag (``cmp``)
+cmp-flush-one-held            A flush writes one held tag as a single
+                              (``cmp``)
+cmp-flush-two-held            A flush writes two held tags as a pair (``cmp``)
+cmp-off-held                  Compression is turned off with tags held
+                              (``cmp``)
 ============================  ================================================
+
+The compression points are counted at the encoder's ports, against the
+records it takes and writes, so a point needs no internal signal of
+``hl_cmp``. Within ``make check`` they are hit only by the Verilator half of
+the encoder unit test, because the top-level tests of that group leave
+compression off and the Verilator halves of the top-level compression tests
+run outside it. ``top-cmp-anchors``, ``top-cmp-held`` and ``top-cmp-modes``
+are written to drive the same cases at the top level, but they are listed as
+known-fail and have not yet been run against the design.
 
 Proofs
 ------
