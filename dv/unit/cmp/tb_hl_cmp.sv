@@ -201,6 +201,7 @@ module tb_hl_cmp;
         clear = 1'b0;
       end
     join
+    release_behind_overflow();
     drain("clear");
 
     if (released_seen != releases) begin
@@ -216,5 +217,113 @@ module tb_hl_cmp;
     $display("tb_hl_cmp: PASS");
     $finish;
   end
+
+  // Release in the clock of an overflow record and its tag
+
+  localparam logic [2:0] KIND_OVERFLOW = 3'd2;
+  localparam logic [2:0] KIND_PAIR = 3'd4;
+  localparam logic [2:0] KIND_SINGLE = 3'd5;
+
+  logic [63:0] release_seen[$];
+  bit release_collecting = 1'b0;
+
+  always @(posedge clk) begin
+    if (release_collecting && out_0_valid) release_seen.push_back(out_0_record);
+    if (release_collecting && out_1_valid) release_seen.push_back(out_1_record);
+  end
+
+  // Build records from the record and entry layouts of the specification
+  function automatic logic [63:0] spec_tag(input logic falling, input logic [3:0] channel, input logic [57:0] value);
+    return {1'b0, falling, channel, value};
+  endfunction
+
+  function automatic logic [63:0] spec_overflow(input logic [3:0] channel, input logic [47:0] lost);
+    return {1'b1, KIND_OVERFLOW, channel, 8'd0, lost};
+  endfunction
+
+  function automatic logic [29:0] spec_entry(input logic falling, input logic [3:0] channel, input logic [23:0] delta);
+    return {falling, 1'b0, channel, delta};
+  endfunction
+
+  function automatic logic [63:0] spec_single(input logic [29:0] first);
+    return {1'b1, KIND_SINGLE, 30'd0, first};
+  endfunction
+
+  function automatic logic [63:0] spec_pair(input logic [29:0] first, input logic [29:0] second);
+    return {1'b1, KIND_PAIR, second, first};
+  endfunction
+
+  // Present one intake clock, with the release in the same clock if asked
+  task automatic send_clock(input logic valid_1, input logic [63:0] record_0, input logic [63:0] record_1,
+                            input logic with_release);
+    while (!in_ready) @(negedge clk);
+    in_0_valid   = 1'b1;
+    in_0_record  = record_0;
+    in_1_valid   = valid_1;
+    in_1_record  = record_1;
+    release_held = with_release;
+    if (with_release) releases++;
+    @(negedge clk);
+    in_0_valid   = 1'b0;
+    in_1_valid   = 1'b0;
+    release_held = 1'b0;
+  endtask
+
+  // The overflow record writes the held tags, its tag is held and the release writes it
+  // as a single, so the clock needs three records and the release waits a clock
+  task automatic release_behind_overflow();
+    logic [57:0] first_time;
+    logic [63:0] wanted[$];
+
+    $display("tb_hl_cmp: release in the clock of an overflow record, one and two tags held");
+    first_time = 58'h1_2345_6789_ABCD;
+    @(negedge clk);
+    compress = 1'b1;
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    release_seen.delete();
+    release_collecting = 1'b1;
+
+    // Send a full tag, then one held tag and the pair with a release
+    send_clock(1'b0, spec_tag(1'b0, 4'd1, first_time), '0, 1'b0);
+    send_clock(1'b0, spec_tag(1'b0, 4'd3, first_time + 58'd100), '0, 1'b0);
+    send_clock(1'b1, spec_overflow(4'd5, 48'd7), spec_tag(1'b1, 4'd5, first_time + 58'd300), 1'b1);
+
+    // Send two short tags, then the pair with a long tag and a release
+    send_clock(1'b0, spec_tag(1'b0, 4'd0, first_time + 58'd600), '0, 1'b0);
+    send_clock(1'b0, spec_tag(1'b1, 4'd9, first_time + 58'd16983), '0, 1'b0);
+    send_clock(1'b1, spec_overflow(4'd12, 48'd1), spec_tag(1'b0, 4'd12, first_time + 58'd33367), 1'b1);
+    repeat (10) @(posedge clk);
+    release_collecting = 1'b0;
+
+    // Records 0 to 6 of the ring after the clear
+    wanted.push_back(spec_tag(1'b0, 4'd1, first_time));
+    wanted.push_back(spec_single(spec_entry(1'b0, 4'd3, 24'd100)));
+    wanted.push_back(spec_overflow(4'd5, 48'd7));
+    wanted.push_back(spec_single(spec_entry(1'b1, 4'd5, 24'd200)));
+    wanted.push_back(spec_pair(spec_entry(1'b0, 4'd0, 24'd300), spec_entry(1'b1, 4'd9, 24'd16383)));
+    wanted.push_back(spec_overflow(4'd12, 48'd1));
+    wanted.push_back(spec_single(spec_entry(1'b0, 4'd12, 24'd16384)));
+
+    // Compare the ring records one by one
+    if (release_seen.size() != wanted.size()) begin
+      $error("tb_hl_cmp: release behind an overflow record: %0d records out, %0d expected", release_seen.size(),
+             wanted.size());
+      errors++;
+    end
+    for (int index = 0; index < wanted.size() && index < release_seen.size(); index++) begin
+      if (release_seen[index] !== wanted[index]) begin
+        $error("tb_hl_cmp: release behind an overflow record: record %0d is %h, expected %h", index,
+               release_seen[index], wanted[index]);
+        errors++;
+      end
+    end
+    if (!idle || held_count != 2'd0) begin
+      $error("tb_hl_cmp: release behind an overflow record: encoder not idle at the end");
+      errors++;
+    end
+    $display("tb_hl_cmp: release behind an overflow record done, %0d records checked", release_seen.size());
+  endtask
 
 endmodule
