@@ -63,6 +63,15 @@ mrg        Key order, ties, rollover marker, backpressure, winner          Prior
 dma        Ring layout, bursts, tail, flush and WSTRB, overflow records,   Ring model in the
            moderation, SLVERR and DECERR stop, soft reset with bursts      testbench
            outstanding, stream rate at write latency 100 to 400
+cmp        Encoder alone (lint, both simulators, random start state):      Host decoder of
+           plain records unchanged, compression at full rate and with      the bound checker,
+           gaps, overflow records, rollover markers, every delta class     records worked out
+           and its bounds, flushes, mode changes and DMA soft resets in    from the
+           mid-traffic, and a release in the clock of an overflow record   specification
+           and its tag with one and with two tags held. Held tags in the
+           stream writer, simulator only (``test-cmp-dma-sim``): a host
+           flush and the flush timeout with one and with two tags held,
+           and a DMA soft reset dropping a held tag
 reg        Register map against the C header, access types, SLVERR, W1C,   C header and the
            snapshots, apply, counter load accepted and refused on each     specification
            condition (busy channel, merge, stream writer, analysis
@@ -589,6 +598,13 @@ formal-pair      Every time in a start or stop buffer of a   24              2 c
                  bank lies within a quarter of the low-bit                   stop channel, and one stop channel),
                  compare span of the horizon                                 buffers of 3, 24-bit times, 18-bit
                                                                              compares (the bound is 16 clocks)
+formal-cmp       Every record taken comes out in order and   8, covers to 8  10-bit times, short deltas below 4, long
+                 decodes to itself, every coded record                       below 16, blocks of 4 records; clear,
+                 follows a full tag of its block, the first                  compress, release and the intake records
+                 tag after compression is turned on is                       free
+                 full, no more records or tags come out
+                 than went in, and an idle encoder has
+                 written every record it took
 formal-msr-near  hl_msr_order equals its version before      Complete        Full size
                  the window-near clears were removed         (equivalence)
 formal-split     hl_reg, hl_cdt and hl_dma each equal their  Complete        Full size, hl_reg also at 2 channels
