@@ -8,8 +8,9 @@ the fix now in the design, and the test or run that covers it. Rows DR11 to
 DR16 come from a second reading of the plan against the requirements. Rows DR17
 and DR18 come from the review of stream compression, and rows DR19 to DR21 from
 the review of the storage on one-port macros. The fixes of DR17 and DR18 are in
-the specification, and the tests that cover them are planned but not yet
-written.
+the specification and in ``hl_cmp``. The encoder unit test and ``make
+formal-cmp`` pass on them, and the top-level compression tests that cover them
+are listed as known-fail until they have been run against the design.
 
 Tests are named as in the test plan. A test without ``make`` in front of it is
 in ``dv/testlist.txt`` (``top-main`` stands for both of its halves), and a
@@ -205,11 +206,17 @@ The README's known-issues list names every test that fails.
        written. While it is set, the oldest tag still to be written goes out as
        a full tag. The bound checker and the model decode from every block
        start.
-     - Planned, not yet written. A top-level test with overflow records and
-       rollover markers in a block's first slot, including a flagged tag and its
-       overflow record at a block boundary with one and with two tags held, and
-       a host decode from every block start. The bound checker's check that the
-       first tag of every block is full.
+     - ``top-cmp-anchors`` (a rollover marker in a block's first slot after a
+       held tag written as a single, and an overflow record in a block's first
+       slot after a pair of held tags, with its flagged tag full behind it,
+       every ring decoded from each block start), ``cmp`` (overflow records and
+       rollover markers in blocks' first slots under random traffic, points
+       ``cmp-anchor-overflow`` and ``cmp-anchor-rollover``, and the bound
+       checker's decoder, which fails a coded record ahead of its block's first
+       full tag) and ``make formal-cmp`` (every coded record follows a full tag
+       of its block, to depth 8, with a cover of a special record in a block's
+       first slot before a full tag). ``top-cmp-anchors`` is listed as
+       known-fail and has not yet run against the design.
    * - DR18
      - Flush timeout 1,000, a lone tag held for a partner and no later tag (the
        end of a frame). The timeout counts only the records waiting in the
@@ -220,10 +227,18 @@ The README's known-issues list names every test that fails.
        the oldest held tag, and a flush or the timeout makes the encoder write
        its held tags as a single or a pair before the partial burst covers
        them.
-     - Planned, not yet written. Top-level tests of a host flush and of the
-       flush timeout, each with one and with two tags held and no later
-       traffic, in which the ring head and the timer interrupt cover the held
-       tags.
+     - ``top-cmp-held`` (a host flush and the flush timeout, each with one and
+       with two tags held and no later traffic: ``RING_HEAD`` unchanged before
+       the flush, then covering the single or pair, and the timer interrupt),
+       ``top-cmp-modes`` (compression turned off with tags held, DMA soft
+       resets with tags held, and a flush after an error stop that writes
+       nothing), ``cmp`` (the same host flush and timeout cases in the stream
+       writer under the simulator, releases under random traffic, points
+       ``cmp-flush-one-held`` and ``cmp-flush-two-held``, and a release in the
+       clock of an overflow record and its tag) and ``make formal-cmp`` (an
+       idle encoder has written every record it took, to depth 8, with a cover
+       of a pair written by a release). ``top-cmp-held`` and ``top-cmp-modes``
+       are listed as known-fail and have not yet run against the design.
    * - DR19
      - One-port storage, two bins per word, no write mask. Hits on bins 6 and 7
        of one word in consecutive clocks both read the word, and the second
