@@ -67,6 +67,8 @@ s_axil_* <--> hl_reg (registers, apply token, interrupts, unit register port) --
   bursts, 16 bursts in flight, head and tail pointers, a flush timeout and
   command, threshold and timer interrupts, and a stop on SLVERR or DECERR with
   the failed address.
+- Optional stream compression (`STREAM_CTRL.COMPRESS`), which packs up to
+  three tags into one record, see below.
 - An analysis bus that delays each channel's filtered tags by the whole-clock
   part of its offset, with a time horizon so the analysis units decide in time
   order whatever the arrival order.
@@ -93,6 +95,63 @@ s_axil_* <--> hl_reg (registers, apply token, interrupts, unit register port) --
 The specification is `doc/interface.rst`. The designers' view is
 `doc/microarchitecture.rst`, the review of the plan `doc/design_review.rst` and
 the test plan `doc/test_plan.rst`.
+
+## Stream compression
+
+With compression on, the stream writer codes each tag as its time difference
+(delta) from the tag before it in the stream, on any channel, and packs up to
+three tags into one 64-bit record. A tag whose delta is below 2^14 LSB (about
+four periods) can go into a triple, and one below 2^24 LSB (about 8.5 us) into
+a pair or a single. A tag with a wider delta is written as a plain tag record,
+and so is the first tag of every 256-byte block of the ring, the first tag
+after a DMA soft reset and the first tag after compression is turned on.
+Rollover markers and overflow records are written unchanged. The encoder
+(`hl_cmp`) sits in the stream writer between the record intake and the beat
+buffer, so ring pointers, bursts, flushes, interrupts and errors count ring
+records as before, whatever number of tags a record carries.
+
+To turn compression on, write 1 to `STREAM_CTRL.COMPRESS` and then write
+`APPLY`. The setting is shadowed, and the stream writer takes it between two
+records in the clock after the `APPLY` write is accepted. Turning it off the
+same way writes the tags that the encoder still holds ahead of the first plain
+record. With `COMPRESS` at its reset value of 0 the stream is bit for bit the
+plain stream of release 1.0.
+
+The encoder holds up to two tags while it waits for partners. Held tags count
+as records waiting for a burst, so a host flush (`DMA_CTRL.FLUSH`) or the
+flush timeout writes them as a single or a pair. Set `FLUSH_TIMEOUT` if your
+traffic can stop, or the last tags of a frame wait until their block is full.
+A counter load is refused while a tag is held, so write `DMA_CTRL.FLUSH`
+before a load. A DMA soft reset discards the held tags with the other waiting
+records.
+
+To decode the ring, you keep a reference time:
+
+| Record | Action |
+|---|---|
+| Tag record | Output the tag and make its time the reference |
+| Triple (kind 3), pair (kind 4) or single (kind 5) | For each entry from the lowest bits up, add its delta to the reference modulo 2^58, output a tag with the entry's edge and channel at that time, and make it the reference |
+| Rollover marker or overflow record | As in the plain stream, reference unchanged |
+| Reserved kind | Skip, reference unchanged |
+
+You can start decoding at the first record of any 256-byte block (a record
+number that is a multiple of 32), because a tag record always comes before
+the first coded record of a block. The C header `sw/hl_tdc_regs.h` gives the
+record kinds and the entry fields. A reader that does not know the three coded
+kinds loses their tags, so use compression only with a reader that knows them.
+The rules, the record layouts, the anchors at block starts and a worked example
+are in the interface specification, section "Stream", subsection
+"Compression".
+
+FIGURE: Compressed stream, 2^16 tags at one per clock, compression ratio against the target of 2.5 tags per record (`make test-top-cmp-stream`)
+
+FIGURE: Compressed stream target, 2^20 tags at write latency 100 to 400 clocks, stream rate and compression ratio (`make test-top-cmp-stream-long`)
+
+FIGURE: Ring held full for 10,000 clocks with compression on, overflow counts (`make test-top-cmp-held-full`)
+
+FIGURE: Line and branch coverage of `hl_cmp` and `hl_cmp_step`, and the ten compression cover points (`make coverage`)
+
+FIGURE: Sixteen-channel build with the encoder, area, cells and slack at the slow corner (`make synth`)
 
 ## Building and testing
 
@@ -232,8 +291,8 @@ assertion in the simulator tests.
 Release 1.0 has every feature of its specification, and no data corruption or
 hang is known. The layout of the two-channel build routes clean but misses
 the clock at the slow corner on one path, as the first item says. Stream
-compression, the first item of the later work, is specified but not yet
-built.
+compression is built and passes its unit test and its proof, but its
+top-level tests have not yet run against the design.
 
 - The layout of the two-channel, one-bank build (`make pnr`) routes every net
   with no router violation and meets hold at both corners and setup at the
@@ -244,11 +303,26 @@ built.
   layout on the one-port storage; a second attempt with a lower utilization
   and wider macro halos was stopped before routing for lack of time. The
   routed netlist is proved equal to its RTL (`make equiv`).
-- Stream compression (`STREAM_CTRL`, the triple, pair and single record kinds
-  and the anchors) is specified in `doc/interface.rst` and in the register
-  header, but the block does not build it yet: `STREAM_CTRL` answers SLVERR
-  and the stream is always the plain one. Design review rows DR17 and DR18
-  name tests that are not written yet.
+- The seven top-level compression tests (`top-cmp-*`, fourteen halves in
+  `dv/testlist.txt`) are listed as known-fail, because they have not yet been
+  run against `hl_cmp`. Their testbench, the bound checker and the model replay
+  were written from the specification and the encoder's port contract. Until
+  they pass, stream compression is verified by the encoder unit test (`cmp`),
+  the stream writer's held-tag test (`test-cmp-dma-sim`) and
+  `make formal-cmp`, which is bounded to depth 8 at a reduced size.
+- In `make check` only the Verilator half of the encoder unit test hits the
+  compression cover points, because the other top-level tests leave
+  compression off and the Verilator halves of the compression tests run in
+  `make check-top-verilator-long`. Two points are counted conservatively at the
+  encoder's ports. `cmp-flush-two-held` counts a flush only when two tags were
+  held at the start of its clock, and `cmp-anchor-mode-on` only when the block
+  already holds a tag.
+- Six lines of `hl_cmp.v` (one branch) are not reached by the encoder unit
+  test, and no test can reach them. They pack two records from the second
+  record of a clock after a first record that wrote none, and keep the tail
+  while the head's remainder waits. Both need a second intake record that is
+  not the flagged tag behind its overflow record, which the stream writer
+  never presents.
 - The storage sits in one-port `fakeram7` macros, because the register-file
   macros did not route (see `syn/README.rst`). The histogram banks pay for it:
   two copies of every bin and a live-value table of 16,384 flip-flops per bank,
@@ -381,8 +455,3 @@ built.
   last slot, so the read never does.
 - `make formal-split` reads the files before and after each split from the git
   history, so it needs a full clone. It is not in `make check`.
-- The fourteen halves of the stream compression tests (`top-cmp-*` in
-  `dv/testlist.txt`) are listed as known-fail until `hl_cmp` is in the design.
-  Their testbench, the bound checker and the model replay are written from the
-  specification and the unit's port contract, and they have not yet run against
-  a compression unit.
