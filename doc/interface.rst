@@ -682,6 +682,14 @@ stream, and a lone tag at the end of a frame reaches the ring with the timeout
 alone. Without a flush or a timeout a tag waits until its block is full, which
 takes up to three times as many tags as in the plain stream.
 
+The release falls between two records of the stream. Every record that entered
+the stream writer before the clock of the release is coded ahead of it, and
+every later record after it. The encoder takes a record in the clock after the
+record entered the stream writer, so the records that it takes in the clock of
+the release are coded first, and a tag among them can join the held tags and
+go out in the release's single or pair. The release is made in the clock of the
+flush or of the expiry, or later while the intake waits (see `Rate`_).
+
 A channel soft reset keeps the held tags, as it keeps every record that has
 reached the stream writer. A DMA soft reset discards the held tags with the
 other records waiting for a burst. It clears the record number to 0, so the
@@ -948,7 +956,8 @@ CHANNELS       Empties every channel pipeline, queue and count FIFO, the merge
                kept. Settings, offsets and tables are kept.
 DMA            Stops taking records, lets the bursts already issued finish and
                takes their responses, then discards the records waiting for a
-               burst, the tags held by the encoder included, and clears the
+               burst, the tags held by the encoder and the records taken in
+               the clock in which the reset starts included, and clears the
                head, the record numbering, the reported head and the error
                status. The ring base and size are kept,
                and ``RING_TAIL`` is cleared to 0 with the head.
