@@ -474,7 +474,7 @@ properties without bound, with numbered entries, for one lane with words of two
 (the queue at its proof size) and of four, and for two lanes over eight and
 sixteen entries in words of four. The proofs keep the RAM in flip-flops, so the
 macro path of ``hl_ram_1p`` is covered by the unit and top-level tests only.
-=======
+
 hl_cmp
 ~~~~~~
 
@@ -496,6 +496,7 @@ Port                Dir  Width  Meaning
 ``in_0_record``     in   64
 ``in_1_valid``      in   1      Later record, only with ``in_0_valid``
 ``in_1_record``     in   64
+``in_stamp``        in   32     Clock in which the records entered the stage
 ``in_ready``        out  1      The clock's records are taken
 ``out_0_valid``     out  1      Earlier output record
 ``out_0_record``    out  64
@@ -504,11 +505,14 @@ Port                Dir  Width  Meaning
 ``out_saved``       out  2      Ring slots saved by the coded records of this clock
 ``released``        out  1      The records of a ``release_held`` are out in this clock
 ``held_count``      out  2      Tags held
+``oldest_valid``    out  1      A tag is held or a coded record is on the outputs
+``oldest_stamp``    out  32     ``in_stamp`` of the oldest record of the two
 ``idle``            out  1      No tag held and no record inside
 ==================  ===  =====  ==============================================================
 
 The parameters ``TIME_WIDTH`` (58), ``SHORT_BITS`` (14), ``LONG_BITS`` (24) and
-``BLOCK_BITS`` (5) are reduced only in the proof.
+``BLOCK_BITS`` (5) are reduced only in the proof, and ``STAMP_WIDTH`` (32)
+is the width of the stream writer's clock count.
 
 Pipeline
 ^^^^^^^^
@@ -570,11 +574,19 @@ subtracts from the buffer's intake count, so the level counts ring records.
 
 ``hl_dma`` counts a record as waiting from the clock it reaches the stage, as
 before, and treats a busy encoder as holding waiting records. The oldest
-waiting time therefore starts with the first tag held. After a burst the
-restart time comes from the beat buffer, so a tag taken by the encoder up to
-two clocks before a burst can be timed from up to two clocks after its arrival.
-The expired timeout issues a burst only once the encoder is idle or has
-released.
+waiting time therefore starts with the first tag held.
+
+Each intake entry carries the clock of its arrival in the stage through the
+encoder's queue. The encoder keeps the stamp of its oldest held tag and of the
+oldest tag in its output registers, and presents the older one as
+``oldest_stamp``. After a burst the next oldest time is the stamp of the next
+block in the beat buffer when the burst left part of the buffer behind, else
+``oldest_stamp`` when ``oldest_valid`` is set, else the current clock. A tag
+that stays held while a burst waits for the address channel or for room in the
+ring therefore keeps its own arrival time. Only an entry still in the
+encoder's queue, taken up to two clocks before a burst, can be timed from up to
+two clocks after its arrival. The expired timeout issues a burst only once the
+encoder is idle or has released.
 
 Proof
 ^^^^^
@@ -590,7 +602,9 @@ it took. It is bounded to depth 8, which a cover task shows is deep enough to
 reach a triple, an intake stall, a release that writes a pair, a special record
 in a block's first slot and a mode change with tags held. The bound checker
 ``hl_cmp_internal_checker`` states the same properties for simulation, at the
-shipped sizes.
+shipped sizes, and also checks ``oldest_stamp`` against the arrival of the
+oldest record not yet written. The proof ties the stamp to a constant, so the
+stamps are checked in simulation only.
 
 hl_reg
 ~~~~~~

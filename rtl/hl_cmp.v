@@ -3,10 +3,11 @@
 `include "hl_defs.vh"
 
 module hl_cmp #(
-    parameter integer TIME_WIDTH = 58,
-    parameter integer SHORT_BITS = 14,
-    parameter integer LONG_BITS  = 24,
-    parameter integer BLOCK_BITS = 5
+    parameter integer TIME_WIDTH  = 58,
+    parameter integer SHORT_BITS  = 14,
+    parameter integer LONG_BITS   = 24,
+    parameter integer BLOCK_BITS  = 5,
+    parameter integer STAMP_WIDTH = 32
 ) (
     input                         clk,
     input                         rst_n,
@@ -17,6 +18,7 @@ module hl_cmp #(
     input  [`HL_RECORD_WIDTH-1:0] in_0_record,
     input                         in_1_valid,
     input  [`HL_RECORD_WIDTH-1:0] in_1_record,
+    input  [     STAMP_WIDTH-1:0] in_stamp,
     output                        in_ready,
     output                        out_0_valid,
     output [`HL_RECORD_WIDTH-1:0] out_0_record,
@@ -25,6 +27,8 @@ module hl_cmp #(
     output [                 1:0] out_saved,
     output                        released,
     output [                 1:0] held_count,
+    output                        oldest_valid,
+    output [     STAMP_WIDTH-1:0] oldest_stamp,
     output                        idle
 );
 
@@ -117,6 +121,7 @@ module hl_cmp #(
   reg                     head_release_reg;
   reg                     head_report_reg;
   reg                     head_first_on_reg;
+  reg  [ STAMP_WIDTH-1:0] head_stamp_reg;
   reg                     tail_valid_reg;
   reg                     tail_record_1_valid_reg;
   reg                     tail_tag_0_reg;
@@ -129,6 +134,7 @@ module hl_cmp #(
   reg                     tail_release_reg;
   reg                     tail_report_reg;
   reg                     tail_first_on_reg;
+  reg  [ STAMP_WIDTH-1:0] tail_stamp_reg;
 
   // Coder state
 
@@ -138,6 +144,7 @@ module hl_cmp #(
   reg  [ ENTRY_WIDTH-1:0] held_1_reg;
   reg                     anchor_reg;
   reg  [  BLOCK_BITS-1:0] number_reg;
+  reg  [ STAMP_WIDTH-1:0] held_stamp_reg;
 
   // Form the head entry's coded fields
   wire [ ENTRY_WIDTH-1:0] head_entry_0;
@@ -181,6 +188,7 @@ module hl_cmp #(
   wire                    step_tag         [0:2];
   wire [RECORD_WIDTH-1:0] step_record      [0:2];
   wire [ ENTRY_WIDTH-1:0] step_entry       [0:2];
+  wire                    step_hold        [0:2];
 
   assign step_held_count[0] = held_count_reg;
   assign step_held_0[0] = held_0_reg;
@@ -234,7 +242,8 @@ module hl_cmp #(
           .out_count        (step_count[step]),
           .out_0            (step_out_0[step]),
           .out_1            (step_out_1[step]),
-          .saved            (step_saved[step])
+          .saved            (step_saved[step]),
+          .hold             (step_hold[step])
       );
     end
   endgenerate
@@ -377,6 +386,7 @@ module hl_cmp #(
       head_delta_reg <= tail_delta_reg;
       head_short_reg <= tail_short_reg;
       head_long_reg <= tail_long_reg;
+      head_stamp_reg <= tail_stamp_reg;
     end else if (to_head_from_input) begin
       head_record_0_reg <= in_0_record;
       head_record_1_reg <= in_1_record;
@@ -385,6 +395,7 @@ module hl_cmp #(
       head_delta_reg <= in_delta;
       head_short_reg <= in_short;
       head_long_reg <= in_long;
+      head_stamp_reg <= in_stamp;
     end
   end
 
@@ -399,6 +410,7 @@ module hl_cmp #(
       tail_delta_reg <= in_delta;
       tail_short_reg <= in_short;
       tail_long_reg <= in_long;
+      tail_stamp_reg <= in_stamp;
     end
   end
 
@@ -409,12 +421,15 @@ module hl_cmp #(
   reg  [RECORD_WIDTH-1:0] out_0_record_reg;
   reg  [RECORD_WIDTH-1:0] out_1_record_reg;
   reg  [             1:0] out_saved_reg;
+  reg  [ STAMP_WIDTH-1:0] out_stamp_reg;
   reg                     released_reg;
   wire [             1:0] held_count_next;
   wire [             1:0] plain_count;
+  wire                    hold_new;
 
   assign held_count_next = accept_2 ? step_held_count[3] : accept_1 ? step_held_count[2] : step_held_count[1];
   assign plain_count = plain_pass ? ({1'b0, in_0_valid} + {1'b0, in_1_valid}) : 2'd0;
+  assign hold_new = step_hold[0] || (accept_1 && step_hold[1]);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -462,6 +477,17 @@ module hl_cmp #(
     out_1_record_reg <= coded_1;
   end
 
+  // Stamp the held tags and the output with the arrival of their oldest record. Any record
+  // written while tags are held starts with those tags, so the held stamp covers it.
+  always @(posedge clk) begin
+    if (hold_new) begin
+      held_stamp_reg <= head_stamp_reg;
+    end
+    if (out_count != 2'd0) begin
+      out_stamp_reg <= (held_count_reg != HELD_NONE) ? held_stamp_reg : head_stamp_reg;
+    end
+  end
+
   // Plain records pass straight through once the coder is empty
   assign out_0_valid = plain_pass ? in_0_valid : out_0_valid_reg;
   assign out_1_valid = plain_pass ? in_1_valid : out_1_valid_reg;
@@ -472,6 +498,8 @@ module hl_cmp #(
   wire unused_tag_bits = ^in_tag_record[RECORD_WIDTH-1:TIME_WIDTH];
   assign released = released_reg;
   assign held_count = held_count_reg;
+  assign oldest_valid = out_0_valid_reg || (held_count_reg != HELD_NONE);
+  assign oldest_stamp = out_0_valid_reg ? out_stamp_reg : held_stamp_reg;
   assign idle = idle_reg;
 
 endmodule

@@ -27,7 +27,8 @@ module hl_cmp_step #(
     output reg [                    1:0] out_count,
     output reg [   `HL_RECORD_WIDTH-1:0] out_0,
     output reg [   `HL_RECORD_WIDTH-1:0] out_1,
-    output reg [                    1:0] saved
+    output reg [                    1:0] saved,
+    output reg                           hold
 );
 
   localparam integer RECORD_WIDTH = `HL_RECORD_WIDTH;
@@ -82,6 +83,7 @@ module hl_cmp_step #(
     first_full = 1'b0;
     second_full = 1'b0;
     saved = 2'd0;
+    hold = 1'b0;
 
     if (event_valid && event_release) begin
       if (held_count != HELD_NONE) begin
@@ -116,6 +118,7 @@ module hl_cmp_step #(
       held_count_next = HELD_ONE;
       held_0_next = event_entry;
       held_0_short_next = event_short;
+      hold = 1'b1;
     end else if (event_valid && held_count == HELD_ONE) begin
       if (held_0_short && event_short) begin
         held_count_next = HELD_TWO;
@@ -144,6 +147,7 @@ module hl_cmp_step #(
         held_count_next = HELD_ONE;
         held_0_next = event_entry;
         held_0_short_next = event_short;
+        hold = 1'b1;
       end
     end
   end

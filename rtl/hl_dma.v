@@ -108,6 +108,7 @@ module hl_dma #(
   reg  [     POINTER_WIDTH-1:0] ring_mask_next;
   reg  [`HL_AXI_ADDR_WIDTH-1:0] ring_base_reg;
   reg  [     POINTER_WIDTH-1:0] now_reg;
+  wire [     POINTER_WIDTH-1:0] now_next;
   wire [`HL_AXI_ADDR_WIDTH-1:0] byte_mask;
 
   // Decode the record mask of the ring, R - 1
@@ -117,6 +118,7 @@ module hl_dma #(
     end
   end
 
+  assign now_next = now_reg + 1'b1;
   assign byte_mask = {{(`HL_AXI_ADDR_WIDTH - POINTER_WIDTH - BYTE_SHIFT) {1'b0}}, ring_mask_reg, {BYTE_SHIFT{1'b1}}};
 
   // Register the ring settings, which change only while the writer is idle
@@ -128,7 +130,7 @@ module hl_dma #(
     end else begin
       ring_mask_reg <= ring_mask_next;
       ring_base_reg <= ring_base & ~byte_mask;
-      now_reg <= now_reg + 1'b1;
+      now_reg <= now_next;
     end
   end
 
@@ -150,6 +152,8 @@ module hl_dma #(
   wire [RECORD_WIDTH-1:0] cmp_out_1_record;
   wire [             1:0] cmp_out_saved;
   wire [             1:0] cmp_held_count;
+  wire                     cmp_oldest_valid;
+  wire [POINTER_WIDTH-1:0] cmp_oldest_stamp;
   wire                    buffer_in_ready;
 
   // Input expansion and staging
@@ -158,6 +162,7 @@ module hl_dma #(
   reg                     stage_pair_reg;
   reg  [RECORD_WIDTH-1:0] stage_first_reg;
   reg  [RECORD_WIDTH-1:0] stage_second_reg;
+  reg  [POINTER_WIDTH-1:0] stage_stamp_reg;
   wire                    in_fire;
   wire                    in_loss;
   wire                    in_pair;
@@ -200,12 +205,15 @@ module hl_dma #(
     if (in_fire) begin
       stage_first_reg <= in_loss ? in_overflow : in_tag;
       stage_second_reg <= in_tag;
+      stage_stamp_reg <= now_next;
     end
   end
 
   // Encoder between the intake and the assembly buffer
 
-  hl_cmp u_cmp (
+  hl_cmp #(
+      .STAMP_WIDTH(POINTER_WIDTH)
+  ) u_cmp (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (soft_reset || resetting_reg),
@@ -215,6 +223,7 @@ module hl_dma #(
       .in_0_record (stage_first_reg),
       .in_1_valid  (stage_valid_reg && stage_pair_reg),
       .in_1_record (stage_second_reg),
+      .in_stamp    (stage_stamp_reg),
       .in_ready    (cmp_in_ready),
       .out_0_valid (cmp_out_0_valid),
       .out_0_record(cmp_out_0_record),
@@ -223,6 +232,8 @@ module hl_dma #(
       .out_saved   (cmp_out_saved),
       .released    (cmp_released),
       .held_count  (cmp_held_count),
+      .oldest_valid(cmp_oldest_valid),
+      .oldest_stamp(cmp_oldest_stamp),
       .idle        (cmp_idle)
   );
 
@@ -450,13 +461,15 @@ module hl_dma #(
 
   // Age of the oldest waiting record, which restarts when a burst takes it. The next oldest
   // time is formed for both outcomes, so the issue decision drives only the last select.
-  // Records inside the encoder wait like the others, from the clock they entered it
+  // Records inside the encoder wait like the others, from the clock they entered the stage.
+  // After a burst the held tags and the encoder's output keep their own stamps, because a
+  // tag can stay held for as long as a burst is blocked.
   wire records_inside;
 
   assign records_inside = (waiting_reg != {LEVEL_WIDTH{1'b0}}) || !cmp_idle;
   assign oldest_start = !records_inside && stage_valid_reg;
   assign oldest_restart = issue || oldest_start;
-  assign oldest_time_issued = block_overrun ? next_block_time : now_reg;
+  assign oldest_time_issued = block_overrun ? next_block_time : cmp_oldest_valid ? cmp_oldest_stamp : now_reg;
   assign oldest_time_held = oldest_start ? now_reg : oldest_time_reg;
 
   always @(posedge clk) begin

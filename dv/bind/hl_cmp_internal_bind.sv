@@ -1,8 +1,9 @@
 // Compression encoder checker binding
 
 bind hl_cmp hl_cmp_internal_checker #(
-    .TIME_WIDTH(TIME_WIDTH),
-    .BLOCK_BITS(BLOCK_BITS)
+    .TIME_WIDTH (TIME_WIDTH),
+    .BLOCK_BITS (BLOCK_BITS),
+    .STAMP_WIDTH(STAMP_WIDTH)
 ) u_hl_cmp_internal_checker (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -13,10 +14,13 @@ bind hl_cmp hl_cmp_internal_checker #(
     .in_0_record (in_0_record),
     .in_1_valid  (in_1_valid),
     .in_1_record (in_1_record),
+    .in_stamp    (in_stamp),
     .out_0_valid (out_0_valid),
     .out_0_record(out_0_record),
     .out_1_valid (out_1_valid),
     .out_1_record(out_1_record),
     .held_count  (held_count),
+    .oldest_valid(oldest_valid),
+    .oldest_stamp(oldest_stamp),
     .idle        (idle)
 );

@@ -4,7 +4,8 @@
 
 module hl_cmp_internal_checker #(
     parameter int TIME_WIDTH = 58,
-    parameter int BLOCK_BITS = 5
+    parameter int BLOCK_BITS  = 5,
+    parameter int STAMP_WIDTH = 32
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -15,15 +16,19 @@ module hl_cmp_internal_checker #(
     input logic [63:0] in_0_record,
     input logic        in_1_valid,
     input logic [63:0] in_1_record,
+    input logic [STAMP_WIDTH-1:0] in_stamp,
     input logic        out_0_valid,
     input logic [63:0] out_0_record,
     input logic        out_1_valid,
     input logic [63:0] out_1_record,
     input logic [ 1:0] held_count,
+    input logic        oldest_valid,
+    input logic [STAMP_WIDTH-1:0] oldest_stamp,
     input logic        idle
 );
 
   logic [63:0] expected[$];
+  logic [STAMP_WIDTH-1:0] stamps[$];
   longint unsigned taken;
   longint unsigned decoded;
   longint unsigned written;
@@ -37,12 +42,14 @@ module hl_cmp_internal_checker #(
   bit anchor_error;
   bit count_error;
   bit idle_error;
+  bit stamp_error;
 
   // Compare one decoded tag or record with the oldest input not yet seen
   function automatic bit next_matches(input logic [63:0] value);
     logic [63:0] wanted;
     if (expected.size() == 0) return 1'b0;
     wanted = expected.pop_front();
+    void'(stamps.pop_front());
     decoded++;
     return wanted == value;
   endfunction
@@ -98,8 +105,10 @@ module hl_cmp_internal_checker #(
     anchor_error = 1'b0;
     count_error = 1'b0;
     idle_error = 1'b0;
+    stamp_error = 1'b0;
     if (!rst_n || clear) begin
       expected.delete();
+      stamps.delete();
       taken = 0;
       decoded = 0;
       written = 0;
@@ -109,6 +118,10 @@ module hl_cmp_internal_checker #(
       compress_previous = 1'b0;
     end else begin
       idle_error = idle && expected.size() != 0;
+
+      // Held tags and coded output carry the arrival of the oldest record still inside
+      if ((held_count != 2'd0 && !oldest_valid) || (oldest_valid && (stamps.size() == 0 || oldest_stamp != stamps[0])))
+        stamp_error = 1'b1;
       if (compress && !compress_previous) begin
         mode_full_due = 1'b1;
         mode_index = taken;
@@ -116,9 +129,11 @@ module hl_cmp_internal_checker #(
       compress_previous = compress;
       if (in_ready && in_0_valid) begin
         expected.push_back(in_0_record);
+        stamps.push_back(in_stamp);
         taken++;
         if (in_1_valid) begin
           expected.push_back(in_1_record);
+          stamps.push_back(in_stamp);
           taken++;
         end
       end
@@ -147,6 +162,12 @@ module hl_cmp_internal_checker #(
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !idle_error)
   else $error("hl_cmp: idle with %0d records not written", expected.size());
+
+  // The stream writer times held tags and coded records from this stamp
+  a_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n) !stamp_error)
+  else $error("hl_cmp: oldest stamp %0d (valid %0b), oldest record inside taken at %0d", oldest_stamp, oldest_valid,
+              stamps.size() != 0 ? stamps[0] : '0);
 
   a_out_order :
   assert property (@(posedge clk) disable iff (!rst_n || clear) out_1_valid |-> out_0_valid);

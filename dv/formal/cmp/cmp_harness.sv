@@ -58,13 +58,16 @@ module cmp_harness #(
   logic [ 1:0] out_saved;
   logic        released;
   logic [ 1:0] held_count;
+  logic        oldest_valid;
+  logic        oldest_stamp;
   logic        idle;
 
   hl_cmp #(
-      .TIME_WIDTH(TIME_WIDTH),
-      .SHORT_BITS(SHORT_BITS),
-      .LONG_BITS (LONG_BITS),
-      .BLOCK_BITS(BLOCK_BITS)
+      .TIME_WIDTH (TIME_WIDTH),
+      .SHORT_BITS (SHORT_BITS),
+      .LONG_BITS  (LONG_BITS),
+      .BLOCK_BITS (BLOCK_BITS),
+      .STAMP_WIDTH(1)
   ) u_cmp (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -75,6 +78,7 @@ module cmp_harness #(
       .in_0_record (in_0_record),
       .in_1_valid  (in_1_valid),
       .in_1_record (in_1_record),
+      .in_stamp    (1'b0),
       .in_ready    (in_ready),
       .out_0_valid (out_0_valid),
       .out_0_record(out_0_record),
@@ -83,6 +87,8 @@ module cmp_harness #(
       .out_saved   (out_saved),
       .released    (released),
       .held_count  (held_count),
+      .oldest_valid(oldest_valid),
+      .oldest_stamp(oldest_stamp),
       .idle        (idle)
   );
 
