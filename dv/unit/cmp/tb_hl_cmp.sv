@@ -27,7 +27,12 @@ module tb_hl_cmp;
   logic [ 1:0] out_saved;
   logic        released;
   logic [ 1:0] held_count;
+  logic        oldest_valid;
+  logic [31:0] oldest_stamp;
   logic        idle;
+  logic [31:0] clock_count = '0;
+
+  always @(posedge clk) clock_count <= clock_count + 1;
 
   hl_cmp u_dut (
       .clk         (clk),
@@ -39,6 +44,7 @@ module tb_hl_cmp;
       .in_0_record (in_0_record),
       .in_1_valid  (in_1_valid),
       .in_1_record (in_1_record),
+      .in_stamp    (clock_count),
       .in_ready    (in_ready),
       .out_0_valid (out_0_valid),
       .out_0_record(out_0_record),
@@ -47,6 +53,8 @@ module tb_hl_cmp;
       .out_saved   (out_saved),
       .released    (released),
       .held_count  (held_count),
+      .oldest_valid(oldest_valid),
+      .oldest_stamp(oldest_stamp),
       .idle        (idle)
   );
 
@@ -56,6 +64,7 @@ module tb_hl_cmp;
   int unsigned records_out;
   int unsigned records_in;
   int unsigned stall_clocks;
+  int unsigned stalls_before;
   int unsigned releases;
   int unsigned released_seen;
   int unsigned errors;
@@ -77,6 +86,35 @@ module tb_hl_cmp;
       if (released) released_seen++;
     end
   end
+
+  // Keep the output of the directed cases
+  logic [63:0] captured[$];
+  bit capture = 1'b0;
+
+  always @(posedge clk) begin
+    if (capture && rst_n && !clear) begin
+      if (out_0_valid) captured.push_back(out_0_record);
+      if (out_1_valid) captured.push_back(out_1_record);
+    end
+  end
+
+  function automatic logic [63:0] short_tag(input logic [3:0] channel, input logic [57:0] time_value);
+    return {1'b0, 1'b0, channel, time_value};
+  endfunction
+
+  function automatic logic [29:0] pair_entry(input logic [3:0] channel, input logic [23:0] delta);
+    return {1'b0, 1'b0, channel, delta};
+  endfunction
+
+  task automatic expect_captured(input logic [63:0] wanted[$], input string what);
+    if (captured != wanted) begin
+      $error("tb_hl_cmp: %s: %0d records out, %0d expected", what, captured.size(), wanted.size());
+      foreach (captured[index]) $display("tb_hl_cmp:   out %0d %016h", index, captured[index]);
+      foreach (wanted[index]) $display("tb_hl_cmp:   expected %0d %016h", index, wanted[index]);
+      errors++;
+    end
+    captured.delete();
+  endtask
 
   // Draw a delta from every class and its bounds
   function automatic logic [57:0] draw_delta();
@@ -202,6 +240,51 @@ module tb_hl_cmp;
       end
     join
     drain("clear");
+
+    // A release in the clock of a take runs after the taken record, which can join the held tag
+    $display("tb_hl_cmp: release in the clock of a take");
+    @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    capture = 1'b1;
+    send(1'b0, short_tag(4'd1, 58'h40_0000), '0);
+    send(1'b0, short_tag(4'd2, 58'h40_0010), '0);
+    in_0_valid = 1'b1;
+    in_0_record = short_tag(4'd3, 58'h40_0012);
+    release_held = 1'b1;
+    releases++;
+    @(posedge clk);
+    if (!in_ready) begin
+      $error("tb_hl_cmp: record not taken with the release");
+      errors++;
+    end
+    @(negedge clk);
+    in_0_valid = 1'b0;
+    release_held = 1'b0;
+    repeat (6) @(negedge clk);
+    expect_captured('{short_tag(4'd1, 58'h40_0000), {1'b1, `HL_KIND_PAIR, pair_entry(4'd3, 24'h2), pair_entry(4'd2, 24'h10)}},
+                    "release with a take");
+
+    // Two held tags, then an overflow record and a wide flagged tag: three records in one step
+    $display("tb_hl_cmp: two held tags, then a flagged wide tag");
+    stalls_before = stall_clocks;
+    send(1'b0, short_tag(4'd4, 58'h40_0013), '0);
+    send(1'b0, short_tag(4'd5, 58'h40_0014), '0);
+    send(1'b1, {1'b1, `HL_KIND_OVERFLOW, 4'd6, 8'd0, 48'd9}, short_tag(4'd6, 58'h80_0000_0000));
+    send(1'b0, short_tag(4'd7, 58'h80_0000_0001), '0);
+    send(1'b0, short_tag(4'd8, 58'h80_0000_0002), '0);
+    pulse_release();
+    repeat (6) @(negedge clk);
+    expect_captured('{{1'b1, `HL_KIND_PAIR, pair_entry(4'd5, 24'h1), pair_entry(4'd4, 24'h1)},
+                      {1'b1, `HL_KIND_OVERFLOW, 4'd6, 8'd0, 48'd9}, short_tag(4'd6, 58'h80_0000_0000),
+                      {1'b1, `HL_KIND_PAIR, pair_entry(4'd8, 24'h1), pair_entry(4'd7, 24'h1)}},
+                    "flagged wide tag after two held tags");
+    if (stall_clocks == stalls_before) begin
+      $error("tb_hl_cmp: the intake never waited for the three records");
+      errors++;
+    end
+    capture = 1'b0;
 
     if (released_seen != releases) begin
       $error("tb_hl_cmp: %0d releases, %0d reported", releases, released_seen);

@@ -23,6 +23,7 @@ module tb_hl_cmp_dma;
   logic [4:0]                ring_size;
   logic [31:0]               ring_tail;
   logic [31:0]               flush_timeout;
+  logic [31:0]               irq_timer;
   logic                      soft_reset;
   logic                      soft_reset_done;
   logic [31:0]               ring_head;
@@ -71,7 +72,7 @@ module tb_hl_cmp_dma;
       .ring_size       (ring_size),
       .ring_tail       (ring_tail),
       .irq_threshold   (32'd0),
-      .irq_timer       (32'd0),
+      .irq_timer       (irq_timer),
       .flush_timeout   (flush_timeout),
       .soft_reset      (soft_reset),
       .soft_reset_done (soft_reset_done),
@@ -114,10 +115,25 @@ module tb_hl_cmp_dma;
     return {1'b1, `HL_KIND_PAIR, second, first};
   endfunction
 
+  function automatic logic [63:0] overflow(input logic [3:0] channel, input logic [47:0] count);
+    return {1'b1, `HL_KIND_OVERFLOW, channel, 8'd0, count};
+  endfunction
+
   task automatic send(input logic [63:0] record);
     @(negedge clk);
     in_valid = 1'b1;
     in_record = {2'b00, 48'd0, record};
+    @(posedge clk);
+    while (!in_ready) @(posedge clk);
+    @(negedge clk);
+    in_valid = 1'b0;
+  endtask
+
+  // Send a flagged tag, which the intake writes behind its overflow record
+  task automatic send_lost(input logic [63:0] record, input logic [47:0] count);
+    @(negedge clk);
+    in_valid = 1'b1;
+    in_record = {1'b0, 1'b1, count, record};
     @(posedge clk);
     while (!in_ready) @(posedge clk);
     @(negedge clk);
@@ -165,6 +181,7 @@ module tb_hl_cmp_dma;
     ring_size = 5'd13;
     ring_tail = 32'd0;
     flush_timeout = 32'd0;
+    irq_timer = 32'd0;
     soft_reset = 1'b0;
     u_memory.set_ring(RING_BASE, 13);
     u_memory.latency_min = 4;
@@ -227,6 +244,100 @@ module tb_hl_cmp_dma;
     host_flush();
     wait_head(1, 100, waited);
     expect_record(0, tag(4'd9, 58'h5005), "anchor after the DMA soft reset");
+
+    // The second flush waits behind a burst whose address is not taken, and a tag is held
+    // meanwhile. Its burst restarts the timeout, and the held tag must keep its arrival.
+    $display("tb_hl_cmp_dma: held tag timed from its arrival while a burst waits");
+    flush_timeout = TIMEOUT;
+    u_memory.awready_percent = 0;
+    send(tag(4'd1, 58'h100_0000_5005));
+    host_flush();
+    repeat (20) @(posedge clk);
+    send(tag(4'd2, 58'h200_0000_5005));
+    host_flush();
+    send(tag(4'd3, 58'h200_0000_5105));
+    repeat (3 * TIMEOUT) @(posedge clk);
+    if (ring_head != 1) fail("head moved with no write address taken");
+    if (u_dut.u_cmp.held_count != 2'd1) fail("tag not held behind the waiting burst");
+    u_memory.awready_percent = 100;
+    wait_head(4, 2 * TIMEOUT, waited);
+    $display("tb_hl_cmp_dma: held tag written %0d clocks after the bursts were let go", waited);
+    if (waited > TIMEOUT / 2) fail("held tag timed from the burst instead of its arrival");
+    expect_record(1, tag(4'd1, 58'h100_0000_5005), "wide tag before the waiting burst");
+    expect_record(2, tag(4'd2, 58'h200_0000_5005), "wide tag of the waiting burst");
+    expect_record(3, single(entry(4'd3, 24'h100)), "single released by the timeout");
+
+    $display("tb_hl_cmp_dma: timer interrupt after a lone held tag");
+    irq_timer = 20;
+    repeat (60) @(posedge clk);
+    send(tag(4'd4, 58'h200_0000_5205));
+    wait_head(5, TIMEOUT + 100, waited);
+    expect_record(4, single(entry(4'd4, 24'h100)), "single released by the timeout");
+    waited = 0;
+    while (!timer_event && waited < 40) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!timer_event) fail("no timer interrupt after the held tag reached the ring");
+    irq_timer = 0;
+    flush_timeout = 0;
+
+    $display("tb_hl_cmp_dma: compression off and on with a held tag");
+    send(tag(4'd5, 58'h200_0000_5305));
+    repeat (10) @(posedge clk);
+    if (u_dut.u_cmp.held_count != 2'd1) fail("tag not held before the mode change");
+    @(negedge clk);
+    compress = 1'b0;
+    send(tag(4'd6, 58'h200_0000_5405));
+    @(negedge clk);
+    compress = 1'b1;
+    send(tag(4'd7, 58'h200_0000_5406));
+    send(tag(4'd8, 58'h200_0000_5407));
+    host_flush();
+    wait_head(9, 100, waited);
+    expect_record(5, single(entry(4'd5, 24'h100)), "held tag written ahead of the plain records");
+    expect_record(6, tag(4'd6, 58'h200_0000_5405), "plain tag");
+    expect_record(7, tag(4'd7, 58'h200_0000_5406), "first tag after compression on is full");
+    expect_record(8, single(entry(4'd8, 24'h1)), "single released by the flush");
+
+    $display("tb_hl_cmp_dma: two held tags, then a flagged wide tag");
+    send(tag(4'd9, 58'h200_0000_5408));
+    send(tag(4'd10, 58'h200_0000_5409));
+    send_lost(tag(4'd11, 58'h300_0000_0000), 48'd7);
+    send(tag(4'd12, 58'h300_0000_0001));
+    host_flush();
+    wait_head(13, 100, waited);
+    expect_record(9, pair(entry(4'd9, 24'h1), entry(4'd10, 24'h1)), "pair released by the overflow record");
+    expect_record(10, overflow(4'd11, 48'd7), "overflow record");
+    expect_record(11, tag(4'd11, 58'h300_0000_0000), "wide flagged tag");
+    expect_record(12, single(entry(4'd12, 24'h1)), "single released by the flush");
+
+    $display("tb_hl_cmp_dma: DMA error stop with a held tag");
+    u_memory.error_burst = u_memory.bursts;
+    send(tag(4'd13, 58'h400_0000_0000));
+    host_flush();
+    waited = 0;
+    while (!stopped && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!stopped) fail("no error stop");
+    send(tag(4'd14, 58'h400_0000_0001));
+    host_flush();
+    flush_timeout = TIMEOUT;
+    repeat (2 * TIMEOUT) @(posedge clk);
+    if (ring_head != 13) fail($sformatf("head %0d moved after the error stop", ring_head));
+    if (u_dut.u_cmp.held_count != 2'd1) fail("held tag not kept after the error stop");
+    if (u_memory.written(RING_BASE + 14 * 8)) fail("a record reached the ring after the error stop");
+    u_memory.error_burst = -1;
+    flush_timeout = 0;
+    dma_reset();
+    if (u_dut.u_cmp.held_count != 2'd0) fail("held tag kept after the DMA soft reset");
+    if (!empty) fail("stream writer not empty after the DMA soft reset");
+    send(tag(4'd15, 58'h400_0000_0002));
+    host_flush();
+    wait_head(1, 100, waited);
+    expect_record(0, tag(4'd15, 58'h400_0000_0002), "anchor after the error stop and reset");
 
     if (errors != 0) $fatal(1, "tb_hl_cmp_dma: FAIL, %0d errors", errors);
     $display("tb_hl_cmp_dma: PASS");
