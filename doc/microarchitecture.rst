@@ -496,6 +496,7 @@ Port                Dir  Width  Meaning
 ``in_0_record``     in   64
 ``in_1_valid``      in   1      Later record, only with ``in_0_valid``
 ``in_1_record``     in   64
+``in_time``         in   58     Time of the clock's tag, when one of its records is a tag
 ``in_stamp``        in   32     Clock in which the records entered the stage
 ``in_ready``        out  1      The clock's records are taken
 ``out_0_valid``     out  1      Earlier output record
@@ -523,20 +524,27 @@ output registers.
 =====  ====================================================================
 Clock  Work
 =====  ====================================================================
-0      The tag's time is split at bit 29. The low half is subtracted from
-       the reference with its borrow, and the high half is compared with the
-       reference's high half and with that half plus one, which is formed
-       when the reference is taken. The high half of the delta is zero when
-       the compare that the borrow selects is true, so the class comes from
-       that and two zero checks of the low half. The entry goes into a
-       two-entry queue with its class and its low 24 delta bits.
+0      The tag's time (``in_time``) is split at bit 29. The low half is
+       subtracted from the reference in two parts of 14 and 15 bits, the
+       upper part formed for both borrows of the lower. The high half is
+       compared with the reference's high half and with that half plus one,
+       which is formed when the reference is taken. The high half of the
+       delta is zero when the compare that the borrow selects is true, so
+       the class comes from that and two zero checks of the low half. The
+       entry goes into a two-entry queue with its class and its low 24 delta
+       bits.
 1      Three coding steps (``hl_cmp_step``) run the head entry's two records
        and its release in order, and the records of the steps that fit two
        output slots go to the output registers.
 =====  ====================================================================
 
-No stage holds more than a 30-bit subtract. The coding steps hold only
-selects, a 5-bit record number add and the rules of the specification.
+No subtract in clock 0 is longer than 15 bits. The only longer carry chain
+is the 29-bit increment of the reference's high half, which loads its register
+directly. The coding steps hold only selects, a 5-bit record number add and
+the rules of the specification.
+``hl_dma`` drives ``in_time`` from the second staged record, which holds the
+tag of every entry that has one, so no record select sits ahead of the
+subtract.
 
 Each step can write two records, so a clock can need up to four. The steps
 that do not fit stay at the head of the queue for the next clock. The queue

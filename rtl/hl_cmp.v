@@ -18,6 +18,7 @@ module hl_cmp #(
     input  [`HL_RECORD_WIDTH-1:0] in_0_record,
     input                         in_1_valid,
     input  [`HL_RECORD_WIDTH-1:0] in_1_record,
+    input  [      TIME_WIDTH-1:0] in_time,
     input  [     STAMP_WIDTH-1:0] in_stamp,
     output                        in_ready,
     output                        out_0_valid,
@@ -37,48 +38,65 @@ module hl_cmp #(
   localparam integer DELTA_WIDTH = `HL_CMP_DELTA_WIDTH;
   localparam integer LOW_WIDTH = (TIME_WIDTH + 1) / 2;
   localparam integer HIGH_WIDTH = TIME_WIDTH - LOW_WIDTH;
+  localparam integer LOW_SPLIT = LOW_WIDTH / 2;
+  localparam integer UPPER_WIDTH = LOW_WIDTH - LOW_SPLIT;
   localparam integer CHANNEL_PAD_WIDTH = `HL_CMP_CHANNEL_WIDTH - (`HL_REC_CHANNEL_MSB - `HL_REC_CHANNEL_LSB + 1);
   localparam [1:0] HELD_NONE = 2'd0;
 
   // Intake and delta halves
 
-  reg  [   LOW_WIDTH-1:0] reference_low_reg;
-  reg  [  HIGH_WIDTH-1:0] reference_high_reg;
-  reg  [  HIGH_WIDTH-1:0] reference_high_next_reg;
-  reg                     compress_previous_reg;
-  reg  [             1:0] slot_count_reg;
-  reg                     idle_reg;
-  wire                    in_tag_0;
-  wire                    in_tag_1;
-  wire                    in_tag;
-  wire [RECORD_WIDTH-1:0] in_tag_record;
-  wire [   LOW_WIDTH-1:0] in_time_low;
-  wire [  HIGH_WIDTH-1:0] in_time_high;
-  wire [     LOW_WIDTH:0] in_low_difference;
-  wire                    in_high_equal;
-  wire                    in_high_next;
-  wire                    in_high_zero;
-  wire                    in_short;
-  wire                    in_long;
-  wire [ DELTA_WIDTH-1:0] in_delta;
-  wire                    plain_pass;
-  wire                    take;
-  wire                    mode_off;
-  wire                    mode_on;
-  wire                    first_on;
-  reg                     mode_on_reg;
-  wire                    release_request;
+  reg  [  LOW_WIDTH-1:0] reference_low_reg;
+  reg  [ HIGH_WIDTH-1:0] reference_high_reg;
+  reg  [ HIGH_WIDTH-1:0] reference_high_next_reg;
+  reg                    compress_previous_reg;
+  reg  [            1:0] slot_count_reg;
+  reg                    idle_reg;
+  wire                   in_tag_0;
+  wire                   in_tag_1;
+  wire                   in_tag;
+  wire [  LOW_WIDTH-1:0] in_time_low;
+  wire [ HIGH_WIDTH-1:0] in_time_high;
+  wire [    LOW_SPLIT:0] in_lower_difference;
+  wire [  UPPER_WIDTH:0] in_upper_difference;
+  wire [  UPPER_WIDTH:0] in_upper_borrowed;
+  wire [    LOW_WIDTH:0] in_low_difference;
+  wire                   in_high_equal;
+  wire                   in_high_next;
+  wire                   in_high_zero;
+  wire                   in_short;
+  wire                   in_long;
+  wire [DELTA_WIDTH-1:0] in_delta;
+  wire                   plain_pass;
+  wire                   take;
+  wire                   mode_off;
+  wire                   mode_on;
+  wire                   first_on;
+  reg                    mode_on_reg;
+  wire                   release_request;
 
   assign in_tag_0 = in_0_valid && !in_0_record[`HL_REC_SPECIAL_BIT];
   assign in_tag_1 = in_1_valid && !in_1_record[`HL_REC_SPECIAL_BIT];
   assign in_tag = in_tag_0 || in_tag_1;
-  assign in_tag_record = in_tag_1 ? in_1_record : in_0_record;
-  assign in_time_low = in_tag_record[LOW_WIDTH-1:0];
-  assign in_time_high = in_tag_record[TIME_WIDTH-1:LOW_WIDTH];
+  assign in_time_low = in_time[LOW_WIDTH-1:0];
+  assign in_time_high = in_time[TIME_WIDTH-1:LOW_WIDTH];
 
-  // Split the delta: the low half subtracts, the high half only compares, so the
-  // carry chain stays at the low half's width
-  assign in_low_difference = {1'b0, in_time_low} - {1'b0, reference_low_reg};
+  // Split the delta: the low half subtracts, the high half only compares. The low half
+  // subtracts in two parts, the upper formed for both borrows of the lower, so no carry
+  // chain is longer than 15 bits. The tag's time comes on a port of its own, so no record
+  // select sits ahead of the chains.
+  assign in_lower_difference = {1'b0, in_time_low[LOW_SPLIT-1:0]} - {1'b0, reference_low_reg[LOW_SPLIT-1:0]};
+  assign in_upper_difference = {1'b0, in_time_low[LOW_WIDTH-1:LOW_SPLIT]} -
+                               {1'b0, reference_low_reg[LOW_WIDTH-1:LOW_SPLIT]};
+  assign in_upper_borrowed = {1'b0, in_time_low[LOW_WIDTH-1:LOW_SPLIT]} +
+                             {1'b0, ~reference_low_reg[LOW_WIDTH-1:LOW_SPLIT]};
+
+  // Pick the upper part by the lower borrow. The sum with the inverted reference is the
+  // difference less one, and its carry is the inverse of that difference's borrow.
+  assign in_low_difference = {
+    in_lower_difference[LOW_SPLIT] ? {!in_upper_borrowed[UPPER_WIDTH], in_upper_borrowed[UPPER_WIDTH-1:0]}
+                                   : in_upper_difference,
+    in_lower_difference[LOW_SPLIT-1:0]
+  };
   assign in_high_equal = in_time_high == reference_high_reg;
   assign in_high_next = in_time_high == reference_high_next_reg;
 
@@ -429,7 +447,8 @@ module hl_cmp #(
 
   assign held_count_next = accept_2 ? step_held_count[3] : accept_1 ? step_held_count[2] : step_held_count[1];
   assign plain_count = plain_pass ? ({1'b0, in_0_valid} + {1'b0, in_1_valid}) : 2'd0;
-  assign hold_new = step_hold[0] || (accept_1 && step_hold[1]);
+  // A step that holds writes nothing, so the second step is then always accepted
+  assign hold_new = step_hold[0] || step_hold[1];
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -478,14 +497,13 @@ module hl_cmp #(
   end
 
   // Stamp the held tags and the output with the arrival of their oldest record. Any record
-  // written while tags are held starts with those tags, so the held stamp covers it.
+  // written while tags are held starts with those tags, so the held stamp covers it. The
+  // output stamp is loaded in every clock and read only with a valid output.
   always @(posedge clk) begin
     if (hold_new) begin
       held_stamp_reg <= head_stamp_reg;
     end
-    if (out_count != 2'd0) begin
-      out_stamp_reg <= (held_count_reg != HELD_NONE) ? held_stamp_reg : head_stamp_reg;
-    end
+    out_stamp_reg <= (held_count_reg != HELD_NONE) ? held_stamp_reg : head_stamp_reg;
   end
 
   // Plain records pass straight through once the coder is empty
@@ -495,7 +513,6 @@ module hl_cmp #(
   assign out_1_record = plain_pass ? in_1_record : out_1_record_reg;
   assign out_saved = plain_pass ? 2'd0 : out_saved_reg;
 
-  wire unused_tag_bits = ^in_tag_record[RECORD_WIDTH-1:TIME_WIDTH];
   assign released = released_reg;
   assign held_count = held_count_reg;
   assign oldest_valid = out_0_valid_reg || (held_count_reg != HELD_NONE);

@@ -223,6 +223,7 @@ module hl_dma #(
       .in_0_record (stage_first_reg),
       .in_1_valid  (stage_valid_reg && stage_pair_reg),
       .in_1_record (stage_second_reg),
+      .in_time     (stage_second_reg[`HL_REC_TIME_MSB:0]),
       .in_stamp    (stage_stamp_reg),
       .in_ready    (cmp_in_ready),
       .out_0_valid (cmp_out_0_valid),
@@ -287,6 +288,8 @@ module hl_dma #(
   reg  [      LEVEL_WIDTH-1:0] waiting_next;
   reg  [      LEVEL_WIDTH-1:0] flush_records_reg;
   reg  [      LEVEL_WIDTH-1:0] flush_records_next;
+  reg                          flush_all_reg;
+  wire [      LEVEL_WIDTH-1:0] flush_records;
   reg  [    POINTER_WIDTH-1:0] tail_reg;
   reg  [    POINTER_WIDTH-1:0] distance_reg;
   reg                          distance_fresh_reg;
@@ -338,7 +341,7 @@ module hl_dma #(
 
   assign burst_wanted = block_complete ||
                         ((waiting_reg != {LEVEL_WIDTH{1'b0}}) &&
-                         ((flush_records_reg != {LEVEL_WIDTH{1'b0}}) || (expired_reg && cmp_idle)));
+                         ((flush_records != {LEVEL_WIDTH{1'b0}}) || (expired_reg && cmp_idle)));
 
   // Issue only with the room computed from the current issue pointer, and not behind an error response
   assign burst_allowed = enable && !stopped && !error_arriving && !resetting_reg && !awvalid_reg &&
@@ -367,9 +370,12 @@ module hl_dma #(
   end
 
   // Track the records a flush command still has to write. A partial burst takes every waiting
-  // record, so only a burst to the end of its block can leave some.
-  assign flush_after_block = (flush_records_reg > block_end_wide) ? flush_records_reg - block_end_wide
-                                                                    : {LEVEL_WIDTH{1'b0}};
+  // record, so only a burst to the end of its block can leave some. A flush takes the waiting
+  // count in the next clock from the register, which keeps the issue decision and the waiting
+  // sum off the path into the flush count.
+  assign flush_records = flush_all_reg ? waiting_reg : flush_records_reg;
+  assign flush_after_block = (flush_records > block_end_wide) ? flush_records - block_end_wide
+                                                              : {LEVEL_WIDTH{1'b0}};
 
   // A flush or timeout with records in the encoder first asks it to write its held tags,
   // and covers the waiting records once those have come out. The request waits while the
@@ -383,7 +389,7 @@ module hl_dma #(
 
   assign flush_direct = flush && (stopped || (cmp_idle && !compress));
   assign timeout_release = expired_reg && !cmp_idle && !release_wait_reg && !stopped &&
-                           (flush_records_reg == {LEVEL_WIDTH{1'b0}});
+                           (flush_records == {LEVEL_WIDTH{1'b0}});
   assign release_asked = (flush && !flush_direct) || timeout_release;
   assign cmp_release = (release_asked || release_pending_reg) && (!stage_valid_reg || cmp_in_ready);
   assign flush_now = flush_direct || cmp_released;
@@ -403,12 +409,10 @@ module hl_dma #(
   end
 
   always @* begin
-    if (flush_now) begin
-      flush_records_next = waiting_next;
-    end else if (issue) begin
+    if (issue) begin
       flush_records_next = block_complete ? flush_after_block : {LEVEL_WIDTH{1'b0}};
     end else begin
-      flush_records_next = flush_records_reg;
+      flush_records_next = flush_records;
     end
   end
 
@@ -438,6 +442,7 @@ module hl_dma #(
       to_block_end_reg <= FULL_BURST;
       waiting_reg <= {LEVEL_WIDTH{1'b0}};
       flush_records_reg <= {LEVEL_WIDTH{1'b0}};
+      flush_all_reg <= 1'b0;
       distance_fresh_reg <= 1'b0;
       room_fresh_reg <= 1'b0;
       room_reg <= {BURST_COUNT_WIDTH{1'b0}};
@@ -451,6 +456,7 @@ module hl_dma #(
       to_block_end_reg <= to_block_end_next;
       waiting_reg <= waiting_next;
       flush_records_reg <= flush_records_next;
+      flush_all_reg <= flush_now;
       tail_reg <= ring_tail;
       distance_reg <= pointer_difference(issue_pointer_reg, tail_reg);
       distance_fresh_reg <= !issue;
@@ -474,17 +480,21 @@ module hl_dma #(
 
   always @(posedge clk) begin
     if (!rst_n || reset_finish) begin
-      oldest_time_reg <= {POINTER_WIDTH{1'b0}};
       age_reg <= {POINTER_WIDTH{1'b0}};
       age_fresh_reg <= 1'b0;
       expired_reg <= 1'b0;
     end else begin
-      oldest_time_reg <= issue ? oldest_time_issued : oldest_time_held;
       age_reg <= pointer_difference(now_reg, oldest_time_reg);
       age_fresh_reg <= !oldest_restart && records_inside;
       expired_reg <= !oldest_restart && age_fresh_reg && (flush_timeout != {POINTER_WIDTH{1'b0}}) &&
                      (age_reg >= flush_timeout);
     end
+  end
+
+  // The time is read only while the age is fresh, which needs a start or a restart first,
+  // so it takes no reset. That keeps the reset off the end of the restart select.
+  always @(posedge clk) begin
+    oldest_time_reg <= issue ? oldest_time_issued : oldest_time_held;
   end
 
   // Present the write address of each issued burst
@@ -500,8 +510,10 @@ module hl_dma #(
     end
   end
 
+  // Load the address while the channel is free rather than on the issue, to keep the issue
+  // decision's fan-out small. The value of the issue clock is the one presented.
   always @(posedge clk) begin
-    if (issue) begin
+    if (!awvalid_reg) begin
       awaddr_reg <= ring_base_reg | ({{(`HL_AXI_ADDR_WIDTH - POINTER_WIDTH) {1'b0}}, issue_pointer_reg} << BYTE_SHIFT & byte_mask);
       awlen_reg <= burst_last_beat - issue_offset[BLOCK_BITS-1:1];
     end

@@ -14,6 +14,7 @@ bind hl_cmp hl_cmp_internal_checker #(
     .in_0_record (in_0_record),
     .in_1_valid  (in_1_valid),
     .in_1_record (in_1_record),
+    .in_time     (in_time),
     .in_stamp    (in_stamp),
     .out_0_valid (out_0_valid),
     .out_0_record(out_0_record),

@@ -16,6 +16,7 @@ module hl_cmp_internal_checker #(
     input logic [63:0] in_0_record,
     input logic        in_1_valid,
     input logic [63:0] in_1_record,
+    input logic [TIME_WIDTH-1:0] in_time,
     input logic [STAMP_WIDTH-1:0] in_stamp,
     input logic        out_0_valid,
     input logic [63:0] out_0_record,
@@ -168,6 +169,14 @@ module hl_cmp_internal_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !stamp_error)
   else $error("hl_cmp: oldest stamp %0d (valid %0b), oldest record inside taken at %0d", oldest_stamp, oldest_valid,
               stamps.size() != 0 ? stamps[0] : '0);
+
+  // The time port carries the time of the clock's tag
+  a_time :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    in_ready && in_0_valid |->
+      (in_1_valid && !in_1_record[63]) ? in_time == in_1_record[TIME_WIDTH-1:0] :
+      (in_0_record[63] || in_time == in_0_record[TIME_WIDTH-1:0]))
+  else $error("hl_cmp: in_time %0h is not the time of the clock's tag", in_time);
 
   a_out_order :
   assert property (@(posedge clk) disable iff (!rst_n || clear) out_1_valid |-> out_0_valid);

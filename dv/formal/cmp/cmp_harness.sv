@@ -78,6 +78,7 @@ module cmp_harness #(
       .in_0_record (in_0_record),
       .in_1_valid  (in_1_valid),
       .in_1_record (in_1_record),
+      .in_time     ((in_1_valid && !in_1_special) ? in_1_time : in_0_time),
       .in_stamp    (1'b0),
       .in_ready    (in_ready),
       .out_0_valid (out_0_valid),

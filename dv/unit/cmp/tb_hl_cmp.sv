@@ -44,6 +44,7 @@ module tb_hl_cmp;
       .in_0_record (in_0_record),
       .in_1_valid  (in_1_valid),
       .in_1_record (in_1_record),
+      .in_time     ((in_1_valid && !in_1_record[63]) ? in_1_record[57:0] : in_0_record[57:0]),
       .in_stamp    (clock_count),
       .in_ready    (in_ready),
       .out_0_valid (out_0_valid),
