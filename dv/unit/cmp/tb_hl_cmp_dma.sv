@@ -286,6 +286,8 @@ module tb_hl_cmp_dma;
     send(tag(4'd5, 58'h200_0000_5305));
     repeat (10) @(posedge clk);
     if (u_dut.u_cmp.held_count != 2'd1) fail("tag not held before the mode change");
+    if (ring_head != 5 || !u_dut.u_cmp.oldest_valid) fail("held tag not alone in the stream writer");
+    if (empty) fail("stream writer empty with one tag held, which would let a counter load through");
     @(negedge clk);
     compress = 1'b0;
     send(tag(4'd6, 58'h200_0000_5405));
