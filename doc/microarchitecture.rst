@@ -494,7 +494,7 @@ Port                Dir  Width  Meaning
                                 up to this clock
 ``in_0_valid``      in   1      Earlier record of the clock
 ``in_0_record``     in   64
-``in_1_valid``      in   1      Later record, only with ``in_0_valid``
+``in_1_valid``      in   1      Flagged tag, only behind its overflow record on ``in_0``
 ``in_1_record``     in   64
 ``in_time``         in   58     Time of the clock's tag, when one of its records is a tag
 ``in_stamp``        in   32     Clock in which the records entered the stage
@@ -547,10 +547,16 @@ tag of every entry that has one, so no record select sits ahead of the
 subtract.
 
 Each step can write two records, so a clock can need up to four. The steps
-that do not fit stay at the head of the queue for the next clock. The queue
-holds two entries and ``in_ready`` is low while both are taken, so an entry that
-needs a second clock costs the intake one clock. ``in_ready`` is a decode of
-registers and ``compress``, and ``hl_dma`` holds its stage while it is low.
+that do not fit stay at the head of the queue for the next clock. Only an
+overflow record with tags held writes two records in its step, so the head
+needs a second clock exactly when that record's flagged tag then goes out full
+(the anchor set before or by the two writes, or a wide tag) or a release follows
+it. This is decided from registers, so the queue loads and the output selects do
+not wait for the steps, and the bound checker compares the decision with the
+record counts of the steps. The queue holds two entries and ``in_ready`` is low
+while both are taken, so an entry that needs a second clock costs the intake
+one clock. ``in_ready`` is a decode of registers and ``compress``, and
+``hl_dma`` holds its stage while it is low.
 
 Releases and mode changes
 ^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -59,10 +59,12 @@ module hl_cmp #(
   wire [    LOW_SPLIT:0] in_lower_difference;
   wire [  UPPER_WIDTH:0] in_upper_difference;
   wire [  UPPER_WIDTH:0] in_upper_borrowed;
-  wire [    LOW_WIDTH:0] in_low_difference;
   wire                   in_high_equal;
   wire                   in_high_next;
-  wire                   in_high_zero;
+  wire                   in_short_plain;
+  wire                   in_short_borrowed;
+  wire                   in_long_plain;
+  wire                   in_long_borrowed;
   wire                   in_short;
   wire                   in_long;
   wire [DELTA_WIDTH-1:0] in_delta;
@@ -90,21 +92,32 @@ module hl_cmp #(
   assign in_upper_borrowed = {1'b0, in_time_low[LOW_WIDTH-1:LOW_SPLIT]} +
                              {1'b0, ~reference_low_reg[LOW_WIDTH-1:LOW_SPLIT]};
 
-  // Pick the upper part by the lower borrow. The sum with the inverted reference is the
-  // difference less one, and its carry is the inverse of that difference's borrow.
-  assign in_low_difference = {
-    in_lower_difference[LOW_SPLIT] ? {!in_upper_borrowed[UPPER_WIDTH], in_upper_borrowed[UPPER_WIDTH-1:0]}
-                                   : in_upper_difference,
-    in_lower_difference[LOW_SPLIT-1:0]
-  };
+  // Compare the high halves
   assign in_high_equal = in_time_high == reference_high_reg;
   assign in_high_next = in_time_high == reference_high_next_reg;
 
-  // Class the tag: the high half of the delta is zero when the high halves differ by the borrow
-  assign in_high_zero = in_low_difference[LOW_WIDTH] ? in_high_next : in_high_equal;
-  assign in_short = in_high_zero && (in_low_difference[LOW_WIDTH-1:SHORT_BITS] == {(LOW_WIDTH - SHORT_BITS) {1'b0}});
-  assign in_delta = {{(DELTA_WIDTH - LONG_BITS) {1'b0}}, in_low_difference[LONG_BITS-1:0]};
-  assign in_long = in_high_zero && (in_low_difference[LOW_WIDTH-1:LONG_BITS] == {(LOW_WIDTH - LONG_BITS) {1'b0}});
+  // Class the tag for both upper parts, then pick by the lower borrow. The high half of the
+  // delta is zero when the high halves differ by the borrow. The class bounds lie in the upper
+  // part (SHORT_BITS and LONG_BITS at least LOW_SPLIT).
+  assign in_short_plain = (in_upper_difference[UPPER_WIDTH] ? in_high_next : in_high_equal) &&
+                          (in_upper_difference[UPPER_WIDTH-1:SHORT_BITS-LOW_SPLIT] == {(LOW_WIDTH - SHORT_BITS) {1'b0}});
+  assign in_short_borrowed = (in_upper_borrowed[UPPER_WIDTH] ? in_high_equal : in_high_next) &&
+                             (in_upper_borrowed[UPPER_WIDTH-1:SHORT_BITS-LOW_SPLIT] == {(LOW_WIDTH - SHORT_BITS) {1'b0}});
+  assign in_long_plain = (in_upper_difference[UPPER_WIDTH] ? in_high_next : in_high_equal) &&
+                         (in_upper_difference[UPPER_WIDTH-1:LONG_BITS-LOW_SPLIT] == {(LOW_WIDTH - LONG_BITS) {1'b0}});
+  assign in_long_borrowed = (in_upper_borrowed[UPPER_WIDTH] ? in_high_equal : in_high_next) &&
+                            (in_upper_borrowed[UPPER_WIDTH-1:LONG_BITS-LOW_SPLIT] == {(LOW_WIDTH - LONG_BITS) {1'b0}});
+  assign in_short = in_lower_difference[LOW_SPLIT] ? in_short_borrowed : in_short_plain;
+  assign in_long = in_lower_difference[LOW_SPLIT] ? in_long_borrowed : in_long_plain;
+
+  // Pick the delta's upper bits by the lower borrow. The sum with the inverted reference is
+  // the difference less one.
+  assign in_delta = {
+    {(DELTA_WIDTH - LONG_BITS) {1'b0}},
+    in_lower_difference[LOW_SPLIT] ? in_upper_borrowed[LONG_BITS-LOW_SPLIT-1:0]
+                                   : in_upper_difference[LONG_BITS-LOW_SPLIT-1:0],
+    in_lower_difference[LOW_SPLIT-1:0]
+  };
 
   // A DMA soft reset drops what it finds, the records of its own clocks included
   assign plain_pass = !compress && idle_reg && !clear;
@@ -266,8 +279,25 @@ module hl_cmp #(
     end
   endgenerate
 
-  // Take the longest run of steps whose records fit the two output slots
-  wire [             2:0] first_two_count;
+  // Tell from registered state whether the head needs a second clock, so the queue loads do
+  // not wait for the steps. Only an overflow record with tags held writes two records in its
+  // step, and its flagged tag adds a third when it goes out full or a release follows it. The
+  // tag goes out full when the anchor is set or set by those two writes, or when it is wide.
+  wire head_pair;
+  wire pair_tag_full;
+  wire rest_valid;
+  wire rest_record_0_valid;
+
+  assign head_pair = head_valid_reg && head_record_0_valid_reg && head_record_1_valid_reg;
+  assign pair_tag_full = step_anchor[0] || (number_reg[BLOCK_BITS-1:1] == {(BLOCK_BITS - 1) {1'b1}}) ||
+                         (!head_short_reg && !head_long_reg);
+
+  // What is left of the head: its flagged tag when that did not fit, and its release
+  assign rest_valid = head_pair && (held_count_reg != HELD_NONE) && (pair_tag_full || head_release);
+  assign rest_record_0_valid = pair_tag_full;
+
+  // Take the longest run of steps whose records fit the two output slots, as the rest
+  // decision gives it
   wire                    accept_1;
   wire                    accept_2;
   wire [             1:0] count_1;
@@ -277,9 +307,8 @@ module hl_cmp #(
   reg  [RECORD_WIDTH-1:0] coded_0;
   reg  [RECORD_WIDTH-1:0] coded_1;
 
-  assign first_two_count = {1'b0, step_count[0]} + {1'b0, step_count[1]};
-  assign accept_1 = first_two_count <= 3'd2;
-  assign accept_2 = accept_1 && (first_two_count + {1'b0, step_count[2]} <= 3'd2);
+  assign accept_1 = !(rest_valid && pair_tag_full);
+  assign accept_2 = !rest_valid;
   assign count_1 = accept_1 ? step_count[1] : 2'd0;
   assign count_2 = accept_2 ? step_count[2] : 2'd0;
   assign out_count = step_count[0] + count_1 + count_2;
@@ -310,8 +339,6 @@ module hl_cmp #(
 
   // Queue update
 
-  wire                    rest_valid;
-  wire                    rest_record_0_valid;
   wire                    rest_tag_0;
   wire [RECORD_WIDTH-1:0] rest_record_0;
   wire                    tail_release;
@@ -323,9 +350,6 @@ module hl_cmp #(
   wire                    to_tail_from_input;
   wire [             1:0] slot_count_next;
 
-  // What is left of the head: its later record when only the first fitted, or its release
-  assign rest_valid = !accept_2 && (head_valid_reg || head_release);
-  assign rest_record_0_valid = !accept_1;
   assign rest_tag_0 = head_tag_1_reg;
   assign rest_record_0 = head_record_1_reg;
   assign tail_release = tail_release_reg || (release_request && !take);
@@ -392,10 +416,8 @@ module hl_cmp #(
 
   always @(posedge clk) begin
     if (to_head_from_rest) begin
-      if (!accept_1) begin
-        head_record_0_reg <= rest_record_0;
-        head_tag_0_reg <= rest_tag_0;
-      end
+      head_record_0_reg <= rest_record_0;
+      head_tag_0_reg <= rest_tag_0;
     end else if (to_head_from_tail) begin
       head_record_0_reg <= tail_record_0_reg;
       head_record_1_reg <= tail_record_1_reg;
@@ -484,7 +506,9 @@ module hl_cmp #(
       out_saved_reg <= saved_total;
       released_reg <= accept_2 && head_report;
       compress_previous_reg <= compress;
-      idle_reg <= (slot_count_next == 2'd0) && (held_count_next == HELD_NONE) && (out_count == 2'd0);
+      // Every record of a head entry is written or held, so the encoder is idle next only when
+      // no entry is left, none was at the head, and no tag was held to be released
+      idle_reg <= (slot_count_next == 2'd0) && !head_valid_reg && (held_count_reg == HELD_NONE);
     end
   end
 

@@ -21,6 +21,11 @@ bind hl_cmp hl_cmp_internal_checker #(
     .out_1_valid (out_1_valid),
     .out_1_record(out_1_record),
     .held_count  (held_count),
+    .step_count_0(step_count[0]),
+    .step_count_1(step_count[1]),
+    .step_count_2(step_count[2]),
+    .accept_1    (accept_1),
+    .accept_2    (accept_2),
     .oldest_valid(oldest_valid),
     .oldest_stamp(oldest_stamp),
     .idle        (idle)

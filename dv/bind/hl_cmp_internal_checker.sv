@@ -23,6 +23,11 @@ module hl_cmp_internal_checker #(
     input logic        out_1_valid,
     input logic [63:0] out_1_record,
     input logic [ 1:0] held_count,
+    input logic [ 1:0] step_count_0,
+    input logic [ 1:0] step_count_1,
+    input logic [ 1:0] step_count_2,
+    input logic        accept_1,
+    input logic        accept_2,
     input logic        oldest_valid,
     input logic [STAMP_WIDTH-1:0] oldest_stamp,
     input logic        idle
@@ -177,6 +182,22 @@ module hl_cmp_internal_checker #(
       (in_1_valid && !in_1_record[63]) ? in_time == in_1_record[TIME_WIDTH-1:0] :
       (in_0_record[63] || in_time == in_0_record[TIME_WIDTH-1:0]))
   else $error("hl_cmp: in_time %0h is not the time of the clock's tag", in_time);
+
+  // The early rest decision accepts exactly the steps whose records fit two slots
+  logic [2:0] first_two;
+  assign first_two = 3'(step_count_0) + 3'(step_count_1);
+
+  a_accept :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    accept_1 == (first_two <= 3'd2) && accept_2 == (first_two <= 3'd2 && first_two + 3'(step_count_2) <= 3'd2))
+  else $error("hl_cmp: steps of %0d, %0d and %0d records accepted as %0b%0b", step_count_0, step_count_1,
+              step_count_2, accept_1, accept_2);
+
+  // Two records in a clock are an overflow record and its flagged tag
+  a_pair :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    in_0_valid && in_1_valid |-> in_0_record[63] && in_0_record[62:60] == `HL_KIND_OVERFLOW && !in_1_record[63])
+  else $error("hl_cmp: two records in a clock that are not an overflow record and its tag");
 
   a_out_order :
   assert property (@(posedge clk) disable iff (!rst_n || clear) out_1_valid |-> out_0_valid);

@@ -104,10 +104,9 @@ module cmp_harness #(
     assume (rst_n == !first_step);
   end
 
-  // At most one tag in a clock, and a later record only with an earlier one
+  // Two records in a clock are an overflow record and its flagged tag
   always @* begin
-    assume (!in_1_valid || in_0_valid);
-    assume (!(in_0_valid && in_1_valid && !in_0_special && !in_1_special));
+    assume (!in_1_valid || (in_0_valid && in_0_special && in_0_overflow && !in_1_special));
   end
 
   // Number the records taken since the last clear, and keep the one the proof follows
