@@ -189,8 +189,9 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Counter load with an analysis unit busy | refused with `ERROR.LOAD` by an open bank, running coincidence counters, a running context, a wander run and a bank just closed; accepted loads back and forward then need no soft reset, and every tag, bin, context and wander result equals the model | | `make test-top-load-guard` |
 | Calibration START during the histogram clear after a time-out or an abort | every START ignored until `BUSY` falls after `CLEARING`, the next run's tables equal to the model | | `make test-top-cal-clear` |
 | Ring held full for 10,000 clocks at one tag per clock | every loss reported with its exact count, order kept | | `make test-top-corners` |
-| Sixteen-channel build, slow corner | 520,255 um2, 1,472,896 cells, 161 macros; 134 ps to spare by the layout estimate, four paths with 30 to 36 ps by the estimate (see the known issues); worst ideal slack -120 ps, only on the pending pops of one bank's stop buffers | 480 MHz | `make synth` |
-| Two-channel, one-bank build, slow corner | 154,867 um2, 418,542 cells, 43 macros; 119 ps to spare by the layout estimate, worst ideal slack +4 ps | 480 MHz | `make layout-synth` |
+| Sixteen-channel build with the stream encoder, slow corner | 521,395 um2, 1,477,018 cells, 161 macros; 158 ps to spare by the layout estimate, one path with 53.6 ps by the estimate (see the known issues); worst ideal slack -3.3 ps, only on the calibration unit's offset sum. Measured on the encoder before its intake and second clock were changed (see `syn/README.rst`) | 480 MHz | `make synth` |
+| Two-channel, one-bank build with the stream encoder, slow corner | 155,143 um2, 419,445 cells, 43 macros; 130 ps to spare by the layout estimate, worst ideal slack -1.2 ps, only on a measurement context's time register | 480 MHz | `make layout-synth` |
+| Stream encoder and stream writer alone, slow corner | `hl_cmp` 475.0 um2, 742 flops, 213 ps to spare by the layout estimate, worst ideal slack +215 ps; `hl_dma` 3,652.8 um2, 121 ps to spare, three paths with 16.9 to 20.1 ps by the estimate (see `syn/README.rst`), worst ideal slack +226 ps | 480 MHz | `make synth SYNTH_TOP=hl_cmp`, `make synth SYNTH_TOP=hl_dma` |
 | Layout of the two-channel, one-bank build | every net routed, 0 router violations after 16 passes; setup -308.1 ps (WC, missed on one path from a capture tap to the channel's idle flag) and +951.2 ps (BC); hold +40.9 ps (WC) and +13.4 ps (BC); 507,584 cells, 43 macros, 164,144 um2 of cells at 47.4% utilization | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
 | Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 204,718 between the netlist and its copy-free form; the synthesized netlist also proves equal (`make equiv-synth`) | | `make equiv` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
@@ -254,16 +255,17 @@ built.
   two copies of every bin and a live-value table of 16,384 flip-flops per bank,
   so the sixteen-channel build grew from 297,650 to 520,255 um2 and from
   1,091,528 to 1,472,896 cells (`make synth`).
-- By the layout estimate four paths of the sixteen-channel build have less than
+- By the layout estimate one path of the sixteen-channel build has less than
   the 60 ps at which a path is at risk: the wander registers' selected count
-  (30.1 ps), the coincidence unit's lost counter from a copied pending pop (31.1
-  and 36.3 ps) and the wander engine's TIE sum (33.7 ps). In the two-channel
-  build the carry of the wander ring's upper sum part has 14.7 ps and the part
-  itself 30.9 ps (`make layout-synth`). Only the ring's sums were changed in
-  this release, and the others were not. In the ideal figure of the
-  sixteen-channel build, the pending pops of one bank's stop buffers miss by
-  120 ps through a net with a fan-out of 47. The routed two-channel layout
-  meets the clock (see the layout figures).
+  (53.6 ps). In the two-channel build the wander engine's TE register has 25.4
+  to 33.1 ps and its step 52.3 ps (`make layout-synth`). In the ideal figure the
+  calibration unit's offset sum misses by 3.3 ps in the sixteen-channel build
+  and a measurement context's time register by 1.2 ps in the two-channel build.
+  None of these is in the stream writer, and none was changed. Paths move by
+  tens of picoseconds between synthesis runs of the same RTL. The stream
+  writer synthesized alone has three paths under 60 ps by the estimate (16.9 to
+  20.1 ps), which the two-channel build does not list among its latest paths,
+  whose last has 52.3 ps. The routed two-channel layout is that of release 1.0.
 - `make check` took 52.7 minutes and 321 CPU-minutes in its last full run, on
   eight cores shared with a layout and an equivalence check, against the aims
   of 30 minutes and 150 CPU-minutes. The sixteen-channel Verilator build alone
