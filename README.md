@@ -195,7 +195,7 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Layout of the two-channel, one-bank build | every net routed, 0 router violations after 16 passes; setup -308.1 ps (WC, missed on one path from a capture tap to the channel's idle flag) and +951.2 ps (BC); hold +40.9 ps (WC) and +13.4 ps (BC); 507,584 cells, 43 macros, 164,144 um2 of cells at 47.4% utilization | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
 | Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 204,718 between the netlist and its copy-free form; the synthesized netlist also proves equal (`make equiv-synth`) | | `make equiv` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
-| Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back` and `accuracy-short` pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (472 s for the three) | | `make test-gate` |
+| Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back` and `accuracy-short` pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (317 s for the three, with the stream encoder, compression off) | | `make test-gate` |
 | Line coverage of `rtl/`, three shipped builds | 99.7% (4,556 of 4,570) | 90% | `make coverage` |
 | Branch coverage of `rtl/` | 99.4% (1,509 of 1,518) | 90% | `make coverage` |
 | Test plan cover points | 50 of 51 hit in the last full run; the missing `fin-rollover-edge` is hit (2 hits) by the fin unit test's Verilator half with its added directed edge | every point | `make coverage` |
