@@ -407,7 +407,7 @@ First-in first-out storage
 first-out buffer that accepts a push and a pop in every clock. It is the only
 module besides ``hl_ram_1p`` that knows how entries sit in a RAM word.
 
-======================  ===  ===============  ===========================================
+======================  ===  ===============  ==================================================
 Port                    Dir  Width            Meaning
 ======================  ===  ===============  ==================================================
 ``clear``               in   1                Empty the buffer in this clock
