@@ -607,7 +607,8 @@ Proof
 
 ``make formal-cmp`` checks ``hl_cmp`` at a 10-bit time, short deltas below 4,
 long deltas below 16 and blocks of four records, with ``clear``, ``compress``,
-``release_held`` and the intake records free. A host decoder in the harness
+``release_held`` and the intake records free, except that two records in a
+clock are an overflow record and its flagged tag. A host decoder in the harness
 follows a chosen input record. The proof shows that the record decodes to that
 input at its place, that every coded record follows a full tag of its block,
 that the first tag after the mode is turned on is full, that no more records or

@@ -1,6 +1,7 @@
 # Compression encoder at reduced time width (10 bits, short deltas below 4,
 # long below 16) and blocks of four records, with clear, release, compress and
-# the intake records free. The proof task shows, to depth 8, that every record
+# the intake records free, except that two records in a clock are an overflow
+# record and its flagged tag. The proof task shows, to depth 8, that every record
 # taken comes out in order and decodes to itself, that the first tag of every
 # block and after the mode is turned on is full, that no more records or tags
 # come out than went in, and that an idle encoder has written every record it
