@@ -63,15 +63,6 @@ mrg        Key order, ties, rollover marker, backpressure, winner          Prior
 dma        Ring layout, bursts, tail, flush and WSTRB, overflow records,   Ring model in the
            moderation, SLVERR and DECERR stop, soft reset with bursts      testbench
            outstanding, stream rate at write latency 100 to 400
-cmp        Encoder: plain records unchanged, compressed traffic back to    Host decode in the
-           back and with gaps, deltas at every class bound, flushes, mode  bound checker, and
-           changes and clears in mid-traffic, a release in the clock of a  records worked out
-           take, and three records from one step. In the stream writer     by hand from the
-           (``test-cmp-dma-sim``): a host flush and the timeout with one   specification
-           and two tags held, a DMA reset with a tag held, a held tag
-           behind a waiting burst, the timer interrupt, a mode change and
-           an error stop with a tag held, and a held tag that keeps the
-           writer busy
 reg        Register map against the C header, access types, SLVERR, W1C,   C header and the
            snapshots, apply, counter load accepted and refused on each     specification
            condition (busy channel, merge, stream writer, analysis
@@ -558,12 +549,6 @@ formal-dma       No burst passes the host tail               Unbounded       Blo
 formal-dma       Records leave in order, each at its ring    20, covers to   As above with a ring of 4 records, so
                  place and never past the tail               20              that the first write after the wrap
                                                                              (step 18) is within the depth
-formal-cmp       Every record taken comes out once and in    8, covers to 8  10-bit times, short deltas below 4, long
-                 order and decodes to itself, every coded                    below 16, blocks of 4 records, with
-                 record follows a full tag of its block and                  clear, release, compress and the intake
-                 of the mode, no more records or tags come                   free
-                 out than went in, and an idle encoder has
-                 written every record it took
 formal-swap      No tag mixes old and new tables             Unbounded,      Full size, host writes, swaps,
                                                              covers to 120   flushes and table soft resets free
 formal-bin       Each histogram bin count equals its hits    Unbounded       8 bins of 2 bits, with forwarding and
