@@ -265,7 +265,9 @@ built.
   tens of picoseconds between synthesis runs of the same RTL. The stream
   writer synthesized alone has three paths under 60 ps by the estimate (16.9 to
   20.1 ps), which the two-channel build does not list among its latest paths,
-  whose last has 52.3 ps. The routed two-channel layout is that of release 1.0.
+  whose last has 52.3 ps. They stay open until the sixteen-channel `make synth`
+  is run on the final encoder. The routed two-channel layout is that of
+  release 1.0.
 - `make check` took 52.7 minutes and 321 CPU-minutes in its last full run, on
   eight cores shared with a layout and an equivalence check, against the aims
   of 30 minutes and 150 CPU-minutes. The sixteen-channel Verilator build alone
