@@ -3,10 +3,11 @@
 `include "hl_defs.vh"
 
 module hl_cmp #(
-    parameter integer TIME_WIDTH = 58,
-    parameter integer SHORT_BITS = 14,
-    parameter integer LONG_BITS  = 24,
-    parameter integer BLOCK_BITS = 5
+    parameter integer TIME_WIDTH  = 58,
+    parameter integer SHORT_BITS  = 14,
+    parameter integer LONG_BITS   = 24,
+    parameter integer BLOCK_BITS  = 5,
+    parameter integer STAMP_WIDTH = 32
 ) (
     input                         clk,
     input                         rst_n,
@@ -17,6 +18,8 @@ module hl_cmp #(
     input  [`HL_RECORD_WIDTH-1:0] in_0_record,
     input                         in_1_valid,
     input  [`HL_RECORD_WIDTH-1:0] in_1_record,
+    input  [      TIME_WIDTH-1:0] in_time,
+    input  [     STAMP_WIDTH-1:0] in_stamp,
     output                        in_ready,
     output                        out_0_valid,
     output [`HL_RECORD_WIDTH-1:0] out_0_record,
@@ -25,6 +28,8 @@ module hl_cmp #(
     output [                 1:0] out_saved,
     output                        released,
     output [                 1:0] held_count,
+    output                        oldest_valid,
+    output [     STAMP_WIDTH-1:0] oldest_stamp,
     output                        idle
 );
 
@@ -33,56 +38,86 @@ module hl_cmp #(
   localparam integer DELTA_WIDTH = `HL_CMP_DELTA_WIDTH;
   localparam integer LOW_WIDTH = (TIME_WIDTH + 1) / 2;
   localparam integer HIGH_WIDTH = TIME_WIDTH - LOW_WIDTH;
+  localparam integer LOW_SPLIT = LOW_WIDTH / 2;
+  localparam integer UPPER_WIDTH = LOW_WIDTH - LOW_SPLIT;
   localparam integer CHANNEL_PAD_WIDTH = `HL_CMP_CHANNEL_WIDTH - (`HL_REC_CHANNEL_MSB - `HL_REC_CHANNEL_LSB + 1);
   localparam [1:0] HELD_NONE = 2'd0;
 
   // Intake and delta halves
 
-  reg  [   LOW_WIDTH-1:0] reference_low_reg;
-  reg  [  HIGH_WIDTH-1:0] reference_high_reg;
-  reg  [  HIGH_WIDTH-1:0] reference_high_next_reg;
-  reg                     compress_previous_reg;
-  reg  [             1:0] slot_count_reg;
-  reg                     idle_reg;
-  wire                    in_tag_0;
-  wire                    in_tag_1;
-  wire                    in_tag;
-  wire [RECORD_WIDTH-1:0] in_tag_record;
-  wire [   LOW_WIDTH-1:0] in_time_low;
-  wire [  HIGH_WIDTH-1:0] in_time_high;
-  wire [     LOW_WIDTH:0] in_low_difference;
-  wire                    in_high_equal;
-  wire                    in_high_next;
-  wire                    in_high_zero;
-  wire                    in_short;
-  wire                    in_long;
-  wire [ DELTA_WIDTH-1:0] in_delta;
-  wire                    plain_pass;
-  wire                    take;
-  wire                    mode_off;
-  wire                    mode_on;
-  wire                    first_on;
-  reg                     mode_on_reg;
-  wire                    release_request;
+  reg  [  LOW_WIDTH-1:0] reference_low_reg;
+  reg  [ HIGH_WIDTH-1:0] reference_high_reg;
+  reg  [ HIGH_WIDTH-1:0] reference_high_next_reg;
+  reg                    compress_previous_reg;
+  reg  [            1:0] slot_count_reg;
+  reg                    idle_reg;
+  wire                   in_tag_0;
+  wire                   in_tag_1;
+  wire                   in_tag;
+  wire [  LOW_WIDTH-1:0] in_time_low;
+  wire [ HIGH_WIDTH-1:0] in_time_high;
+  wire [    LOW_SPLIT:0] in_lower_difference;
+  wire [  UPPER_WIDTH:0] in_upper_difference;
+  wire [  UPPER_WIDTH:0] in_upper_borrowed;
+  wire                   in_high_equal;
+  wire                   in_high_next;
+  wire                   in_short_plain;
+  wire                   in_short_borrowed;
+  wire                   in_long_plain;
+  wire                   in_long_borrowed;
+  wire                   in_short;
+  wire                   in_long;
+  wire [DELTA_WIDTH-1:0] in_delta;
+  wire                   plain_pass;
+  wire                   take;
+  wire                   mode_off;
+  wire                   mode_on;
+  wire                   first_on;
+  reg                    mode_on_reg;
+  wire                   release_request;
 
   assign in_tag_0 = in_0_valid && !in_0_record[`HL_REC_SPECIAL_BIT];
   assign in_tag_1 = in_1_valid && !in_1_record[`HL_REC_SPECIAL_BIT];
   assign in_tag = in_tag_0 || in_tag_1;
-  assign in_tag_record = in_tag_1 ? in_1_record : in_0_record;
-  assign in_time_low = in_tag_record[LOW_WIDTH-1:0];
-  assign in_time_high = in_tag_record[TIME_WIDTH-1:LOW_WIDTH];
+  assign in_time_low = in_time[LOW_WIDTH-1:0];
+  assign in_time_high = in_time[TIME_WIDTH-1:LOW_WIDTH];
 
-  // Split the delta: the low half subtracts, the high half only compares, so the
-  // carry chain stays at the low half's width
-  assign in_low_difference = {1'b0, in_time_low} - {1'b0, reference_low_reg};
+  // Split the delta: the low half subtracts, the high half only compares. The low half
+  // subtracts in two parts, the upper formed for both borrows of the lower, so no carry
+  // chain is longer than 15 bits. The tag's time comes on a port of its own, so no record
+  // select sits ahead of the chains.
+  assign in_lower_difference = {1'b0, in_time_low[LOW_SPLIT-1:0]} - {1'b0, reference_low_reg[LOW_SPLIT-1:0]};
+  assign in_upper_difference = {1'b0, in_time_low[LOW_WIDTH-1:LOW_SPLIT]} -
+                               {1'b0, reference_low_reg[LOW_WIDTH-1:LOW_SPLIT]};
+  assign in_upper_borrowed = {1'b0, in_time_low[LOW_WIDTH-1:LOW_SPLIT]} +
+                             {1'b0, ~reference_low_reg[LOW_WIDTH-1:LOW_SPLIT]};
+
+  // Compare the high halves
   assign in_high_equal = in_time_high == reference_high_reg;
   assign in_high_next = in_time_high == reference_high_next_reg;
 
-  // Class the tag: the high half of the delta is zero when the high halves differ by the borrow
-  assign in_high_zero = in_low_difference[LOW_WIDTH] ? in_high_next : in_high_equal;
-  assign in_short = in_high_zero && (in_low_difference[LOW_WIDTH-1:SHORT_BITS] == {(LOW_WIDTH - SHORT_BITS) {1'b0}});
-  assign in_delta = {{(DELTA_WIDTH - LONG_BITS) {1'b0}}, in_low_difference[LONG_BITS-1:0]};
-  assign in_long = in_high_zero && (in_low_difference[LOW_WIDTH-1:LONG_BITS] == {(LOW_WIDTH - LONG_BITS) {1'b0}});
+  // Class the tag for both upper parts, then pick by the lower borrow. The high half of the
+  // delta is zero when the high halves differ by the borrow. The class bounds lie in the upper
+  // part (SHORT_BITS and LONG_BITS at least LOW_SPLIT).
+  assign in_short_plain = (in_upper_difference[UPPER_WIDTH] ? in_high_next : in_high_equal) &&
+                          (in_upper_difference[UPPER_WIDTH-1:SHORT_BITS-LOW_SPLIT] == {(LOW_WIDTH - SHORT_BITS) {1'b0}});
+  assign in_short_borrowed = (in_upper_borrowed[UPPER_WIDTH] ? in_high_equal : in_high_next) &&
+                             (in_upper_borrowed[UPPER_WIDTH-1:SHORT_BITS-LOW_SPLIT] == {(LOW_WIDTH - SHORT_BITS) {1'b0}});
+  assign in_long_plain = (in_upper_difference[UPPER_WIDTH] ? in_high_next : in_high_equal) &&
+                         (in_upper_difference[UPPER_WIDTH-1:LONG_BITS-LOW_SPLIT] == {(LOW_WIDTH - LONG_BITS) {1'b0}});
+  assign in_long_borrowed = (in_upper_borrowed[UPPER_WIDTH] ? in_high_equal : in_high_next) &&
+                            (in_upper_borrowed[UPPER_WIDTH-1:LONG_BITS-LOW_SPLIT] == {(LOW_WIDTH - LONG_BITS) {1'b0}});
+  assign in_short = in_lower_difference[LOW_SPLIT] ? in_short_borrowed : in_short_plain;
+  assign in_long = in_lower_difference[LOW_SPLIT] ? in_long_borrowed : in_long_plain;
+
+  // Pick the delta's upper bits by the lower borrow. The sum with the inverted reference is
+  // the difference less one.
+  assign in_delta = {
+    {(DELTA_WIDTH - LONG_BITS) {1'b0}},
+    in_lower_difference[LOW_SPLIT] ? in_upper_borrowed[LONG_BITS-LOW_SPLIT-1:0]
+                                   : in_upper_difference[LONG_BITS-LOW_SPLIT-1:0],
+    in_lower_difference[LOW_SPLIT-1:0]
+  };
 
   // A DMA soft reset drops what it finds, the records of its own clocks included
   assign plain_pass = !compress && idle_reg && !clear;
@@ -117,6 +152,7 @@ module hl_cmp #(
   reg                     head_release_reg;
   reg                     head_report_reg;
   reg                     head_first_on_reg;
+  reg  [ STAMP_WIDTH-1:0] head_stamp_reg;
   reg                     tail_valid_reg;
   reg                     tail_record_1_valid_reg;
   reg                     tail_tag_0_reg;
@@ -129,6 +165,7 @@ module hl_cmp #(
   reg                     tail_release_reg;
   reg                     tail_report_reg;
   reg                     tail_first_on_reg;
+  reg  [ STAMP_WIDTH-1:0] tail_stamp_reg;
 
   // Coder state
 
@@ -138,6 +175,7 @@ module hl_cmp #(
   reg  [ ENTRY_WIDTH-1:0] held_1_reg;
   reg                     anchor_reg;
   reg  [  BLOCK_BITS-1:0] number_reg;
+  reg  [ STAMP_WIDTH-1:0] held_stamp_reg;
 
   // Form the head entry's coded fields
   wire [ ENTRY_WIDTH-1:0] head_entry_0;
@@ -181,6 +219,7 @@ module hl_cmp #(
   wire                    step_tag         [0:2];
   wire [RECORD_WIDTH-1:0] step_record      [0:2];
   wire [ ENTRY_WIDTH-1:0] step_entry       [0:2];
+  wire                    step_hold        [0:2];
 
   assign step_held_count[0] = held_count_reg;
   assign step_held_0[0] = held_0_reg;
@@ -234,13 +273,31 @@ module hl_cmp #(
           .out_count        (step_count[step]),
           .out_0            (step_out_0[step]),
           .out_1            (step_out_1[step]),
-          .saved            (step_saved[step])
+          .saved            (step_saved[step]),
+          .hold             (step_hold[step])
       );
     end
   endgenerate
 
-  // Take the longest run of steps whose records fit the two output slots
-  wire [             2:0] first_two_count;
+  // Tell from registered state whether the head needs a second clock, so the queue loads do
+  // not wait for the steps. Only an overflow record with tags held writes two records in its
+  // step, and its flagged tag adds a third when it goes out full or a release follows it. The
+  // tag goes out full when the anchor is set or set by those two writes, or when it is wide.
+  wire head_pair;
+  wire pair_tag_full;
+  wire rest_valid;
+  wire rest_record_0_valid;
+
+  assign head_pair = head_valid_reg && head_record_0_valid_reg && head_record_1_valid_reg;
+  assign pair_tag_full = step_anchor[0] || (number_reg[BLOCK_BITS-1:1] == {(BLOCK_BITS - 1) {1'b1}}) ||
+                         (!head_short_reg && !head_long_reg);
+
+  // What is left of the head: its flagged tag when that did not fit, and its release
+  assign rest_valid = head_pair && (held_count_reg != HELD_NONE) && (pair_tag_full || head_release);
+  assign rest_record_0_valid = pair_tag_full;
+
+  // Take the longest run of steps whose records fit the two output slots, as the rest
+  // decision gives it
   wire                    accept_1;
   wire                    accept_2;
   wire [             1:0] count_1;
@@ -250,9 +307,8 @@ module hl_cmp #(
   reg  [RECORD_WIDTH-1:0] coded_0;
   reg  [RECORD_WIDTH-1:0] coded_1;
 
-  assign first_two_count = {1'b0, step_count[0]} + {1'b0, step_count[1]};
-  assign accept_1 = first_two_count <= 3'd2;
-  assign accept_2 = accept_1 && (first_two_count + {1'b0, step_count[2]} <= 3'd2);
+  assign accept_1 = !(rest_valid && pair_tag_full);
+  assign accept_2 = !rest_valid;
   assign count_1 = accept_1 ? step_count[1] : 2'd0;
   assign count_2 = accept_2 ? step_count[2] : 2'd0;
   assign out_count = step_count[0] + count_1 + count_2;
@@ -283,8 +339,6 @@ module hl_cmp #(
 
   // Queue update
 
-  wire                    rest_valid;
-  wire                    rest_record_0_valid;
   wire                    rest_tag_0;
   wire [RECORD_WIDTH-1:0] rest_record_0;
   wire                    tail_release;
@@ -296,9 +350,6 @@ module hl_cmp #(
   wire                    to_tail_from_input;
   wire [             1:0] slot_count_next;
 
-  // What is left of the head: its later record when only the first fitted, or its release
-  assign rest_valid = !accept_2 && (head_valid_reg || head_release);
-  assign rest_record_0_valid = !accept_1;
   assign rest_tag_0 = head_tag_1_reg;
   assign rest_record_0 = head_record_1_reg;
   assign tail_release = tail_release_reg || (release_request && !take);
@@ -365,10 +416,8 @@ module hl_cmp #(
 
   always @(posedge clk) begin
     if (to_head_from_rest) begin
-      if (!accept_1) begin
-        head_record_0_reg <= rest_record_0;
-        head_tag_0_reg <= rest_tag_0;
-      end
+      head_record_0_reg <= rest_record_0;
+      head_tag_0_reg <= rest_tag_0;
     end else if (to_head_from_tail) begin
       head_record_0_reg <= tail_record_0_reg;
       head_record_1_reg <= tail_record_1_reg;
@@ -377,6 +426,7 @@ module hl_cmp #(
       head_delta_reg <= tail_delta_reg;
       head_short_reg <= tail_short_reg;
       head_long_reg <= tail_long_reg;
+      head_stamp_reg <= tail_stamp_reg;
     end else if (to_head_from_input) begin
       head_record_0_reg <= in_0_record;
       head_record_1_reg <= in_1_record;
@@ -385,6 +435,7 @@ module hl_cmp #(
       head_delta_reg <= in_delta;
       head_short_reg <= in_short;
       head_long_reg <= in_long;
+      head_stamp_reg <= in_stamp;
     end
   end
 
@@ -399,6 +450,7 @@ module hl_cmp #(
       tail_delta_reg <= in_delta;
       tail_short_reg <= in_short;
       tail_long_reg <= in_long;
+      tail_stamp_reg <= in_stamp;
     end
   end
 
@@ -409,12 +461,16 @@ module hl_cmp #(
   reg  [RECORD_WIDTH-1:0] out_0_record_reg;
   reg  [RECORD_WIDTH-1:0] out_1_record_reg;
   reg  [             1:0] out_saved_reg;
+  reg  [ STAMP_WIDTH-1:0] out_stamp_reg;
   reg                     released_reg;
   wire [             1:0] held_count_next;
   wire [             1:0] plain_count;
+  wire                    hold_new;
 
   assign held_count_next = accept_2 ? step_held_count[3] : accept_1 ? step_held_count[2] : step_held_count[1];
   assign plain_count = plain_pass ? ({1'b0, in_0_valid} + {1'b0, in_1_valid}) : 2'd0;
+  // A step that holds writes nothing, so the second step is then always accepted
+  assign hold_new = step_hold[0] || step_hold[1];
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -450,7 +506,9 @@ module hl_cmp #(
       out_saved_reg <= saved_total;
       released_reg <= accept_2 && head_report;
       compress_previous_reg <= compress;
-      idle_reg <= (slot_count_next == 2'd0) && (held_count_next == HELD_NONE) && (out_count == 2'd0);
+      // Every record of a head entry is written or held, so the encoder is idle next only when
+      // no entry is left, none was at the head, and no tag was held to be released
+      idle_reg <= (slot_count_next == 2'd0) && !head_valid_reg && (held_count_reg == HELD_NONE);
     end
   end
 
@@ -462,6 +520,16 @@ module hl_cmp #(
     out_1_record_reg <= coded_1;
   end
 
+  // Stamp the held tags and the output with the arrival of their oldest record. Any record
+  // written while tags are held starts with those tags, so the held stamp covers it. The
+  // output stamp is loaded in every clock and read only with a valid output.
+  always @(posedge clk) begin
+    if (hold_new) begin
+      held_stamp_reg <= head_stamp_reg;
+    end
+    out_stamp_reg <= (held_count_reg != HELD_NONE) ? held_stamp_reg : head_stamp_reg;
+  end
+
   // Plain records pass straight through once the coder is empty
   assign out_0_valid = plain_pass ? in_0_valid : out_0_valid_reg;
   assign out_1_valid = plain_pass ? in_1_valid : out_1_valid_reg;
@@ -469,9 +537,10 @@ module hl_cmp #(
   assign out_1_record = plain_pass ? in_1_record : out_1_record_reg;
   assign out_saved = plain_pass ? 2'd0 : out_saved_reg;
 
-  wire unused_tag_bits = ^in_tag_record[RECORD_WIDTH-1:TIME_WIDTH];
   assign released = released_reg;
   assign held_count = held_count_reg;
+  assign oldest_valid = out_0_valid_reg || (held_count_reg != HELD_NONE);
+  assign oldest_stamp = out_0_valid_reg ? out_stamp_reg : held_stamp_reg;
   assign idle = idle_reg;
 
 endmodule
