@@ -494,8 +494,9 @@ Port                Dir  Width  Meaning
                                 up to this clock
 ``in_0_valid``      in   1      Earlier record of the clock
 ``in_0_record``     in   64
-``in_1_valid``      in   1      Later record, only with ``in_0_valid``
+``in_1_valid``      in   1      Flagged tag, only behind its overflow record on ``in_0``
 ``in_1_record``     in   64
+``in_time``         in   58     Time of the clock's tag, when one of its records is a tag
 ``in_stamp``        in   32     Clock in which the records entered the stage
 ``in_ready``        out  1      The clock's records are taken
 ``out_0_valid``     out  1      Earlier output record
@@ -523,26 +524,39 @@ output registers.
 =====  ====================================================================
 Clock  Work
 =====  ====================================================================
-0      The tag's time is split at bit 29. The low half is subtracted from
-       the reference with its borrow, and the high half is compared with the
-       reference's high half and with that half plus one, which is formed
-       when the reference is taken. The high half of the delta is zero when
-       the compare that the borrow selects is true, so the class comes from
-       that and two zero checks of the low half. The entry goes into a
-       two-entry queue with its class and its low 24 delta bits.
+0      The tag's time (``in_time``) is split at bit 29. The low half is
+       subtracted from the reference in two parts of 14 and 15 bits, the
+       upper part formed for both borrows of the lower. The high half is
+       compared with the reference's high half and with that half plus one,
+       which is formed when the reference is taken. The high half of the
+       delta is zero when the compare that the borrow selects is true, so
+       the class comes from that and two zero checks of the low half. The
+       entry goes into a two-entry queue with its class and its low 24 delta
+       bits.
 1      Three coding steps (``hl_cmp_step``) run the head entry's two records
        and its release in order, and the records of the steps that fit two
        output slots go to the output registers.
 =====  ====================================================================
 
-No stage holds more than a 30-bit subtract. The coding steps hold only
-selects, a 5-bit record number add and the rules of the specification.
+No subtract in clock 0 is longer than 15 bits. The only longer carry chain
+is the 29-bit increment of the reference's high half, which loads its register
+directly. The coding steps hold only selects, a 5-bit record number add and
+the rules of the specification.
+``hl_dma`` drives ``in_time`` from the second staged record, which holds the
+tag of every entry that has one, so no record select sits ahead of the
+subtract.
 
 Each step can write two records, so a clock can need up to four. The steps
-that do not fit stay at the head of the queue for the next clock. The queue
-holds two entries and ``in_ready`` is low while both are taken, so an entry that
-needs a second clock costs the intake one clock. ``in_ready`` is a decode of
-registers and ``compress``, and ``hl_dma`` holds its stage while it is low.
+that do not fit stay at the head of the queue for the next clock. Only an
+overflow record with tags held writes two records in its step, so the head
+needs a second clock exactly when that record's flagged tag then goes out full
+(the anchor set before or by the two writes, or a wide tag) or a release follows
+it. This is decided from registers, so the queue loads and the output selects do
+not wait for the steps, and the bound checker compares the decision with the
+record counts of the steps. The queue holds two entries and ``in_ready`` is low
+while both are taken, so an entry that needs a second clock costs the intake
+one clock. ``in_ready`` is a decode of registers and ``compress``, and
+``hl_dma`` holds its stage while it is low.
 
 Releases and mode changes
 ^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -67,11 +67,15 @@ cmp        Encoder alone (lint, both simulators, random start state):      Host 
            plain records unchanged, compression at full rate and with      the bound checker,
            gaps, overflow records, rollover markers, every delta class     records worked out
            and its bounds, flushes, mode changes and DMA soft resets in    from the
-           mid-traffic, and a release in the clock of an overflow record   specification
-           and its tag with one and with two tags held. Held tags in the
+           mid-traffic, a release in the clock of a take and in the        specification
+           clock of an overflow record and its tag with one and with two
+           tags held, and three records from one step. Held tags in the
            stream writer, simulator only (``test-cmp-dma-sim``): a host
            flush and the flush timeout with one and with two tags held,
-           and a DMA soft reset dropping a held tag
+           a DMA soft reset dropping a held tag, a held tag behind a
+           waiting burst, the timer interrupt, a mode change and an
+           error stop with a tag held, and a held tag that keeps the
+           writer busy
 reg        Register map against the C header, access types, SLVERR, W1C,   C header and the
            snapshots, apply, counter load accepted and refused on each     specification
            condition (busy channel, merge, stream writer, analysis
@@ -586,6 +590,12 @@ formal-dma       No burst passes the host tail               Unbounded       Blo
 formal-dma       Records leave in order, each at its ring    20, covers to   As above with a ring of 4 records, so
                  place and never past the tail               20              that the first write after the wrap
                                                                              (step 18) is within the depth
+formal-cmp       Every record taken comes out once and in    8, covers to 8  10-bit times, short deltas below 4, long
+                 order and decodes to itself, every coded                    below 16, blocks of 4 records, with
+                 record follows a full tag of its block and                  clear, release, compress and the intake
+                 of the mode, no more records or tags come                   free
+                 out than went in, and an idle encoder has
+                 written every record it took
 formal-swap      No tag mixes old and new tables             Unbounded,      Full size, host writes, swaps,
                                                              covers to 120   flushes and table soft resets free
 formal-bin       Each histogram bin count equals its hits    Unbounded       8 bins of 2 bits, with forwarding and

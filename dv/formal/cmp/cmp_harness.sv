@@ -78,6 +78,7 @@ module cmp_harness #(
       .in_0_record (in_0_record),
       .in_1_valid  (in_1_valid),
       .in_1_record (in_1_record),
+      .in_time     ((in_1_valid && !in_1_special) ? in_1_time : in_0_time),
       .in_stamp    (1'b0),
       .in_ready    (in_ready),
       .out_0_valid (out_0_valid),
@@ -103,10 +104,9 @@ module cmp_harness #(
     assume (rst_n == !first_step);
   end
 
-  // At most one tag in a clock, and a later record only with an earlier one
+  // Two records in a clock are an overflow record and its flagged tag
   always @* begin
-    assume (!in_1_valid || in_0_valid);
-    assume (!(in_0_valid && in_1_valid && !in_0_special && !in_1_special));
+    assume (!in_1_valid || (in_0_valid && in_0_special && in_0_overflow && !in_1_special));
   end
 
   // Number the records taken since the last clear, and keep the one the proof follows
