@@ -1,7 +1,8 @@
 # Compression encoder, proved without bound by k-induction at depth 3 from
 # reset. Reduced size: 10-bit times, short deltas below 4, long below 16,
 # blocks of four records. Clear, release, compress, the intake records and
-# their sources are free, with at most one tag in a clock.
+# their sources are free, and two records come in one clock only as an
+# overflow record and its flagged tag.
 #
 # The harness follows one record that the solver picks as it is taken. It
 # proves that the record comes out exactly once, at its place in the order of

@@ -23,6 +23,7 @@ module track_harness #(
     input logic                  in_1_overflow,
     input logic [           4:0] in_1_source,
     input logic [TIME_WIDTH-1:0] in_1_time,
+    input logic [TIME_WIDTH-1:0] in_time,
     input logic                  pick,
     input logic                  pick_second,
     input logic                  watch
@@ -50,6 +51,10 @@ module track_harness #(
         record[63] ? {1'b0, record[59:56]} : record[62:58],
         record[TIME_WIDTH-1:0]
     );
+  endfunction
+
+  function automatic logic is_overflow(input logic [63:0] record);
+    return record[63] && record[62:60] == `HL_KIND_OVERFLOW;
   endfunction
 
   function automatic logic [TIME_WIDTH-1:0] time_of(input logic [63:0] record);
@@ -91,6 +96,7 @@ module track_harness #(
       .in_0_record (in_0_record),
       .in_1_valid  (in_1_valid),
       .in_1_record (in_1_record),
+      .in_time     (in_time),
       .in_stamp    (1'b0),
       .in_ready    (in_ready),
       .out_0_valid (out_0_valid),
@@ -114,10 +120,12 @@ module track_harness #(
 
   assign rst_n = !first_step;
 
-  // Allow one tag a clock, and a later record only with an earlier one
+  // Take two records in a clock only as an overflow record and its flagged tag. The tag's
+  // time also comes on its own port, which is free without a tag.
   always @* begin
-    assume (!in_1_valid || in_0_valid);
-    assume (!(in_0_valid && in_1_valid && !in_0_special && !in_1_special));
+    assume (!in_1_valid || (in_0_valid && in_0_special && in_0_overflow && !in_1_special));
+    assume (!(in_0_valid && !in_0_special) || in_time == in_0_time);
+    assume (!in_1_valid || in_time == in_1_time);
   end
 
   logic live;
@@ -517,10 +525,10 @@ module track_harness #(
       assert (!head_1 || head_0);
       assert (!head_0 || (buildable(u_cmp.head_record_0_reg) && u_cmp.head_tag_0_reg == !u_cmp.head_record_0_reg[63]));
       assert (!head_1 || (buildable(u_cmp.head_record_1_reg) && u_cmp.head_tag_1_reg == !u_cmp.head_record_1_reg[63]));
-      assert (!(head_0 && head_1 && u_cmp.head_tag_0_reg && u_cmp.head_tag_1_reg));
+      assert (!head_1 || (is_overflow(u_cmp.head_record_0_reg) && !u_cmp.head_record_1_reg[63]));
       assert (!tail_0 || (buildable(u_cmp.tail_record_0_reg) && u_cmp.tail_tag_0_reg == !u_cmp.tail_record_0_reg[63]));
       assert (!tail_1 || (buildable(u_cmp.tail_record_1_reg) && u_cmp.tail_tag_1_reg == !u_cmp.tail_record_1_reg[63]));
-      assert (!(tail_0 && tail_1 && u_cmp.tail_tag_0_reg && u_cmp.tail_tag_1_reg));
+      assert (!tail_1 || (is_overflow(u_cmp.tail_record_0_reg) && !u_cmp.tail_record_1_reg[63]));
       assert (!u_cmp.head_valid_reg || u_cmp.head_delta_reg[23:LONG_BITS] == '0);
       assert (!tail_0 || u_cmp.tail_delta_reg[23:LONG_BITS] == '0);
 
