@@ -620,6 +620,21 @@ shipped sizes, and also checks ``oldest_stamp`` against the arrival of the
 oldest record not yet written. The proof ties the stamp to a constant, so the
 stamps are checked in simulation only.
 
+``make formal-cmp-track`` proves the order, decode, anchor, count and idle
+properties without bound, by k-induction at depth 3, at the same size. Its
+harness follows one record that the solver picks as it is taken and one rise of
+``compress`` that the solver picks to watch, so it needs no queue of all
+records. Each record written is decoded with the reference the host holds at
+that point. The induction closes on invariants that are proved with the
+properties. They tie the held entries, the queue entries and the output
+registers to the count of records in flight, place the followed record inside
+the encoder, and state that the encoder's reference is the time of the last
+tag taken and that the decoder's reference, carried through the output
+registers and held deltas, is the time of the last tag before each queued tag.
+They also state that no tag is held while the anchor flag is set, that the
+record number is the host's slot count plus the records in the output
+registers, and that a cleared flag means the block already has its full tag.
+
 hl_reg
 ~~~~~~
 

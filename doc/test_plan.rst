@@ -608,18 +608,21 @@ formal-pair      Every time in a start or stop buffer of a   24              2 c
                  bank lies within a quarter of the low-bit                   stop channel, and one stop channel),
                  compare span of the horizon                                 buffers of 3, 24-bit times, 18-bit
                                                                              compares (the bound is 16 clocks)
-formal-cmp       Every record taken comes out in order and   8, covers to 8  10-bit times, short deltas below 4, long
-                 decodes to itself, every coded record                       below 16, blocks of 4 records; clear,
-                 follows a full tag of its block, the first                  compress, release and the intake records
-                 tag after compression is turned on is                       free
-                 full, no more records or tags come out
-                 than went in, and an idle encoder has
-                 written every record it took
 formal-msr-near  hl_msr_order equals its version before      Complete        Full size
                  the window-near clears were removed         (equivalence)
 formal-split     hl_reg, hl_cdt and hl_dma each equal their  Complete        Full size, hl_reg also at 2 channels
                  version before their split into files       (equivalence)   and without hl_hst and hl_wnd
 ===============  ==========================================  ==============  ========================================
+
+``make formal-cmp-track`` proves the properties of ``formal-cmp`` without
+bound, by k-induction at depth 3, at the same reduced size and with the same
+inputs free. It follows one record that the solver picks as it is taken, and
+shows that the record comes out once, at its place among the records taken
+since the last clear, and decodes to itself from the host decoder's reference
+at that point. It also shows that the first tag of every block and after the
+mode is turned on is full, that no more records come out than went in, and
+that an idle encoder holds nothing. A cover task reaches the followed record in
+a triple, held and written by a release within depth 12.
 
 The buffered compares of hl_hst use the low 24 time bits, which order two
 times exactly while they are less than 2048 clocks apart. The bound checker on

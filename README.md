@@ -309,7 +309,9 @@ top-level tests have not yet run against the design.
   were written from the specification and the encoder's port contract. Until
   they pass, stream compression is verified by the encoder unit test (`cmp`),
   the stream writer's held-tag test (`test-cmp-dma-sim`) and
-  `make formal-cmp`, which is bounded to depth 8 at a reduced size.
+  `make formal-cmp`, which is bounded to depth 8 at a reduced size, and
+  `make formal-cmp-track`, which proves order, decode and anchors without
+  bound at that size.
 - In `make check` only the Verilator half of the encoder unit test hits the
   compression cover points, because the other top-level tests leave
   compression off and the Verilator halves of the compression tests run in
