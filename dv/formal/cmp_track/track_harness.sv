@@ -357,6 +357,13 @@ module track_harness #(
     end
   end
 
+  // Check that the saved count is the tags written less the records that carry them
+  always @(posedge clk) begin
+    if (live) begin
+      assert (COUNT_WIDTH'(out_saved) == decoded_now - COUNT_WIDTH'(out_0_valid) - COUNT_WIDTH'(out_1_valid));
+    end
+  end
+
   // Check that the first tag after the mode is turned on is full
   always @(posedge clk) begin
     if (live) begin
@@ -535,6 +542,7 @@ module track_harness #(
       // Output registers
       assert (!reg_0_valid || reg_0_formed);
       assert (!reg_1_valid || reg_1_formed);
+      assert (COUNT_WIDTH'(u_cmp.out_saved_reg) == behind_count - COUNT_WIDTH'(reg_0_valid) - COUNT_WIDTH'(reg_1_valid));
 
       // Held tags
       assert (held == 2'd0 || (!held_0[28] && held_0[23:LONG_BITS] == '0 &&
