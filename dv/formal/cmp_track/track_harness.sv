@@ -7,26 +7,28 @@ module track_harness #(
     parameter int SHORT_BITS  = 2,
     parameter int LONG_BITS   = 4,
     parameter int BLOCK_BITS  = 2,
-    parameter int COUNT_WIDTH = 5
+    parameter int COUNT_WIDTH = 5,
+    parameter int STAMP_WIDTH = 2
 ) (
-    input logic                  clk,
-    input logic                  clear,
-    input logic                  compress,
-    input logic                  release_held,
-    input logic                  in_0_valid,
-    input logic                  in_0_special,
-    input logic                  in_0_overflow,
-    input logic [           4:0] in_0_source,
-    input logic [TIME_WIDTH-1:0] in_0_time,
-    input logic                  in_1_valid,
-    input logic                  in_1_special,
-    input logic                  in_1_overflow,
-    input logic [           4:0] in_1_source,
-    input logic [TIME_WIDTH-1:0] in_1_time,
-    input logic [TIME_WIDTH-1:0] in_time,
-    input logic                  pick,
-    input logic                  pick_second,
-    input logic                  watch
+    input logic                   clk,
+    input logic                   clear,
+    input logic                   compress,
+    input logic                   release_held,
+    input logic                   in_0_valid,
+    input logic                   in_0_special,
+    input logic                   in_0_overflow,
+    input logic [            4:0] in_0_source,
+    input logic [ TIME_WIDTH-1:0] in_0_time,
+    input logic                   in_1_valid,
+    input logic                   in_1_special,
+    input logic                   in_1_overflow,
+    input logic [            4:0] in_1_source,
+    input logic [ TIME_WIDTH-1:0] in_1_time,
+    input logic [ TIME_WIDTH-1:0] in_time,
+    input logic [STAMP_WIDTH-1:0] in_stamp,
+    input logic                   pick,
+    input logic                   pick_second,
+    input logic                   watch
 );
 
   localparam logic [1:0] TRACK_WAIT = 2'd0;
@@ -67,25 +69,25 @@ module track_harness #(
   assign in_0_record = build_record(in_0_special, in_0_overflow, in_0_source, in_0_time);
   assign in_1_record = build_record(in_1_special, in_1_overflow, in_1_source, in_1_time);
 
-  logic        rst_n;
-  logic        in_ready;
-  logic        out_0_valid;
-  logic [63:0] out_0_record;
-  logic        out_1_valid;
-  logic [63:0] out_1_record;
-  logic [ 1:0] out_saved;
-  logic        released;
-  logic [ 1:0] held_count;
-  logic        oldest_valid;
-  logic        oldest_stamp;
-  logic        idle;
+  logic                   rst_n;
+  logic                   in_ready;
+  logic                   out_0_valid;
+  logic [           63:0] out_0_record;
+  logic                   out_1_valid;
+  logic [           63:0] out_1_record;
+  logic [            1:0] out_saved;
+  logic                   released;
+  logic [            1:0] held_count;
+  logic                   oldest_valid;
+  logic [STAMP_WIDTH-1:0] oldest_stamp;
+  logic                   idle;
 
   hl_cmp #(
       .TIME_WIDTH (TIME_WIDTH),
       .SHORT_BITS (SHORT_BITS),
       .LONG_BITS  (LONG_BITS),
       .BLOCK_BITS (BLOCK_BITS),
-      .STAMP_WIDTH(1)
+      .STAMP_WIDTH(STAMP_WIDTH)
   ) u_cmp (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -97,7 +99,7 @@ module track_harness #(
       .in_1_valid  (in_1_valid),
       .in_1_record (in_1_record),
       .in_time     (in_time),
-      .in_stamp    (1'b0),
+      .in_stamp    (in_stamp),
       .in_ready    (in_ready),
       .out_0_valid (out_0_valid),
       .out_0_record(out_0_record),
@@ -244,6 +246,7 @@ module track_harness #(
   logic [            1:0] track_state_reg;
   logic [COUNT_WIDTH-1:0] track_ahead_reg;
   logic [           63:0] track_record_reg;
+  logic [STAMP_WIDTH-1:0] track_stamp_reg;
   logic                   pick_now;
   logic                   track_now;
   logic [COUNT_WIDTH-1:0] track_index;
@@ -325,6 +328,7 @@ module track_harness #(
         track_state_reg  <= TRACK_INSIDE;
         track_ahead_reg  <= track_index - decoded_now;
         track_record_reg <= track_record;
+        track_stamp_reg  <= pick_now ? in_stamp : track_stamp_reg;
       end
       watch_reg <= watch_next;
       watch_ahead_reg <= (watch_ahead > decoded_now) ? watch_ahead - decoded_now : '0;
@@ -585,6 +589,15 @@ module track_harness #(
         assert (!track_record_reg[63] && held_1[29] == track_record_reg[62] && held_1[27:24] == track_record_reg[61:58] &&
                 held_1_time == time_of(track_record_reg));
       end
+      if (track_ahead == behind_count && held != 2'd0) begin
+        assert (u_cmp.held_stamp_reg == track_stamp_reg);
+      end
+      if (track_ahead >= head_start && track_ahead < tail_start) begin
+        assert (u_cmp.head_stamp_reg == track_stamp_reg);
+      end
+      if (track_ahead >= tail_start && track_ahead < queue_end) begin
+        assert (u_cmp.tail_stamp_reg == track_stamp_reg);
+      end
       if (track_ahead == head_start && head_0) begin
         assert (u_cmp.head_record_0_reg == track_record_reg);
       end
@@ -602,6 +615,14 @@ module track_harness #(
       end else if (track_ahead < behind_count) begin
         assert (reg_1_tag[2'(track_ahead-reg_count_0)] == track_record_reg);
       end
+    end
+  end
+
+  // Check that the oldest stamp is the arrival of the oldest record written or held, when that is the followed one
+  always @(posedge clk) begin
+    if (rst_n && track_state_reg == TRACK_INSIDE && track_ahead_reg == '0 &&
+        track_ahead_reg < behind_count + COUNT_WIDTH'(held)) begin
+      assert (oldest_valid && oldest_stamp == track_stamp_reg);
     end
   end
 
@@ -647,6 +668,8 @@ module track_harness #(
     end
     if (rst_n) begin
       cover (clear && held == 2'd2 && u_cmp.head_valid_reg);
+      cover (track_state_reg == TRACK_INSIDE && track_ahead_reg == '0 && behind_count == '0 && held == 2'd2 &&
+             u_cmp.head_valid_reg);
     end
   end
 `endif
