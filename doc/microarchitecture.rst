@@ -621,7 +621,8 @@ oldest record not yet written. The proof ties the stamp to a constant, so the
 stamps are checked in simulation only.
 
 ``make formal-cmp-track`` proves the order, decode, anchor, count and idle
-properties without bound, by k-induction at depth 3, at the same size. Its
+properties without bound, by k-induction at depth 3, at the same size. It also
+checks ``out_saved`` and, with 2-bit stamps, ``oldest_stamp``. Its
 harness follows one record that the solver picks as it is taken and one rise of
 ``compress`` that the solver picks to watch, so it needs no queue of all
 records. Each record written is decoded with the reference the host holds at

@@ -620,8 +620,10 @@ inputs free. It follows one record that the solver picks as it is taken, and
 shows that the record comes out once, at its place among the records taken
 since the last clear, and decodes to itself from the host decoder's reference
 at that point. It also shows that the first tag of every block and after the
-mode is turned on is full, that no more records come out than went in, and
-that an idle encoder holds nothing. A cover task reaches the followed record in
+mode is turned on is full, that no more records come out than went in, that
+the saved count is the tags written less their records, that the oldest stamp
+is the arrival of the oldest record written or held, and that an idle encoder
+holds nothing. A cover task reaches the followed record in
 a triple, held and written by a release within depth 12.
 
 The buffered compares of hl_hst use the low 24 time bits, which order two
