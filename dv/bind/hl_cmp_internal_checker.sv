@@ -190,8 +190,8 @@ module hl_cmp_internal_checker #(
   a_accept :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
     accept_1 == (first_two <= 3'd2) && accept_2 == (first_two <= 3'd2 && first_two + 3'(step_count_2) <= 3'd2))
-  else $error("hl_cmp: steps of %0d, %0d and %0d records accepted as %0b%0b", step_count_0, step_count_1,
-              step_count_2, accept_1, accept_2);
+  else $error("hl_cmp: steps of %0d, %0d and %0d records accepted as %0b%0b", $sampled(step_count_0),
+              $sampled(step_count_1), $sampled(step_count_2), $sampled(accept_1), $sampled(accept_2));
 
   // Two records in a clock are an overflow record and its flagged tag
   a_pair :

@@ -285,6 +285,26 @@ module tb_hl_cmp;
       $error("tb_hl_cmp: the intake never waited for the three records");
       errors++;
     end
+
+    // A release with an overflow record and a short flagged tag: the tag is held by its step
+    // and written by the release in the next clock
+    $display("tb_hl_cmp: release with an overflow record and a short tag, one tag held");
+    send(1'b0, short_tag(4'd9, 58'h80_0000_0003), '0);
+    in_0_valid = 1'b1;
+    in_0_record = {1'b1, `HL_KIND_OVERFLOW, 4'd10, 8'd0, 48'd4};
+    in_1_valid = 1'b1;
+    in_1_record = short_tag(4'd10, 58'h80_0000_0005);
+    release_held = 1'b1;
+    releases++;
+    @(posedge clk);
+    while (!in_ready) @(posedge clk);
+    @(negedge clk);
+    in_0_valid = 1'b0;
+    in_1_valid = 1'b0;
+    release_held = 1'b0;
+    repeat (6) @(negedge clk);
+    expect_captured('{{1'b1, `HL_KIND_SINGLE, 30'd0, pair_entry(4'd9, 24'h1)}, {1'b1, `HL_KIND_OVERFLOW, 4'd10, 8'd0, 48'd4},
+                      {1'b1, `HL_KIND_SINGLE, 30'd0, pair_entry(4'd10, 24'h2)}}, "release with a held flagged tag");
     capture = 1'b0;
 
     if (released_seen != releases) begin
