@@ -547,11 +547,12 @@ tag of every entry that has one, so no record select sits ahead of the
 subtract.
 
 Each step can write two records, so a clock can need up to four. The steps
-that do not fit stay at the head of the queue for the next clock. Only an
-overflow record with tags held writes two records in its step, so the head
-needs a second clock exactly when that record's flagged tag then goes out full
-(the anchor set before or by the two writes, or a wide tag) or a release follows
-it. This is decided from registers, so the queue loads and the output selects do
+that do not fit stay at the head of the queue for the next clock. A lone
+record that writes two records leaves no tag held for a release, so the head
+needs a second clock exactly when an overflow record writes the held tags and
+itself and its flagged tag then goes out full (the anchor set before or by the
+two writes, or a wide tag) or a release follows it. This is decided from
+registers, so the queue loads and the output selects do
 not wait for the steps, and the bound checker compares the decision with the
 record counts of the steps. The queue holds two entries and ``in_ready`` is low
 while both are taken, so an entry that needs a second clock costs the intake

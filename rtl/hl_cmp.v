@@ -279,10 +279,10 @@ module hl_cmp #(
     end
   endgenerate
 
-  // Tell from registered state whether the head needs a second clock, so the queue loads do
-  // not wait for the steps. Only an overflow record with tags held writes two records in its
-  // step, and its flagged tag adds a third when it goes out full or a release follows it. The
-  // tag goes out full when the anchor is set or set by those two writes, or when it is wide.
+  // Tell from registered state whether the head needs a second clock, so the queue loads wait
+  // for no step. A lone record that writes two leaves no tag held, so only an overflow record
+  // writing the held tags and itself can need a third, when its flagged tag goes out full (the
+  // anchor set before or by the two writes, or a wide tag) or a release follows it.
   wire head_pair;
   wire pair_tag_full;
   wire rest_valid;
