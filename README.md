@@ -248,7 +248,7 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Counter load with an analysis unit busy | refused with `ERROR.LOAD` by an open bank, running coincidence counters, a running context, a wander run and a bank just closed; accepted loads back and forward then need no soft reset, and every tag, bin, context and wander result equals the model | | `make test-top-load-guard` |
 | Calibration START during the histogram clear after a time-out or an abort | every START ignored until `BUSY` falls after `CLEARING`, the next run's tables equal to the model | | `make test-top-cal-clear` |
 | Ring held full for 10,000 clocks at one tag per clock | every loss reported with its exact count, order kept | | `make test-top-corners` |
-| Sixteen-channel build with the stream encoder, slow corner | 521,395 um2, 1,477,018 cells, 161 macros; 158 ps to spare by the layout estimate, one path with 53.6 ps by the estimate (see the known issues); worst ideal slack -3.3 ps, only on the calibration unit's offset sum. Measured on the encoder before its intake and second clock were changed (see `syn/README.rst`) | 480 MHz | `make synth` |
+| Sixteen-channel build with the stream encoder, slow corner | 521,459 um2, 1,475,311 cells, 161 macros; 170 ps to spare by the layout estimate, no path under 60 ps by the estimate; worst ideal slack -209.5 ps, on one histogram bank's start-buffer pops (see `syn/README.rst`) | 480 MHz | `make synth` |
 | Two-channel, one-bank build with the stream encoder, slow corner | 155,143 um2, 419,445 cells, 43 macros; 130 ps to spare by the layout estimate, worst ideal slack -1.2 ps, only on a measurement context's time register | 480 MHz | `make layout-synth` |
 | Stream encoder and stream writer alone, slow corner | `hl_cmp` 475.0 um2, 742 flops, 213 ps to spare by the layout estimate, worst ideal slack +215 ps; `hl_dma` 3,652.8 um2, 121 ps to spare, three paths with 16.9 to 20.1 ps by the estimate (see `syn/README.rst`), worst ideal slack +226 ps | 480 MHz | `make synth SYNTH_TOP=hl_cmp`, `make synth SYNTH_TOP=hl_dma` |
 | Layout of the two-channel, one-bank build | every net routed, 0 router violations after 16 passes; setup -308.1 ps (WC, missed on one path from a capture tap to the channel's idle flag) and +951.2 ps (BC); hold +40.9 ps (WC) and +13.4 ps (BC); 507,584 cells, 43 macros, 164,144 um2 of cells at 47.4% utilization | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
@@ -331,19 +331,19 @@ top-level tests have not yet run against the design.
   two copies of every bin and a live-value table of 16,384 flip-flops per bank,
   so the sixteen-channel build grew from 297,650 to 520,255 um2 and from
   1,091,528 to 1,472,896 cells (`make synth`).
-- By the layout estimate one path of the sixteen-channel build has less than
-  the 60 ps at which a path is at risk: the wander registers' selected count
-  (53.6 ps). In the two-channel build the wander engine's TE register has 25.4
-  to 33.1 ps and its step 52.3 ps (`make layout-synth`). In the ideal figure the
-  calibration unit's offset sum misses by 3.3 ps in the sixteen-channel build
-  and a measurement context's time register by 1.2 ps in the two-channel build.
-  None of these is in the stream writer, and none was changed. Paths move by
-  tens of picoseconds between synthesis runs of the same RTL. The stream
-  writer synthesized alone has three paths under 60 ps by the estimate (16.9 to
-  20.1 ps), which the two-channel build does not list among its latest paths,
-  whose last has 52.3 ps. They stay open until the sixteen-channel `make synth`
-  is run on the final encoder. The routed two-channel layout is that of
-  release 1.0.
+- In the two-channel build the wander engine's TE register has 25.4 to 33.1 ps
+  by the layout estimate and its step 52.3 ps, under the 60 ps at which a path
+  is at risk (`make layout-synth`). The sixteen-channel build has no path under
+  60 ps by the estimate (`make synth`). In the ideal figure the pending pops of
+  one histogram bank's start buffer miss by up to 209.5 ps in the
+  sixteen-channel build, and a measurement context's time register by 1.2 ps
+  in the two-channel build. None of these is in the stream writer, and none
+  was changed. Paths move by tens of picoseconds between synthesis runs of the
+  same RTL, and the ideal figure of the pending pops by more (-120, 3.8 and
+  -209.5 ps in three runs). The stream writer synthesized alone has three paths
+  under 60 ps by the estimate (16.9 to 20.1 ps), which have at least 73.9 ps in
+  the sixteen-channel build. The routed two-channel layout is that of release
+  1.0, without the encoder.
 - `make check` took 52.7 minutes and 321 CPU-minutes in its last full run, on
   eight cores shared with a layout and an equivalence check, against the aims
   of 30 minutes and 150 CPU-minutes. The sixteen-channel Verilator build alone
