@@ -56,9 +56,13 @@ CHECK_FORMAL_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) / 2 ))))
 check-top:
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt top
 
+# The three Verilator builds of the top level (sixteen channels, and two channels
+# without the histogram or the wander unit) are made side by side before the tests
+TOP_VERILATOR_BUILDS := build-top-verilator build-top-verilator-no-hst build-top-verilator-no-wnd
+
 check-top-verilator:
-	MAKEFLAGS= /usr/bin/time -f 'build-top-verilator: %e s, %U s user, %S s system' \
-		$(MAKE) --no-print-directory build-top-verilator
+	MAKEFLAGS= /usr/bin/time -f 'top-level Verilator builds: %e s, %U s user, %S s system' \
+		$(MAKE) --no-print-directory -j 3 $(TOP_VERILATOR_BUILDS)
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator
 
 # The Verilator halves that make check leaves out, with the build they share
@@ -70,7 +74,7 @@ check-unit:
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt unit
 
 check-static:
-	MAKEFLAGS= $(MAKE) --no-print-directory lint elab
+	MAKEFLAGS= $(MAKE) --no-print-directory -j 4 lint-full lint-no-hst lint-no-wnd elab
 	MAKEFLAGS= $(MAKE) --no-print-directory -j $(CHECK_FORMAL_JOBS) formal
 	MAKEFLAGS= $(MAKE) --no-print-directory mutants
 	MAKEFLAGS= $(MAKE) --no-print-directory check-test-plan

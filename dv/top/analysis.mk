@@ -57,11 +57,19 @@ test-top-no-hst-sim: no-hst-files
 		+OUT=$(TOP_NO_HST_BUILD)/sim-$(SEED) +TARGET=test-top-no-hst-sim $(call SIM_TWO_STATE,$(SEED),hl_tdc))
 	python3 dv/top/check_top.py --simulator simulator $(TOP_NO_HST_BUILD)/sim-$(SEED)
 
-test-top-no-hst-verilator: no-hst-files
+# The two-channel Verilator build of this list, a file target like the sixteen-channel one, so that
+# make check can build it beside that one. Its rule is in top.mk, which is read after this file.
+TOP_NO_HST_VERILATOR := $(TOP_NO_HST_BUILD)/verilator
+TOP_NO_HST_VERILATOR_BIN := $(TOP_NO_HST_VERILATOR)/tb_hl_tdc
+
+.PHONY: build-top-verilator-no-hst
+
+build-top-verilator-no-hst: $(TOP_NO_HST_VERILATOR_BIN)
+
+test-top-no-hst-verilator: no-hst-files $(TOP_NO_HST_VERILATOR_BIN)
 	@echo "test-top-no-hst: Verilator, 2 channels, HAS_HST = 0, seed $(SEED)"
 	rm -rf $(TOP_NO_HST_BUILD)/verilator-$(SEED) && mkdir -p $(TOP_NO_HST_BUILD)/verilator-$(SEED)
-	$(call VERILATOR_RUN,$(TOP_NO_HST_TB),tb_hl_tdc,$(TOP_NO_HST_BUILD)/verilator,-GCHANNELS=2 -GHAS_HST=0 \
-		$(call VERILATOR_TOP_OPTIONS,tb_hl_tdc)) \
+	$(call VERILATOR_EXEC,$(TOP_NO_HST_VERILATOR),tb_hl_tdc) \
 		+TEST=no-hst +SEED=$(SEED) +verilator+error+limit+1000 +OUT=$(TOP_NO_HST_BUILD)/verilator-$(SEED) \
 		+TARGET=test-top-no-hst-verilator 2>&1 | tee $(TOP_NO_HST_BUILD)/verilator-$(SEED)/output.txt
 	$(call VERILATOR_NO_ERRORS,$(TOP_NO_HST_BUILD)/verilator-$(SEED)/output.txt)

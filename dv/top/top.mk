@@ -66,6 +66,14 @@ $(TOP_TWO_VERILATOR_BIN): $(TOP_VERILATOR_SOURCES)
 	mkdir -p $(dir $(TOP_TWO_VERILATOR))
 	$(call VERILATOR_BUILD,$(TOP_TB),tb_hl_tdc,$(TOP_TWO_VERILATOR),-GCHANNELS=2 $(call VERILATOR_TOP_OPTIONS,tb_hl_tdc))
 
+# The build without the histogram unit, at two channels, for test-top-no-hst-verilator
+$(TOP_NO_HST_VERILATOR_BIN): $(TOP_VERILATOR_SOURCES)
+	@echo "build-top-verilator-no-hst: two channels, HAS_HST = 0"
+	rm -f $@
+	$(call TOP_UNIT_LIST,$(TOP_NO_HST_TB),rtl/hl_tdc_no_hst.f,hl_hst_,hl_hst)
+	$(call VERILATOR_BUILD,$(TOP_NO_HST_TB),tb_hl_tdc,$(TOP_NO_HST_VERILATOR),-GCHANNELS=2 -GHAS_HST=0 \
+		$(call VERILATOR_TOP_OPTIONS,tb_hl_tdc))
+
 # The top-level file list of a build without one unit: the build's RTL list in
 # place of the full one, and none of the unit's checkers. It is written whole
 # and then moved, because both halves of a test make it.

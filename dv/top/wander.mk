@@ -24,11 +24,26 @@ test-top-wander-absent-sim: wander-absent-files
 		$(call SIM_TWO_STATE,$(SEED),hl_tdc))
 	python3 dv/top/check_top.py --channels $(WANDER_ABSENT_CHANNELS) --simulator simulator $(WANDER_ABSENT_BUILD)/sim-$(SEED)
 
-test-top-wander-absent-verilator: wander-absent-files
+# The two-channel Verilator build of this list, a file target like the sixteen-channel one, so that
+# make check can build it beside that one
+WANDER_ABSENT_VERILATOR := $(WANDER_ABSENT_BUILD)/verilator
+WANDER_ABSENT_VERILATOR_BIN := $(WANDER_ABSENT_VERILATOR)/tb_hl_tdc
+
+.PHONY: build-top-verilator-no-wnd
+
+build-top-verilator-no-wnd: $(WANDER_ABSENT_VERILATOR_BIN)
+
+$(WANDER_ABSENT_VERILATOR_BIN): $(TOP_VERILATOR_SOURCES)
+	@echo "build-top-verilator-no-wnd: $(WANDER_ABSENT_CHANNELS) channels, HAS_WND = 0"
+	rm -f $@
+	$(call TOP_UNIT_LIST,$(WANDER_ABSENT_TB),rtl/hl_tdc_no_wnd.f,hl_wnd_,dv/bind/hl_wnd_,echo "+define+HL_TB_NO_WND";)
+	$(call VERILATOR_BUILD,$(WANDER_ABSENT_TB),tb_hl_tdc,$(WANDER_ABSENT_VERILATOR),-GCHANNELS=$(WANDER_ABSENT_CHANNELS) \
+		$(call VERILATOR_TOP_OPTIONS,tb_hl_tdc))
+
+test-top-wander-absent-verilator: wander-absent-files $(WANDER_ABSENT_VERILATOR_BIN)
 	@echo "test-top-wander-absent: Verilator, $(WANDER_ABSENT_CHANNELS) channels, seed $(SEED)"
 	mkdir -p $(WANDER_ABSENT_BUILD)/verilator-$(SEED)
-	$(call VERILATOR_RUN,$(WANDER_ABSENT_TB),tb_hl_tdc,$(WANDER_ABSENT_BUILD)/verilator,-GCHANNELS=$(WANDER_ABSENT_CHANNELS) \
-		$(call VERILATOR_TOP_OPTIONS,tb_hl_tdc)) \
+	$(call VERILATOR_EXEC,$(WANDER_ABSENT_VERILATOR),tb_hl_tdc) \
 		+TEST=wander-absent +SEED=$(SEED) +verilator+error+limit+1000 +OUT=$(WANDER_ABSENT_BUILD)/verilator-$(SEED) \
 		+TARGET=test-top-wander-absent-verilator 2>&1 | tee $(WANDER_ABSENT_BUILD)/verilator-$(SEED)/output.txt
 	$(call VERILATOR_NO_ERRORS,$(WANDER_ABSENT_BUILD)/verilator-$(SEED)/output.txt)
