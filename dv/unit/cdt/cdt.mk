@@ -5,9 +5,12 @@ CDT_BUILD := $(BUILD)/test/cdt
 CDT_SEEDS := 1 2
 CDT_CHECK := python3 dv/unit/cdt/check_cdt.py
 
-.PHONY: test-cdt test-cdt-sim test-cdt-random-start test-cdt-verilator test-cdt-long
+.PHONY: test-cdt test-cdt-simulator test-cdt-sim test-cdt-random-start test-cdt-verilator test-cdt-long
 
-test-cdt: test-cdt-sim test-cdt-random-start test-cdt-verilator
+test-cdt: test-cdt-simulator test-cdt-verilator
+
+# The simulator half, a row of its own in the test list so that it runs beside the Verilator half
+test-cdt-simulator: test-cdt-sim test-cdt-random-start
 
 test-cdt-sim:
 	@mkdir -p $(CDT_BUILD)

@@ -4,9 +4,13 @@ CDT_SMOKE_TB := dv/unit/cdt_smoke/tb_hl_cdt_smoke.f
 CDT_SMOKE_BUILD := $(BUILD)/test/cdt_smoke
 CDT_SMOKE_SEEDS := 1 2
 
-.PHONY: test-cdt-smoke test-cdt-smoke-sim test-cdt-smoke-random-start test-cdt-smoke-verilator
+.PHONY: test-cdt-smoke test-cdt-smoke-simulator test-cdt-smoke-sim test-cdt-smoke-random-start \
+	test-cdt-smoke-verilator
 
-test-cdt-smoke: test-cdt-smoke-sim test-cdt-smoke-random-start test-cdt-smoke-verilator
+test-cdt-smoke: test-cdt-smoke-simulator test-cdt-smoke-verilator
+
+# The simulator half, a row of its own in the test list so that it runs beside the Verilator half
+test-cdt-smoke-simulator: test-cdt-smoke-sim test-cdt-smoke-random-start
 
 test-cdt-smoke-sim:
 	@for seed in $(CDT_SMOKE_SEEDS); do \

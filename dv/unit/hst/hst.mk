@@ -6,9 +6,12 @@ HST_BINS := 256
 HST_FULL_BINS := 16384
 HST_CHECK = python3 dv/unit/hst/check_hst.py
 
-.PHONY: test-hst test-hst-sim test-hst-full test-hst-verilator
+.PHONY: test-hst test-hst-simulator test-hst-sim test-hst-full test-hst-verilator
 
-test-hst: test-hst-sim test-hst-full test-hst-verilator
+test-hst: test-hst-simulator test-hst-verilator
+
+# The simulator half, a row of its own in the test list so that it runs beside the Verilator half
+test-hst-simulator: test-hst-sim test-hst-full
 
 # The log is removed first so that a stale one can never pass
 test-hst-sim:
