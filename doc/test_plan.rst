@@ -109,6 +109,11 @@ wnd        MTIE, TDEV sums, TIE sums over 4,300 samples with the ring      NumPy
            the minimum tau0, missing samples, snapshots, soft reset
 =========  ==============================================================  ==================
 
+The longest unit tests, ``cdt``, ``hst``, ``cdt-smoke`` and ``wnd``, are two
+entries each in the list, a simulator half (``cdt-sim``, run by
+``test-cdt-simulator``) and a Verilator half (``cdt-verilator``), so that the
+halves run side by side. ``make test-cdt`` still runs both.
+
 Top-level tests
 ---------------
 
@@ -314,7 +319,9 @@ above has a simulator half and a Verilator half in the list, except
 sixteen-channel Verilator build is made once and shared by the Verilator
 halves, and so is the two-channel build of ``top-accuracy-short`` and
 ``top-offset-close``. ``top-no-hst`` (Verilator half at two channels) and
-``top-wander-absent`` build their own. Every Verilator build of the top-level
+``top-wander-absent`` have builds of their own (``make
+build-top-verilator-no-hst`` and ``build-top-verilator-no-wnd``), which
+``make check`` makes beside the sixteen-channel build. Every Verilator build of the top-level
 testbench runs the bound checkers' assertions. A run goes on past an error and
 fails at its end on any error it reported, as in the simulator. The Verilator
 halves of top-analysis, top-cal-live, top-cal-idle, top-accuracy-short,
