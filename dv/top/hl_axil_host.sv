@@ -30,10 +30,7 @@ module hl_axil_host (
 );
 
   bit     random_delays = 1;
-  bit     busy = 0;
   int     errors = 0;
-  longint writes = 0;
-  longint reads = 0;
 
   // Clocks from valid to ready of the last transfer
   int     last_accept_clocks = 0;
@@ -62,16 +59,10 @@ module hl_axil_host (
     endcase
   endfunction
 
-  function automatic string response_name(logic [1:0] response);
-    case (response)
-      `HL_RESP_OKAY: return "OKAY";
-      `HL_RESP_EXOKAY: return "EXOKAY";
-      `HL_RESP_SLVERR: return "SLVERR";
-      default: return "DECERR";
-    endcase
-  endfunction
-
-  // Requests go through one server process, so the bus tasks are elaborated once
+  // Requests go through one server process, so the bus tasks are elaborated once. The caller's
+  // side is a class, because Verilator copies a module task into every call site, and the
+  // testbench's thousands of register accesses made its one initial block too large to
+  // compile in reasonable time. A class method is compiled once.
   typedef struct {
     bit          write;
     logic [19:0] address;
@@ -79,80 +70,118 @@ module hl_axil_host (
     logic [3:0]  strobe;
   } request_t;
 
-  request_t    requests [$];
-  longint      issued = 0;
-  longint      completed = 0;
-  logic [31:0] result_data;
-  logic [1:0]  result_response;
-  event        request_posted;
-  event        request_done;
+  class request_link;
+    bit          busy = 0;
+    request_t    requests [$];
+    longint      issued = 0;
+    longint      completed = 0;
+    logic [31:0] result_data;
+    logic [1:0]  result_response;
+    event        request_posted;
+    event        request_done;
+    int          errors = 0;
+    longint      writes = 0;
+    longint      reads = 0;
 
-  task automatic transfer(input bit write, input logic [19:0] address, input logic [31:0] data,
-                          input logic [3:0] strobe, output logic [31:0] read_data, output logic [1:0] response);
-    request_t request;
-    longint   ticket;
-    request.write = write;
-    request.address = address;
-    request.data = data;
-    request.strobe = strobe;
-    while (busy) @(request_done);
-    busy = 1;
-    ticket = issued++;
-    requests.push_back(request);
-    ->request_posted;
-    while (completed <= ticket) @(request_done);
-    read_data = result_data;
-    response = result_response;
-    busy = 0;
-    ->request_done;
-  endtask
+    task automatic transfer(input bit write, input logic [19:0] address, input logic [31:0] data,
+                            input logic [3:0] strobe, output logic [31:0] read_data,
+                            output logic [1:0] response);
+      request_t request;
+      longint   ticket;
+      request.write = write;
+      request.address = address;
+      request.data = data;
+      request.strobe = strobe;
+      while (busy) @(request_done);
+      busy = 1;
+      ticket = issued++;
+      requests.push_back(request);
+      ->request_posted;
+      while (completed <= ticket) @(request_done);
+      read_data = result_data;
+      response = result_response;
+      busy = 0;
+      ->request_done;
+    endtask
+
+    function automatic string response_name(logic [1:0] response);
+      case (response)
+        `HL_RESP_OKAY: return "OKAY";
+        `HL_RESP_EXOKAY: return "EXOKAY";
+        `HL_RESP_SLVERR: return "SLVERR";
+        default: return "DECERR";
+      endcase
+    endfunction
+
+    // Write and read with their counts and the response check
+    task automatic write_raw(input logic [19:0] address, input logic [31:0] data, input logic [3:0] strobe,
+                             output logic [1:0] response);
+      logic [31:0] unused;
+      transfer(1, address, data, strobe, unused, response);
+      writes++;
+    endtask
+
+    task automatic read_raw(input logic [19:0] address, output logic [31:0] data, output logic [1:0] response);
+      transfer(0, address, '0, '0, data, response);
+      reads++;
+    endtask
+
+    task automatic write(input logic [19:0] address, input logic [31:0] data, input logic [1:0] expected,
+                         input logic [3:0] strobe);
+      logic [1:0] response;
+      write_raw(address, data, strobe, response);
+      if (response !== expected) begin
+        errors++;
+        $error("axil: write 0x%05h = 0x%08h answered %s, expected %s", address, data, response_name(response),
+               response_name(expected));
+      end
+    endtask
+
+    task automatic read(input logic [19:0] address, output logic [31:0] data, input logic [1:0] expected);
+      logic [1:0] response;
+      read_raw(address, data, response);
+      if (response !== expected) begin
+        errors++;
+        $error("axil: read 0x%05h answered %s, expected %s", address, response_name(response),
+               response_name(expected));
+      end
+    endtask
+  endclass
+
+  request_link link = new;
 
   initial begin
     forever begin
       request_t request;
-      while (requests.size() == 0) @(request_posted);
-      request = requests.pop_front();
-      if (request.write) write_bus(request.address, request.data, request.strobe, result_response);
-      else read_bus(request.address, result_data, result_response);
-      completed++;
-      ->request_done;
+      while (link.requests.size() == 0) @(link.request_posted);
+      request = link.requests.pop_front();
+      if (request.write) write_bus(request.address, request.data, request.strobe, link.result_response);
+      else read_bus(request.address, link.result_data, link.result_response);
+      link.completed++;
+      ->link.request_done;
     end
   end
 
-  // Write with response check
+  // Accesses for the testbench
   task automatic write(input logic [19:0] address, input logic [31:0] data,
                        input logic [1:0] expected = `HL_RESP_OKAY, input logic [3:0] strobe = 4'hF);
-    logic [1:0] response;
-    write_raw(address, data, strobe, response);
-    if (response !== expected) begin
-      errors++;
-      $error("axil: write 0x%05h = 0x%08h answered %s, expected %s", address, data,
-             response_name(response), response_name(expected));
-    end
+    link.write(address, data, expected, strobe);
+    errors = link.errors;
   endtask
 
   task automatic write_raw(input logic [19:0] address, input logic [31:0] data, input logic [3:0] strobe,
                            output logic [1:0] response);
-    logic [31:0] unused;
-    transfer(1, address, data, strobe, unused, response);
-    writes++;
+    link.write_raw(address, data, strobe, response);
   endtask
 
-  // Read with response check
   task automatic read(input logic [19:0] address, output logic [31:0] data,
                       input logic [1:0] expected = `HL_RESP_OKAY);
-    logic [1:0] response;
-    read_raw(address, data, response);
-    if (response !== expected) begin
-      errors++;
-      $error("axil: read 0x%05h answered %s, expected %s", address, response_name(response),
-             response_name(expected));
-    end
+    link.read(address, data, expected);
+    errors = link.errors;
   endtask
 
   task automatic read_raw(input logic [19:0] address, output logic [31:0] data, output logic [1:0] response);
-    transfer(0, address, '0, '0, data, response);
-    reads++;
+    link.read_raw(address, data, response);
   endtask
 
   // Drive at the falling edge and sample just after it, because every ready and valid of the
@@ -239,7 +268,7 @@ module hl_axil_host (
   // that no other read is under way.
   task automatic read_beside(input logic [19:0] address, output logic [31:0] data, output logic [1:0] response);
     read_bus(address, data, response);
-    reads++;
+    link.reads++;
   endtask
 
   // Read a 48-bit counter, low word first
