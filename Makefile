@@ -116,9 +116,10 @@ VERILATOR_BUILD = cover_points=$$(dv/coverage/cover_files.sh $(1)) && \
 # Every Verilator build counts lines, branches and the test plan's cover
 # points, so the tests that CI runs also give the coverage. The cover points
 # of the units in the build's file list are added to it, because a bind to a
-# module that the build lacks fails. Each run leaves its counts in files of its
-# own, named after the make target and the shell's process.
-VERILATOR_COVERAGE ?= --coverage-line --coverage-user
+# module that the build lacks fails. Lines and branches are counted in rtl/ and
+# the checkers only (dv/coverage/testbench.vlt). Each run leaves its counts in
+# files of its own, named after the make target and the shell's process.
+VERILATOR_COVERAGE ?= --coverage-line --coverage-user dv/coverage/testbench.vlt
 COVERAGE_DATA := $(abspath $(BUILD))/coverage/data
 VERILATOR_COVERAGE_FILES = +verilator+coverage+file+$(COVERAGE_DATA)/$@.$$$$.dat +COVER_POINTS=$(COVERAGE_DATA)/$@.$$$$.points
 
