@@ -123,6 +123,10 @@ VERILATOR_COVERAGE ?= --coverage-line --coverage-user dv/coverage/testbench.vlt
 COVERAGE_DATA := $(abspath $(BUILD))/coverage/data
 VERILATOR_COVERAGE_FILES = +verilator+coverage+file+$(COVERAGE_DATA)/$@.$$$$.dat +COVER_POINTS=$(COVERAGE_DATA)/$@.$$$$.points
 
+# For builds whose run takes seconds, the C++ is compiled without optimization.
+# The run is several times slower, but the compile saves more than the run loses.
+VERILATOR_UNOPTIMIZED := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+
 # Run a Verilator build with its seed and a random start state
 # $(call VERILATOR_EXEC,build folder,top)
 VERILATOR_EXEC = mkdir -p $(COVERAGE_DATA) && $(1)/$(2) +verilator+seed+$(SEED) +verilator+rand+reset+2 $(VERILATOR_COVERAGE_FILES)

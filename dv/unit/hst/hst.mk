@@ -31,7 +31,8 @@ test-hst-full:
 test-hst-verilator:
 	@echo "test-hst: Verilator, $(HST_BINS) bins, seed $(SEED)"
 	rm -rf $(HST_BUILD)/verilator-run && mkdir -p $(HST_BUILD)/verilator-run
-	$(call VERILATOR_RUN,$(HST_TB),tb_hl_hst,$(HST_BUILD)/verilator,--assert -GBINS=$(HST_BINS)) \
+	$(call VERILATOR_RUN,$(HST_TB),tb_hl_hst,$(HST_BUILD)/verilator,--assert -GBINS=$(HST_BINS) \
+		$(VERILATOR_UNOPTIMIZED)) \
 		+seed=$(SEED) +out=$(HST_BUILD)/verilator-run
 	$(HST_CHECK) $(HST_BUILD)/verilator-run/hst.log
 
