@@ -45,16 +45,18 @@ check:
 
 # Each group starts its own makes without the job server of this one, so the
 # Verilator builds inside the tests keep their own parallel jobs. The job
-# counts follow the cores: on eight, the test groups run two tests at a time,
-# the Verilator group, which runs longest, three, and the proofs four.
+# counts follow the cores: on eight, the top-level simulator group, which has
+# the most test time, runs four tests at a time, the unit and Verilator groups
+# three and the proofs four. On two cores every group runs one at a time.
 NPROC := $(shell nproc)
 at_least_one = $(if $(filter-out 0,$(1)),$(1),1)
-CHECK_TEST_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) / 4 ))))
+CHECK_TOP_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) / 2 ))))
+CHECK_TEST_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) * 3 / 8 ))))
 CHECK_VERILATOR_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) * 3 / 8 ))))
 CHECK_FORMAL_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) / 2 ))))
 
 check-top:
-	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt top
+	MAKEFLAGS= TEST_JOBS=$(CHECK_TOP_JOBS) dv/run_tests.sh dv/testlist.txt top
 
 # The three Verilator builds of the top level (sixteen channels, and two channels
 # without the histogram or the wander unit) are made side by side before the tests
