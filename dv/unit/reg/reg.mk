@@ -30,7 +30,7 @@ test-reg-random-start:
 test-reg-verilator:
 	@echo "test-reg: Verilator, seed $(SEED)"
 	mkdir -p $(REG_BUILD)
-	$(call VERILATOR_RUN,$(REG_TB),tb_hl_reg,$(REG_BUILD)/verilator,--assert)
+	$(call VERILATOR_RUN,$(REG_TB),tb_hl_reg,$(REG_BUILD)/verilator,--assert $(VERILATOR_UNOPTIMIZED))
 
 # Software register header against the register block
 test-reg-header: test-reg-header-compile test-reg-header-sim test-reg-header-narrow test-reg-header-verilator
