@@ -34,4 +34,4 @@ test-chq-random-start:
 test-chq-verilator:
 	@echo "test-chq: Verilator, seed $(SEED)"
 	mkdir -p $(CHQ_BUILD)
-	$(call VERILATOR_RUN,$(CHQ_TB),tb_hl_chq,$(CHQ_BUILD)/verilator,--assert)
+	$(call VERILATOR_RUN,$(CHQ_TB),tb_hl_chq,$(CHQ_BUILD)/verilator,--assert $(VERILATOR_UNOPTIMIZED))

@@ -24,7 +24,7 @@ test-fin-random-start:
 test-fin-verilator:
 	@echo "test-fin: Verilator, seed $(SEED)"
 	mkdir -p $(FIN_BUILD)
-	$(call VERILATOR_RUN,$(FIN_TB),tb_hl_fin,$(FIN_BUILD)/verilator,--assert)
+	$(call VERILATOR_RUN,$(FIN_TB),tb_hl_fin,$(FIN_BUILD)/verilator,--assert $(VERILATOR_UNOPTIMIZED))
 
 # Coarse assignment proof by k-induction, at the depth set in the .sby file
 COARSE_SBY := dv/formal/coarse/coarse.sby

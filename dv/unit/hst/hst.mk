@@ -54,6 +54,6 @@ test-msr-bus-sim:
 test-msr-bus-verilator:
 	@echo "test-msr-bus: Verilator, seed $(SEED)"
 	rm -rf $(HST_BUILD)/msr-verilator-run && mkdir -p $(HST_BUILD)/msr-verilator-run
-	$(call VERILATOR_RUN,$(MSR_BUS_TB),tb_hl_msr,$(HST_BUILD)/msr-verilator,--assert) \
+	$(call VERILATOR_RUN,$(MSR_BUS_TB),tb_hl_msr,$(HST_BUILD)/msr-verilator,--assert $(VERILATOR_UNOPTIMIZED)) \
 		+seed=$(SEED) +out=$(HST_BUILD)/msr-verilator-run
 	$(MSR_BUS_CHECK) $(HST_BUILD)/msr-verilator-run/msr.log

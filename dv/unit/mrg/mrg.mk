@@ -16,7 +16,7 @@ test-mrg-sim:
 test-mrg-verilator:
 	@echo "test-mrg: Verilator, seed $(SEED)"
 	mkdir -p $(MRG_BUILD)
-	$(call VERILATOR_RUN,$(MRG_TB),tb_hl_mrg,$(MRG_BUILD)/verilator,--assert) +seed=$(SEED)
+	$(call VERILATOR_RUN,$(MRG_TB),tb_hl_mrg,$(MRG_BUILD)/verilator,--assert $(VERILATOR_UNOPTIMIZED)) +seed=$(SEED)
 
 # Merge proof, every task of the .sby file
 MRG_SBY := dv/formal/merge/merge.sby
