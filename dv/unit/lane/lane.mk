@@ -32,4 +32,4 @@ test-lane-random-start:
 test-lane-verilator:
 	@echo "test-lane: Verilator, seed $(SEED)"
 	mkdir -p $(LANE_BUILD)
-	$(call VERILATOR_RUN,$(LANE_TB),tb_hl_lane,$(LANE_BUILD)/verilator,--assert)
+	$(call VERILATOR_RUN,$(LANE_TB),tb_hl_lane,$(LANE_BUILD)/verilator,--assert $(VERILATOR_UNOPTIMIZED))
