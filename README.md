@@ -107,21 +107,23 @@ top-level tests under Verilator, the unit tests, and `make lint elab` followed
 by the proofs (`make formal`) and the mutants (`make mutants`). It then runs
 the coverage report (`make coverage-report`) on the counts that the Verilator
 runs left, so coverage costs no second run of any test. The job counts follow
-`nproc`: on eight cores the simulator and unit groups run two tests at a time,
-the Verilator group three and the proofs four. Every group runs to its end even
-when another has failed. `lint` runs Verilator `-Wall`
-and slang on each shipped build, with the waivers and their reasons in
-`rtl/lint_waivers.vlt`. `make check-test-plan`, which runs with the static
+`nproc` (see Check time below). Every group runs to its end even when another
+has failed. `lint` runs Verilator `-Wall` and slang on each shipped build, with
+the waivers and their reasons in `rtl/lint_waivers.vlt`, and `make check` lints
+the three builds side by side. `make check-test-plan`, which runs with the static
 checks, fails if the test plan misses a test of the list or a cover point, or
 names one that does not exist. The tests are listed in `dv/testlist.txt`, and every
 unit and top-level test runs under the simulator and under Verilator, though
 not every Verilator half runs in `make check` (see below). The sixteen-channel
 Verilator build of the top-level testbench (`make build-top-verilator`) is made
 once and shared by the top-level tests, and so is the two-channel one
-(`make build-top-verilator-two`) outside `make check`. They build the capture
-line as a block of their own and keep the modules apart, which brings the
-sixteen-channel build, with coverage counting, to about seven minutes in
-`make check` beside the other groups. Every Verilator run of the top-level
+(`make build-top-verilator-two`) outside `make check`. The two-channel builds
+without the histogram unit and without the wander unit
+(`make build-top-verilator-no-hst` and `build-top-verilator-no-wnd`) serve
+`top-no-hst` and `top-wander-absent`, and `make check` makes all three beside
+each other before the Verilator tests start. The builds keep the capture line
+as a block of their own and the modules apart, and count coverage in `rtl/`
+and the checkers only (`dv/coverage/testbench.vlt`). Every Verilator run of the top-level
 testbench checks the bound checkers' assertions, goes on past an error, and
 then fails on any error in its output, which it keeps as `output.txt` in the
 run folder. `elab` reads each shipped build in synthesis and refuses latches,
@@ -135,6 +137,64 @@ which are cover properties in `dv/bind/hl_*_cover.sv` that count their own
 hits. It fails below 90% of lines or branches, on any cover point never hit,
 and on a missing build's counts. The exclusion file `dv/coverage/exclusions.txt`
 excludes nothing in `rtl/`.
+
+### Check time
+
+The aims for `make check` are 30 minutes of wall time and 150 CPU-minutes on
+eight cores, and at most 120 minutes on a machine with two. The job counts
+follow `nproc` (`CHECK_TOP_JOBS`, `CHECK_TEST_JOBS`, `CHECK_VERILATOR_JOBS` and
+`CHECK_FORMAL_JOBS` in the Makefile). On eight cores the top-level simulator
+group runs four tests at a time, the unit and top-level Verilator groups three
+each and the proofs four. On two cores every group runs one test at a time.
+`dv/run_tests.sh` keeps the wall and CPU time of every test in
+`build/tests/results-<kind>/<name>.time`.
+
+In the last full run (see Measured results) the tests took 223 of the 321
+CPU-minutes: 88 in the unit tests, 83 in the top-level simulator tests and 52
+in the top-level Verilator tests. The sixteen-channel Verilator build took
+1,476 s of wall and 1,527 s of user time, each Verilator lint of a shipped
+build about 300 s on one thread, the proofs about 18 minutes of wall and the
+mutants about 8. A top-level simulator test spends about 2 s compiling the
+design and the rest simulating. The Verilator builds spend most of their time
+in the C++ compiler, and the largest single file was the top-level
+testbench's initial block, 58 MB of C++, because Verilator copied the host
+model's register access into each of its 2,487 call sites.
+
+Since that run, the host model makes its accesses through a class method, the
+Verilator builds count no coverage in the testbenches and models, the three
+top-level Verilator builds are made side by side, the three lints run side by
+side, the Verilator builds of the unit tests whose runs take seconds are
+compiled without optimization (`VERILATOR_UNOPTIMIZED`), the halves of `cdt`,
+`hst`, `cdt-smoke` and `wnd` run as rows of their own, and the top-level
+simulator and unit groups run more tests at a time. No test, check or case was
+dropped. The parts were measured one at a time on the same shared eight-core
+machine, with `VERILATOR_JOBS=2`:
+
+| Part | Before | After | Measured by |
+|---|---|---|---|
+| Sixteen-channel Verilator build | 1,106 s, 1,391 CPU-s (conversion 227 s, the 58 MB file compiled in 749 s) | 691 s, 1,030 CPU-s (conversion 69 s, the file now 30 MB and compiled in 231 s) | `make build-top-verilator` |
+| Verilator half of `top-no-hst`, build and run | 1,131 s, 874 CPU-s in the last full run | 321 s, 435 CPU-s | `make test-top-no-hst-verilator` |
+| Verilator half of `hst` | 467 s, 462 CPU-s | 268 s, 240 CPU-s | `make test-hst-verilator` |
+| Verilator halves of `reg`, `mrg`, `msr-bus`, `lane`, `fin` and `chq`, without optimization | 140, 120, 103, 177, 59 and 58 CPU-s | 70, 80, 73, 79, 46 and 49 CPU-s | `make test-reg-verilator` and the others |
+| Verilator half of `cdt-smoke` without optimization, not taken | 220 s, 356 CPU-s | 331 s, 359 CPU-s (the run grew from 31 s to 213 s) | `make test-cdt-smoke-verilator` |
+| Run of `top-main` under Verilator, build excluded | 65.5 CPU-s | 62.8 CPU-s | `make test-top-main-verilator` (its run alone) |
+| Verilator lint of the full build | 271 s, 120 CPU-s | unchanged, and the three builds now run side by side | `make lint-full` |
+
+The runs of `top-main` under both simulators wrote the same event, ring,
+memory and tap logs before and after the host model change. The Verilator
+runs of `top-main`, `hst`, `reg`, `mrg`, `msr-bus`, `lane`, `fin` and `chq` hit
+the same lines and branches of `rtl/` and counted the same cover points before
+and after. The coverage of `top-no-hst` was not compared.
+
+`make check` has not been run since these changes. From the parts above, and
+with the Verilator half of `top-wander-absent` taken to gain like that of
+`top-no-hst`, the check comes to about 290 CPU-minutes on this machine without
+the compression tests, and about 315 with `test-cmp` and the seven
+`top-cmp-*-sim` tests at about 3 minutes each. Scaled by the clean-clone run,
+which took 267 CPU-minutes on a 2.0 GHz machine against 321 here, that is
+about 260 CPU-minutes, so at best about 33 minutes of wall on eight cores, if
+the groups keep every core busy to the end, and about 130 minutes on two. Both
+remain over the aims (see the known issues).
 
 `make synth` synthesizes the sixteen-channel build for the ASAP7 slow corner at
 480 MHz, and `make pnr` places and routes the build with two channels and one
@@ -264,12 +324,17 @@ built.
   sixteen-channel build, the pending pops of one bank's stop buffers miss by
   120 ps through a net with a fan-out of 47. The routed two-channel layout
   meets the clock (see the layout figures).
-- `make check` took 52.7 minutes and 321 CPU-minutes in its last full run, on
-  eight cores shared with a layout and an equivalence check, against the aims
-  of 30 minutes and 150 CPU-minutes. The sixteen-channel Verilator build alone
-  took 1,476 s, and the one-port storage (the live-value tables, the queue
-  heads and the table registers) makes the simulations larger. It was not
-  measured on a quiet machine, and the longest tests have not been shortened.
+- `make check` is over its aims. Its last full run took 52.7 minutes and 321
+  CPU-minutes on eight cores shared with a layout and an equivalence check,
+  against 30 minutes and 150 CPU-minutes. The changes described under Check
+  time cut the Verilator builds, but the compression tests add about as much
+  again. By the estimate there, the check needs about 260 CPU-minutes on the
+  machine of the clean-clone run, so at best about 33 minutes on eight cores,
+  about 3 minutes and 110 CPU-minutes over the aims, and about 130 minutes on
+  two cores, about 10 minutes over the 120 minutes that CI allows. Most of
+  the time left is simulation: the top-level simulator tests, the simulator
+  runs of the unit tests, the proofs and the mutants. The check has not been
+  run as a whole since these changes, nor on a quiet machine.
 - The stream target and the accuracy target were measured on the release RTL
   before the storage moved to one-port macros, and were not run again. On the
   final RTL the 2^16-tag stream test (`top-stream`), `top-corners` (the ring
