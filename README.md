@@ -174,21 +174,26 @@ machine, with `VERILATOR_JOBS=2`:
 |---|---|---|---|
 | Sixteen-channel Verilator build | 1,106 s, 1,391 CPU-s (conversion 227 s, the 58 MB file compiled in 749 s) | 691 s, 1,030 CPU-s (conversion 69 s, the file now 30 MB and compiled in 231 s) | `make build-top-verilator` |
 | Verilator half of `top-no-hst`, build and run | 1,131 s, 874 CPU-s in the last full run | 321 s, 435 CPU-s | `make test-top-no-hst-verilator` |
+| Verilator half of `top-wander-absent`, build and run | 1,074 s, 952 CPU-s in the last full run | 288 s, 562 CPU-s | `make test-top-wander-absent-verilator` |
 | Verilator half of `hst` | 467 s, 462 CPU-s | 268 s, 240 CPU-s | `make test-hst-verilator` |
 | Verilator halves of `reg`, `mrg`, `msr-bus`, `lane`, `fin` and `chq`, without optimization | 140, 120, 103, 177, 59 and 58 CPU-s | 70, 80, 73, 79, 46 and 49 CPU-s | `make test-reg-verilator` and the others |
+| Verilator half of `top-no-hst` with the design also compiled without optimization, not taken | 321 s, 435 CPU-s | 285 s, 469 CPU-s | `make test-top-no-hst-verilator` |
 | Verilator half of `cdt-smoke` without optimization, not taken | 220 s, 356 CPU-s | 331 s, 359 CPU-s (the run grew from 31 s to 213 s) | `make test-cdt-smoke-verilator` |
 | Run of `top-main` under Verilator, build excluded | 65.5 CPU-s | 62.8 CPU-s | `make test-top-main-verilator` (its run alone) |
-| Verilator lint of the full build | 271 s, 120 CPU-s | unchanged, and the three builds now run side by side | `make lint-full` |
+| Verilator lint of the full build | 271 s, 120 CPU-s | unchanged | `make lint-full` |
+| The three lints and the elaboration check | one after another, about 300 s for each lint in the last full run | 146 s, 334 CPU-s side by side | `make -j 4 lint-full lint-no-hst lint-no-wnd elab`, as `make check` runs them |
 
 The runs of `top-main` under both simulators wrote the same event, ring,
 memory and tap logs before and after the host model change. The Verilator
 runs of `top-main`, `hst`, `reg`, `mrg`, `msr-bus`, `lane`, `fin` and `chq` hit
 the same lines and branches of `rtl/` and counted the same cover points before
-and after. The coverage of `top-no-hst` was not compared.
+and after. The coverage of `top-no-hst` and `top-wander-absent` was not
+compared, and the wander unit test's halves (`make test-wnd-simulator`, 88 s and
+116 CPU-s, and `make test-wnd-verilator`, 176 s and 198 CPU-s) passed as rows
+of their own.
 
-`make check` has not been run since these changes. From the parts above, and
-with the Verilator half of `top-wander-absent` taken to gain like that of
-`top-no-hst`, the check comes to about 290 CPU-minutes on this machine without
+`make check` has not been run since these changes. From the parts above, the
+check comes to about 290 CPU-minutes on this machine without
 the compression tests, and about 315 with `test-cmp` and the seven
 `top-cmp-*-sim` tests at about 3 minutes each. Scaled by the clean-clone run,
 which took 267 CPU-minutes on a 2.0 GHz machine against 321 here, that is
