@@ -58,13 +58,21 @@ CHECK_FORMAL_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) / 2 ))))
 check-top:
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TOP_JOBS) dv/run_tests.sh dv/testlist.txt top
 
-# The three Verilator builds of the top level (sixteen channels, and two channels
-# without the histogram or the wander unit) are made side by side before the tests
-TOP_VERILATOR_BUILDS := build-top-verilator build-top-verilator-no-hst build-top-verilator-no-wnd
+# The Verilator builds of the top level are made before the tests: the
+# sixteen-channel one beside the two-channel ones without the histogram or the
+# wander unit, which follow each other. Each compiles a testbench of about
+# 30 MB of C++ in up to 4 GB, so no more than two run at a time.
+TOP_VERILATOR_BUILDS := build-top-verilator build-top-verilator-without-units
+
+.PHONY: build-top-verilator-without-units
+
+build-top-verilator-without-units:
+	$(MAKE) --no-print-directory build-top-verilator-no-hst
+	$(MAKE) --no-print-directory build-top-verilator-no-wnd
 
 check-top-verilator:
 	MAKEFLAGS= /usr/bin/time -f 'top-level Verilator builds: %e s, %U s user, %S s system' \
-		$(MAKE) --no-print-directory -j 3 $(TOP_VERILATOR_BUILDS)
+		$(MAKE) --no-print-directory -j 2 $(TOP_VERILATOR_BUILDS)
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator
 
 # The Verilator halves that make check leaves out, with the build they share

@@ -12,7 +12,7 @@ COVERAGE_BUILDS := test-top-main-verilator test-top-no-hst-verilator test-top-wa
 # Verilator half is the only one in the simulator group.
 coverage: coverage-clean
 	MAKEFLAGS= /usr/bin/time -f 'top-level Verilator builds: %e s, %U s user, %S s system' \
-		$(MAKE) --no-print-directory -j 3 $(TOP_VERILATOR_BUILDS)
+		$(MAKE) --no-print-directory -j 2 $(TOP_VERILATOR_BUILDS)
 	status=0; \
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator || status=1; \
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt unit || status=1; \
