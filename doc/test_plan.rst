@@ -321,7 +321,7 @@ halves, and so is the two-channel build of ``top-accuracy-short`` and
 ``top-offset-close``. ``top-no-hst`` (Verilator half at two channels) and
 ``top-wander-absent`` have builds of their own (``make
 build-top-verilator-no-hst`` and ``build-top-verilator-no-wnd``), which
-``make check`` makes beside the sixteen-channel build. Every Verilator build of the top-level
+``make check`` makes one after the other beside the sixteen-channel build. Every Verilator build of the top-level
 testbench runs the bound checkers' assertions. A run goes on past an error and
 fails at its end on any error it reported, as in the simulator. The Verilator
 halves of top-analysis, top-cal-live, top-cal-idle, top-accuracy-short,

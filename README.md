@@ -120,8 +120,10 @@ once and shared by the top-level tests, and so is the two-channel one
 (`make build-top-verilator-two`) outside `make check`. The two-channel builds
 without the histogram unit and without the wander unit
 (`make build-top-verilator-no-hst` and `build-top-verilator-no-wnd`) serve
-`top-no-hst` and `top-wander-absent`, and `make check` makes all three beside
-each other before the Verilator tests start. The builds keep the capture line
+`top-no-hst` and `top-wander-absent`. Before the Verilator tests start,
+`make check` makes the sixteen-channel build beside the other two, which follow
+each other, because each compiles a testbench of about 30 MB of C++ in up to
+4 GB. The builds keep the capture line
 as a block of their own and the modules apart, and count coverage in `rtl/`
 and the checkers only (`dv/coverage/testbench.vlt`). Every Verilator run of the top-level
 testbench checks the bound checkers' assertions, goes on past an error, and
@@ -161,8 +163,8 @@ testbench's initial block, 58 MB of C++, because Verilator copied the host
 model's register access into each of its 2,487 call sites.
 
 Since that run, the host model makes its accesses through a class method, the
-Verilator builds count no coverage in the testbenches and models, the three
-top-level Verilator builds are made side by side, the three lints run side by
+Verilator builds count no coverage in the testbenches and models, the
+top-level Verilator builds are made two at a time, the three lints run side by
 side, the Verilator builds of the unit tests whose runs take seconds are
 compiled without optimization (`VERILATOR_UNOPTIMIZED`), the halves of `cdt`,
 `hst`, `cdt-smoke` and `wnd` run as rows of their own, and the top-level
