@@ -103,14 +103,13 @@ make check
 ```
 
 It runs four groups side by side: the top-level tests under the simulator, the
-top-level tests under Verilator, the unit tests, and `make lint elab` followed
-by the proofs (`make formal`) and the mutants (`make mutants`). It then runs
+top-level tests under Verilator, the unit tests, and the lints and `make elab`
+side by side, followed by the proofs (`make formal`) and the mutants (`make mutants`). It then runs
 the coverage report (`make coverage-report`) on the counts that the Verilator
 runs left, so coverage costs no second run of any test. The job counts follow
 `nproc` (see Check time below). Every group runs to its end even when another
 has failed. `lint` runs Verilator `-Wall` and slang on each shipped build, with
-the waivers and their reasons in `rtl/lint_waivers.vlt`, and `make check` lints
-the three builds side by side. `make check-test-plan`, which runs with the static
+the waivers and their reasons in `rtl/lint_waivers.vlt`. `make check-test-plan`, which runs with the static
 checks, fails if the test plan misses a test of the list or a cover point, or
 names one that does not exist. The tests are listed in `dv/testlist.txt`, and every
 unit and top-level test runs under the simulator and under Verilator, though
