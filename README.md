@@ -173,7 +173,7 @@ machine, with `VERILATOR_JOBS=2`:
 
 | Part | Before | After | Measured by |
 |---|---|---|---|
-| Sixteen-channel Verilator build | 1,106 s, 1,391 CPU-s (conversion 227 s, the 58 MB file compiled in 749 s) | 691 s, 1,030 CPU-s (conversion 69 s, the file now 30 MB and compiled in 231 s) | `make build-top-verilator` |
+| Sixteen-channel Verilator build | 1,106 s, 1,391 CPU-s (conversion 227 s, the 58 MB file compiled in 749 s) | 691 s, 1,030 CPU-s (conversion 69 s, the file now 30 MB and compiled in 231 s); 512 s, 1,021 CPU-s in a second run | `make build-top-verilator` |
 | Verilator half of `top-no-hst`, build and run | 1,131 s, 874 CPU-s in the last full run | 321 s, 435 CPU-s | `make test-top-no-hst-verilator` |
 | Verilator half of `top-wander-absent`, build and run | 1,074 s, 952 CPU-s in the last full run | 288 s, 562 CPU-s | `make test-top-wander-absent-verilator` |
 | Verilator half of `hst` | 467 s, 462 CPU-s | 268 s, 240 CPU-s | `make test-hst-verilator` |
@@ -189,9 +189,10 @@ memory and tap logs before and after the host model change. The Verilator
 runs of `top-main`, `hst`, `reg`, `mrg`, `msr-bus`, `lane`, `fin` and `chq` hit
 the same lines and branches of `rtl/` and counted the same cover points before
 and after. The coverage of `top-no-hst` and `top-wander-absent` was not
-compared, and the wander unit test's halves (`make test-wnd-simulator`, 88 s and
-116 CPU-s, and `make test-wnd-verilator`, 176 s and 198 CPU-s) passed as rows
-of their own.
+compared. As rows of their own, the wander unit test's halves
+(`make test-wnd-simulator`, 88 s and 116 CPU-s, and `make test-wnd-verilator`,
+176 s and 198 CPU-s) and the calibration unit test's Verilator half
+(`make test-cdt-verilator`, 377 s and 375 CPU-s, with the K = 24 run) passed.
 
 `make check` has not been run since these changes. From the parts above, the
 check comes to about 290 CPU-minutes on this machine without
