@@ -185,7 +185,9 @@ machine, with `VERILATOR_JOBS=2`:
 | The three lints and the elaboration check | one after another, about 300 s for each lint in the last full run | 146 s, 334 CPU-s side by side | `make -j 4 lint-full lint-no-hst lint-no-wnd elab`, as `make check` runs them |
 
 The runs of `top-main` under both simulators wrote the same event, ring,
-memory and tap logs before and after the host model change. The Verilator
+memory and tap logs before and after the host model change, and so did the
+simulator's run of `top-errors-reg`, which fails before and after it in the
+same way, because its list of unmapped addresses still holds `STREAM_CTRL`. The Verilator
 runs of `top-main`, `hst`, `reg`, `mrg`, `msr-bus`, `lane`, `fin` and `chq` hit
 the same lines and branches of `rtl/` and counted the same cover points before
 and after. The coverage of `top-no-hst` and `top-wander-absent` was not
