@@ -181,6 +181,7 @@ machine, with `VERILATOR_JOBS=2`:
 | Verilator half of `top-no-hst` with the design also compiled without optimization, not taken | 321 s, 435 CPU-s | 285 s, 469 CPU-s | `make test-top-no-hst-verilator` |
 | Verilator half of `cdt-smoke` without optimization, not taken | 220 s, 356 CPU-s | 331 s, 359 CPU-s (the run grew from 31 s to 213 s) | `make test-cdt-smoke-verilator` |
 | Run of `top-main` under Verilator, build excluded | 65.5 CPU-s | 62.8 CPU-s | `make test-top-main-verilator` (its run alone) |
+| Run of `top-corners` under Verilator, build excluded | 346 s, 172 CPU-s in the last full run | 117 s, 116 CPU-s | `make test-top-corners-verilator` |
 | Verilator lint of the full build | 271 s, 120 CPU-s | unchanged | `make lint-full` |
 | The three lints and the elaboration check | one after another, about 300 s for each lint in the last full run | 146 s, 334 CPU-s side by side | `make -j 4 lint-full lint-no-hst lint-no-wnd elab`, as `make check` runs them |
 
