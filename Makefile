@@ -45,20 +45,34 @@ check:
 
 # Each group starts its own makes without the job server of this one, so the
 # Verilator builds inside the tests keep their own parallel jobs. The job
-# counts follow the cores: on eight, the test groups run two tests at a time,
-# the Verilator group, which runs longest, three, and the proofs four.
+# counts follow the cores: on eight, the top-level simulator group, which has
+# the most test time, runs four tests at a time, the unit and Verilator groups
+# three and the proofs four. On two cores every group runs one at a time.
 NPROC := $(shell nproc)
 at_least_one = $(if $(filter-out 0,$(1)),$(1),1)
-CHECK_TEST_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) / 4 ))))
+CHECK_TOP_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) / 2 ))))
+CHECK_TEST_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) * 3 / 8 ))))
 CHECK_VERILATOR_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) * 3 / 8 ))))
 CHECK_FORMAL_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) / 2 ))))
 
 check-top:
-	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt top
+	MAKEFLAGS= TEST_JOBS=$(CHECK_TOP_JOBS) dv/run_tests.sh dv/testlist.txt top
+
+# The Verilator builds of the top level are made before the tests: the
+# sixteen-channel one beside the two-channel ones without the histogram or the
+# wander unit, which follow each other. Each compiles a testbench of about
+# 30 MB of C++ in up to 4 GB, so no more than two run at a time.
+TOP_VERILATOR_BUILDS := build-top-verilator build-top-verilator-without-units
+
+.PHONY: build-top-verilator-without-units
+
+build-top-verilator-without-units:
+	$(MAKE) --no-print-directory build-top-verilator-no-hst
+	$(MAKE) --no-print-directory build-top-verilator-no-wnd
 
 check-top-verilator:
-	MAKEFLAGS= /usr/bin/time -f 'build-top-verilator: %e s, %U s user, %S s system' \
-		$(MAKE) --no-print-directory build-top-verilator
+	MAKEFLAGS= /usr/bin/time -f 'top-level Verilator builds: %e s, %U s user, %S s system' \
+		$(MAKE) --no-print-directory -j 2 $(TOP_VERILATOR_BUILDS)
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator
 
 # The Verilator halves that make check leaves out, with the build they share
@@ -70,7 +84,7 @@ check-unit:
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt unit
 
 check-static:
-	MAKEFLAGS= $(MAKE) --no-print-directory lint elab
+	MAKEFLAGS= $(MAKE) --no-print-directory -j 4 lint-full lint-no-hst lint-no-wnd elab
 	MAKEFLAGS= $(MAKE) --no-print-directory -j $(CHECK_FORMAL_JOBS) formal
 	MAKEFLAGS= $(MAKE) --no-print-directory mutants
 	MAKEFLAGS= $(MAKE) --no-print-directory check-test-plan
@@ -112,11 +126,16 @@ VERILATOR_BUILD = cover_points=$$(dv/coverage/cover_files.sh $(1)) && \
 # Every Verilator build counts lines, branches and the test plan's cover
 # points, so the tests that CI runs also give the coverage. The cover points
 # of the units in the build's file list are added to it, because a bind to a
-# module that the build lacks fails. Each run leaves its counts in files of its
-# own, named after the make target and the shell's process.
-VERILATOR_COVERAGE ?= --coverage-line --coverage-user
+# module that the build lacks fails. Lines and branches are counted in rtl/ and
+# the checkers only (dv/coverage/testbench.vlt). Each run leaves its counts in
+# files of its own, named after the make target and the shell's process.
+VERILATOR_COVERAGE ?= --coverage-line --coverage-user dv/coverage/testbench.vlt
 COVERAGE_DATA := $(abspath $(BUILD))/coverage/data
 VERILATOR_COVERAGE_FILES = +verilator+coverage+file+$(COVERAGE_DATA)/$@.$$$$.dat +COVER_POINTS=$(COVERAGE_DATA)/$@.$$$$.points
+
+# For builds whose run takes seconds, the C++ is compiled without optimization.
+# The run is several times slower, but the compile saves more than the run loses.
+VERILATOR_UNOPTIMIZED := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 # Run a Verilator build with its seed and a random start state
 # $(call VERILATOR_EXEC,build folder,top)

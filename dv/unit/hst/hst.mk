@@ -6,9 +6,12 @@ HST_BINS := 256
 HST_FULL_BINS := 16384
 HST_CHECK = python3 dv/unit/hst/check_hst.py
 
-.PHONY: test-hst test-hst-sim test-hst-full test-hst-verilator
+.PHONY: test-hst test-hst-simulator test-hst-sim test-hst-full test-hst-verilator
 
-test-hst: test-hst-sim test-hst-full test-hst-verilator
+test-hst: test-hst-simulator test-hst-verilator
+
+# The simulator half, a row of its own in the test list so that it runs beside the Verilator half
+test-hst-simulator: test-hst-sim test-hst-full
 
 # The log is removed first so that a stale one can never pass
 test-hst-sim:
@@ -28,7 +31,8 @@ test-hst-full:
 test-hst-verilator:
 	@echo "test-hst: Verilator, $(HST_BINS) bins, seed $(SEED)"
 	rm -rf $(HST_BUILD)/verilator-run && mkdir -p $(HST_BUILD)/verilator-run
-	$(call VERILATOR_RUN,$(HST_TB),tb_hl_hst,$(HST_BUILD)/verilator,--assert -GBINS=$(HST_BINS)) \
+	$(call VERILATOR_RUN,$(HST_TB),tb_hl_hst,$(HST_BUILD)/verilator,--assert -GBINS=$(HST_BINS) \
+		$(VERILATOR_UNOPTIMIZED)) \
 		+seed=$(SEED) +out=$(HST_BUILD)/verilator-run
 	$(HST_CHECK) $(HST_BUILD)/verilator-run/hst.log
 
@@ -50,6 +54,6 @@ test-msr-bus-sim:
 test-msr-bus-verilator:
 	@echo "test-msr-bus: Verilator, seed $(SEED)"
 	rm -rf $(HST_BUILD)/msr-verilator-run && mkdir -p $(HST_BUILD)/msr-verilator-run
-	$(call VERILATOR_RUN,$(MSR_BUS_TB),tb_hl_msr,$(HST_BUILD)/msr-verilator,--assert) \
+	$(call VERILATOR_RUN,$(MSR_BUS_TB),tb_hl_msr,$(HST_BUILD)/msr-verilator,--assert $(VERILATOR_UNOPTIMIZED)) \
 		+seed=$(SEED) +out=$(HST_BUILD)/msr-verilator-run
 	$(MSR_BUS_CHECK) $(HST_BUILD)/msr-verilator-run/msr.log
