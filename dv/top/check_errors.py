@@ -12,7 +12,7 @@ RESP_SLVERR = 2
 
 # Global registers by access; write-only registers are mapped but have no read value
 GLOBAL_WRITE_ONLY = {0x08, 0x0C, 0x30, 0x84, 0x88, 0x8C}
-GLOBAL_READ = (set(range(0x00, 0x1C, 4)) | set(range(0x20, 0x70, 4)) | {0x80, 0x90}) - GLOBAL_WRITE_ONLY
+GLOBAL_READ = (set(range(0x00, 0x1C, 4)) | set(range(0x20, 0x74, 4)) | {0x80, 0x90}) - GLOBAL_WRITE_ONLY
 CAL_READ = set(range(0x804, 0x840, 4)) | {0x800 + 0x40 + 4 * channel for channel in range(CHANNELS)}
 CAL_WRITE_ONLY = {0x800}
 MSR_READ = set(range(0x04, 0x2C, 4)) | set(range(0x30, 0x8C, 4))

@@ -66,7 +66,7 @@
 
   // Every address the specification leaves unmapped or gives to an absent block, one per kind
   function automatic void errors_unmapped(ref logic [19:0] addresses [$]);
-    addresses = '{20'h0001C, 20'h00070, 20'h00074, 20'h00078, 20'h0007C, 20'h00094, 20'h000A0, 20'h000FC,
+    addresses = '{20'h0001C, 20'h00074, 20'h00078, 20'h0007C, 20'h00094, 20'h000A0, 20'h000FC,
                   20'h00900, 20'h00FFC, 20'h01800, 20'h01FFC, 20'h03100, 20'h03FFC, 20'h3FFFC, 20'h80000,
                   20'hC1234, 20'hFFFFC,
                   20'h00880, 20'h008FC,
