@@ -817,7 +817,7 @@ Offset      Name                  Access  Reset         Fields
 ==========  ====================  ======  ============  ==============================================
 
 ``BUILD_ID`` holds 0x48 in bits 31:24, the release's major number in bits 23:20
-and its minor number in bits 19:16 (0x10 for release 1.0),
+and its minor number in bits 19:16 (0x11 for release 1.1),
 ``CHANNELS`` in bits 15:11, ``HAS_HST`` in bit 10, ``HAS_WND`` in bit 9 and
 ``HST_BANKS`` in bits 8:6.
 

@@ -94,9 +94,9 @@
 
 /* BUILD_ID */
 #define HL_TDC_BUILD_MAGIC                 0x48u
-#define HL_TDC_BUILD_VERSION               0x10u    /* release 1.0 */
+#define HL_TDC_BUILD_VERSION               0x11u    /* release 1.1 */
 #define HL_TDC_BUILD_VERSION_MAJOR         1u
-#define HL_TDC_BUILD_VERSION_MINOR         0u
+#define HL_TDC_BUILD_VERSION_MINOR         1u
 #define HL_TDC_BUILD_MAGIC_SHIFT           24
 #define HL_TDC_BUILD_MAGIC_MASK            0xFF000000u
 #define HL_TDC_BUILD_VERSION_SHIFT         16

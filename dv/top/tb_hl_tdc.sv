@@ -747,7 +747,7 @@ module tb_hl_tdc;
     u_host.random_delays = 1;
     expect_register(`HL_REG_SCRATCH, '1, 32'h5A5A_1234, "SCRATCH written in the first clock after rst_n");
     expect_register(channel_register(0, `HL_CH_CTRL), '1, 32'h0C, "CH_CTRL after rst_n");
-    expect_register(`HL_REG_BUILD_ID, 32'hFFFF_F800, {8'h48, 8'h10, 5'(CHANNELS), 11'h0}, "BUILD_ID");
+    expect_register(`HL_REG_BUILD_ID, 32'hFFFF_F800, {8'h48, 8'h11, 5'(CHANNELS), 11'h0}, "BUILD_ID");
     read_register(channel_register(CHANNELS, `HL_CH_CTRL), data, `HL_RESP_SLVERR);
     read_register(20'h00700, data, `HL_RESP_SLVERR);
 
@@ -784,7 +784,7 @@ module tb_hl_tdc;
     traffic_all(TRAFFIC_RANDOM);
 
     // Identify the build: no histogram unit, wander unit as built
-    expected = {8'h48, 8'h10, 5'(CHANNELS), 1'(HAS_HST), 1'(HAS_WND), 9'h0};
+    expected = {8'h48, 8'h11, 5'(CHANNELS), 1'(HAS_HST), 1'(HAS_WND), 9'h0};
     read_register(`HL_REG_BUILD_ID, data);
     $display("no-hst: BUILD_ID 0x%08h", data);
     if ((data & 32'hFFFF_FE00) !== expected)

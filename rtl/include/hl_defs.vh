@@ -4,7 +4,7 @@
 
 // Build identity
 `define HL_BUILD_MAGIC          8'h48
-`define HL_VERSION              8'h10
+`define HL_VERSION              8'h11
 
 // Channel front end
 `define HL_MAX_CHANNELS         16

@@ -99,7 +99,7 @@ module tb_hl_reg #(
   // Value of a read-only register from the inputs the testbench drives
   function automatic logic [31:0] read_only_value(logic [19:0] address);
     case (address)
-      20'h00000: return {8'h48, 8'h10, 5'(CHANNELS), 1'(HAS_HST), 1'(HAS_WND), 3'(HST_BANKS), 6'd0};
+      20'h00000: return {8'h48, 8'h11, 5'(CHANNELS), 1'(HAS_HST), 1'(HAS_WND), 3'(HST_BANKS), 6'd0};
       20'h00010: return {28'd0, &channel_idle, 1'b0, 1'b0, ~&table_ready};
       20'h00034: return epoch;
       20'h00044: return {27'd0, dma_outstanding_none, dma_error_response, dma_stopped, dma_running};

@@ -186,8 +186,8 @@ module tb_hl_tdc_regs #(
           "BUILD_ID version");
     check((build & header("BUILD_MAJOR_MASK")) >> header("BUILD_MAJOR_SHIFT") == header("BUILD_VERSION_MAJOR") &&
           (build & header("BUILD_MINOR_MASK")) >> header("BUILD_MINOR_SHIFT") == header("BUILD_VERSION_MINOR"),
-          "BUILD_ID release 1.0");
-    check(header("BUILD_VERSION_MAJOR") == 1 && header("BUILD_VERSION_MINOR") == 0, "header release 1.0");
+          "BUILD_ID release 1.1");
+    check(header("BUILD_VERSION_MAJOR") == 1 && header("BUILD_VERSION_MINOR") == 1, "header release 1.1");
     check((build & header("BUILD_CHANNELS_MASK")) >> header("BUILD_CHANNELS_SHIFT") == CHANNELS, "BUILD_ID channels");
     check(((build & header("BUILD_HAS_HST")) != 0) == (HAS_HST != 0), "BUILD_ID HAS_HST");
     check(((build & header("BUILD_HAS_WND")) != 0) == (HAS_WND != 0), "BUILD_ID HAS_WND");

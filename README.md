@@ -7,7 +7,7 @@ with a 0.51 ps LSB, and writes the tags of all channels as one time-ordered
 stream into a ring in host memory over AXI4. Beside the stream it calibrates
 the delay lines by code density, and it runs measurement contexts, histograms,
 coincidence counters and wander statistics on the tags. Everything runs on one
-480 MHz clock. This is release 1.0, which `BUILD_ID` reports as version 0x10.
+480 MHz clock. This is release 1.1, which `BUILD_ID` reports as version 0x11.
 
 ```
             +--------------------------- hl_channel x 16 ---------------------------+
