@@ -35,10 +35,12 @@ mutants-draw:
 		--first-id $(or $(MUTANT_FIRST),1) --table dv/mutants/mutants.tsv \
 		$(foreach unit,$(MUTANT_DRAWN),--unit "$(unit)")
 
-# MUTANT_JOBS sets how many mutants run at once, half the cores unless given
+# MUTANT_JOBS sets how many mutants run at once, half the cores unless given.
+# MUTANT_RUN_UNITS (unit names) or MUTANT_ONLY (row ids) run part of the table.
 mutants:
 	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --units dv/mutants/units.txt \
-		$(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+		$(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) \
+		$(if $(MUTANT_RUN_UNITS),--unit $(MUTANT_RUN_UNITS)) $(if $(MUTANT_ONLY),--only $(MUTANT_ONLY))
 
 # Prove one row equivalent to the design, in the module MUTANT_TOP (the row's unit
 # unless given) built from MUTANT_FILES (the row's files unless given)

@@ -6,9 +6,11 @@ import concurrent.futures
 import os
 import csv
 import pathlib
+import resource
 import shutil
 import subprocess
 import sys
+import time
 
 
 def copy_tree(destination):
@@ -84,6 +86,7 @@ def main():
     # would otherwise run to its end and write a log of many gigabytes
     parser.add_argument("--error-limit", type=int, default=100)
     parser.add_argument("--only", nargs="*", default=None)
+    parser.add_argument("--unit", nargs="*", default=None, help="run only the rows of these units")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
@@ -98,14 +101,17 @@ def main():
 
     selected = []
     skipped = []
+    unselected = 0
     for row in rows:
-        if args.only and row["id"] not in args.only:
+        if args.only and row["id"] not in args.only or args.unit and row["unit"] not in args.unit:
+            unselected += 1
             continue
         if row["unit"] not in units:
             skipped.append(row["id"])
             continue
         selected.append(row)
 
+    start = time.monotonic()
     killed, survived, errors = [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for identifier, outcome, message in pool.map(lambda row: run_one(row, args), selected):
@@ -114,11 +120,15 @@ def main():
 
     print()
     print(f"mutants not yet in CI: {' '.join(skipped) if skipped else 'none'}")
+    if unselected:
+        print(f"rows not selected in this run: {unselected}")
     if errors:
         print(f"errors: {' '.join(errors)}")
     if survived:
         print(f"survivors: {' '.join(survived)}")
     print(f"{len(killed)} passed, {len(survived) + len(errors)} failed")
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"mutants: {time.monotonic() - start:.0f} s, {children.ru_utime + children.ru_stime:.0f} CPU-s")
     if not selected:
         print("no mutant ran", file=sys.stderr)
         return 1
