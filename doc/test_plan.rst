@@ -625,11 +625,38 @@ M46's text follows the rename of ``run_channel_reg`` to the port
 ``run_channel`` there. Rows M31, M42, M43 and M44 follow their lines into
 ``hl_cdt_control``, where the register port and the run sequencing of the
 calibration unit moved.
+
+Eight rows, M66 to M73, were drawn from the stream encoder (``hl_cmp`` and
+``hl_cmp_step``), four of them in control logic, with ``make mutants-draw
+MUTANT_DRAW_UNITS=cmp MUTANT_SEED=handloom-cmp MUTANT_FIRST=66 MUTANT_COUNT=8``,
+and were committed before their first run. They are caught by the encoder unit
+test under the simulator (``test-cmp-sim``), which takes under a second. The
+stream writer's ``test-dma-sim`` takes about two seconds and runs with
+compression off, so it codes no tag and was not chosen. All eight are killed.
+M68 (the held tags released after every intake entry) and M72 (the anchor flag
+updated only in steps that write no record) still write streams that decode to
+their input, so the host decode of the bound checker passes them. They are
+caught by the directed cases of the unit test, which compare the output record
+for record with the coding of the specification.
+
+A second encoder in the unit test runs directed cases beside the random
+traffic: the example of the specification with its printed words, its six
+block-start cases and a wide tag into a block's first slot, the coding table at
+every class bound, the 2^58 wrap and the borrow at bit 29, a release in the clock of a long
+tag's take, mode changes (one of them for a single clock) and a DMA reset with
+a tag held. Each checks the records written, the saved slots of every clock
+and the count of ``released``. A watchdog ends the test at 1,000,000 clocks, so
+a fault that stalls the intake fails the test instead of reaching the runner's
+wall-clock limit. ``make mutants MUTANT_RUN_UNITS=cmp MUTANT_JOBS=2`` runs the
+eight rows in about 8 s and 6 CPU-seconds.
+
 The table ``dv/mutants/mutants.tsv`` keeps the old text, the new text and the
 test that must catch each fault. ``make mutants`` applies each fault to a copy
-of the tree and runs its test. A unit's rows run once its own tests pass
-(``dv/mutants/units.txt``). A mutant that does not build or whose line is gone
-is an error, not a kill, and a wall-clock time-out is never a kill. In a mutant
+of the tree and runs its test, and ``MUTANT_RUN_UNITS`` (unit names) or
+``MUTANT_ONLY`` (row ids) runs part of the table. A unit's rows run once its
+own tests pass (``dv/mutants/units.txt``). A mutant that does not build or
+whose line is gone is an error, not a kill, and a wall-clock time-out is never
+a kill. In a mutant
 run the simulator ends a test at its hundredth error, so a fault that fails on
 every clock does not write a log of many gigabytes. Every row is a deliberate
 test bug and is only ever applied to a copy.
