@@ -1462,6 +1462,17 @@ def test_compress_clock_replay():
             assert not compress.block_decode_faults(coded)
 
 
+def test_compress_flush_after_its_clock():
+    # Two short tags held, a third taken in the clock of the flush: a triple, nothing left held
+    tags = [records.tag(0, channel, 100 + 10 * channel) for channel in range(4)]
+    clocks = [compress.Clock(0, 1, 1, 0, [], []), compress.Clock(1, 0, 1, 0, [tags[0]], []),
+              compress.Clock(2, 0, 1, 0, [tags[1]], []), compress.Clock(3, 0, 1, 0, [tags[2]], []),
+              compress.Clock(4, 0, 1, 1, [tags[3]], [])]
+    encoder = compress.replay(clocks)[-1][0]
+    assert [item.cause for item in encoder.out] == ["anchor", "triple"] and not encoder.held
+    assert compress.decode(encoder.records()).records == tags
+
+
 def test_compress_mode_change_and_clear():
     encoder = compress.Encoder(compress=True)
     encoder.take(records.tag(0, 1, 100))

@@ -258,10 +258,12 @@ def replay(clocks, time_bits=records.TIME_BITS):
     """Run the encoder over logged clocks, one epoch per clear.
 
     The records the unit writes in a clock belong to the epoch before that clock's clear. The
-    clear comes next, then a mode change, then the release of a flush, then the records taken in
-    that clock in order. Returns the epochs, each a (encoder, written) pair where written lists
-    the records the unit wrote in that epoch. The tags an encoder still holds at the end of its
-    epoch were dropped by the clear.
+    clear comes next, then a mode change, then the records taken in that clock in order, then the
+    release of a flush. The release comes last because a record at the unit's input has already
+    entered the stream writer, and the partial burst of a flush covers every such record. The
+    checker logs no record taken in a clock of clear, since the unit drops them. Returns the
+    epochs, each a (encoder, written) pair where written lists the records the unit wrote in that
+    epoch. The tags an encoder still holds at the end of its epoch were dropped by the clear.
     """
     epochs = []
     encoder = Encoder(time_bits=time_bits)
@@ -273,10 +275,10 @@ def replay(clocks, time_bits=records.TIME_BITS):
             encoder = Encoder(time_bits=time_bits, compress=encoder.compress)
             written = []
         encoder.set_mode(item.compress)
-        if item.release:
-            encoder.release("flush")
         for record in item.taken:
             encoder.take(record)
+        if item.release:
+            encoder.release("flush")
     epochs.append((encoder, written))
     return epochs
 
