@@ -91,6 +91,16 @@
       fail($sformatf("%s: RING_HEAD %0d after %0d clocks, expected %0d", what, head, waited, expected));
   endtask
 
+  // Wait for the ring consumer to read up to a head already reached
+  task automatic cmp_wait_consumed(logic [31:0] head, string what);
+    int waited = 0;
+    while (32'(consumed) != head && waited < 1000) begin
+      wait_clocks(10);
+      waited += 10;
+    end
+    if (32'(consumed) != head) fail($sformatf("%s: %0d records consumed, RING_HEAD %0d", what, consumed, head));
+  endtask
+
   // Flush until the head stays put, with the memory answering in 10 to 40 clocks
   task automatic cmp_settle(output logic [31:0] head);
     logic [31:0] previous;
@@ -156,34 +166,76 @@
     wait_clocks(200);
   endtask
 
-  // Records and held tags after a run of short tags from a DMA reset: the first tag of each block goes out
-  // full and the others in triples
-  function automatic void cmp_short_run(int tags, output int number, output int held);
-    bit flag = 1;
-    number = 0;
-    held = 0;
-    repeat (tags) begin
-      if (flag || held == 2) begin
-        flag = 0;
-        held = 0;
-        number++;
-        if (number % CMP_BLOCK == 0) flag = 1;
-      end else begin
-        held++;
+  // The encoder's record number, anchor flag and held tags, by the classes of the tags it takes (0 short,
+  // 1 long, 2 wide)
+  typedef struct {
+    longint number;
+    bit     flag;
+    int     held;
+    bit     held_short[2];
+  } cmp_state_t;
+
+  function automatic void cmp_count_write(inout cmp_state_t state, input bit full_tag);
+    bit full = full_tag;
+    do begin
+      state.number++;
+      if (full) state.flag = 0;
+      if (state.number % CMP_BLOCK == 0) state.flag = 1;
+      full = state.flag && state.held > 0;
+      if (full) begin
+        state.held--;
+        state.held_short[0] = state.held_short[1];
       end
+    end while (full);
+  endfunction
+
+  function automatic void cmp_count_tag(inout cmp_state_t state, input int kind);
+    if (state.flag) begin
+      cmp_count_write(state, 1);
+    end else if (kind == 2) begin
+      if (state.held > 0) begin
+        state.held = 0;
+        cmp_count_write(state, 0);
+      end
+      cmp_count_write(state, 1);
+    end else if (state.held == 0) begin
+      state.held = 1;
+      state.held_short[0] = kind == 0;
+    end else if (state.held == 1 && kind == 0 && state.held_short[0]) begin
+      state.held = 2;
+      state.held_short[1] = 1;
+    end else if (state.held == 1 || kind == 0) begin
+      state.held = 0;
+      cmp_count_write(state, 0);
+    end else begin
+      // The new tag is held before the pair goes out
+      state.held = 1;
+      state.held_short[0] = 0;
+      cmp_count_write(state, 0);
     end
   endfunction
 
-  // The shortest run, from a given length on, that leaves two tags held before a block's last slot
-  function automatic int cmp_boundary_run(int from);
-    for (int tags = from; tags < from + 200; tags++) begin
-      int number;
-      int held;
-      cmp_short_run(tags, number, held);
-      if (held == 2 && number % CMP_BLOCK == CMP_BLOCK - 1) return tags;
+  task automatic cmp_read_counts(int channel, output longint accepted, output longint lost);
+    logic [47:0] value;
+    u_host.read_wide(channel_register(channel, `HL_CH_ACCEPTED_LO), value);
+    accepted = longint'(value);
+    u_host.read_wide(channel_register(channel, `HL_CH_LOST_LO), value);
+    lost = longint'(value);
+  endtask
+
+  // Poll a queue level until it reaches a value (at) or leaves it
+  task automatic cmp_wait_level(int channel, int value, bit at, int limit, string what);
+    logic [31:0] level;
+    int          waited = 0;
+    read_register(channel_register(channel, `HL_CH_QUEUE_LEVEL), level);
+    while ((level[10:0] == value) != at && waited < limit) begin
+      wait_clocks(10);
+      waited += 10;
+      read_register(channel_register(channel, `HL_CH_QUEUE_LEVEL), level);
     end
-    return from;
-  endfunction
+    if ((level[10:0] == value) != at) fail($sformatf("%s: queue level %0d after %0d clocks", what, level, waited));
+    $display("%s: queue level %0d after %0d clocks", test_name, level, waited);
+  endtask
 
   // Random traffic with host flushes, an overload burst and sparse traffic
   task automatic test_cmp_random();
@@ -285,15 +337,20 @@
     segment("cmp_held", first, edge_now(), "exact", 0, 0);
   endtask
 
-  // Block starts: a rollover marker after a held tag, then overflow records under overload
+  // Block starts: a rollover marker after a held tag, then an overflow record after a pair
   task automatic test_cmp_anchors();
     int          offsets[CHANNELS];
     longint      first;
     logic [31:0] head;
     longint      wrap_edge;
     longint      start;
-    int          tries = 0;
+    longint      accepted_before;
+    longint      accepted_after;
+    longint      lost_before;
+    longint      lost_after;
+    longint      ahead;
     int          extra;
+    logic [31:0] level;
     foreach (offsets[channel]) offsets[channel] = 0;
     u_memory.latency_min = 10;
     u_memory.latency_max = 40;
@@ -322,86 +379,91 @@
     write_register(`HL_REG_DMA_CTRL, 32'h3);
     head += 5;
     cmp_wait_head(head, 1000, "single, marker, full tag and triple around the wrap");
+    cmp_wait_consumed(head, "records around the wrap");
     if (cmp_rollover_first == 0) fail("no rollover marker in a block's first slot");
     segment("cmp_wrap", first, edge_now(), "exact", 0, 0);
 
-    // Overflow record behind a pair in a block's first slot. A DMA reset starts the numbering on a full queue
-    // of short tags, and every tag older than the flagged one goes ahead of it. Tags of a second channel set
-    // how many, so that two are held before a block's last slot. The tags ahead of the overflow record are
-    // counted in the ring after each try and the count corrected. The queue's share varies by a few tags
-    // from try to try (those discarded with the stream writer's buffer), so a try can miss.
+    // Overflow record behind a pair in a block's first slot. The numbering starts at a DMA reset with the ring
+    // consumer stopped, so the ring fills with short tags of one channel and its queue drops tags. The channel's
+    // counters give the tags ahead of the flagged one, and the encoder's count of records and held tags sets how
+    // many tags of a second channel go between them. The flagged tag is driven once the queue has room, and it
+    // must reach the queue while it is more than half full, or the drops end in a tagless entry.
     $display("cmp-anchors: flagged tag and its overflow record at a block boundary with two tags held");
-    u_memory.latency_min = 100;
-    u_memory.latency_max = 400;
     set_channels((16'h1 << CMP_LOSSY) | (16'h1 << CMP_EXTRA), 32'h0F);
     write_register(channel_register(CMP_EXTRA, `HL_CH_CTRL), 32'h07);
     write_register(`HL_REG_APPLY, 32'h1);
-    extra = cmp_boundary_run(CMP_QUEUE_DEPTH + 12) - CMP_QUEUE_DEPTH - 12;
-    while (tries < 8 && cmp_pair_boundary == 0) begin
-      logic [31:0] level;
-      int          ahead;
-      int          overflow_at;
-      int          target;
-      tries++;
-      first = edge_now();
+    for (int channel = 0; channel < CHANNELS; channel++)
+      if (channel != CMP_LOSSY && channel != CMP_EXTRA) wait_idle(channel);
+    cmp_settle(head);
+    cmp_wait_consumed(head, "records before the DMA reset");
+    consumer_pause();
+    note($sformatf("SOFT %0d", `HL_RESET_DMA));
+    write_register(`HL_REG_SOFT_RESET, 32'h1 << `HL_RESET_DMA);
+    note("SOFT_END");
+    ring_epoch++;
+    consumed = 0;
+    write_register(`HL_REG_DMA_CTRL, 32'h1);
+    clear_irq();
+    first = edge_now();
+    cmp_read_counts(CMP_LOSSY, accepted_before, lost_before);
 
-      // Stop the stream writer with an error, fill the queue until it drops tags, and add the other tags
-      write_register(`HL_REG_FLUSH_TIMEOUT, 32'd64);
-      u_memory.error_burst = u_memory.bursts;
-      interval_period[CMP_LOSSY] = PERIOD * 1.52;
-      next_edge[CMP_LOSSY] = u_line.edge_time(edge_now() + 4);
-      traffic[CMP_LOSSY] = TRAFFIC_PERIODIC;
-      wait_clocks(800);
-      for (int index = 0; index < extra; index++)
-        cmp_pulse_short(CMP_EXTRA, u_line.edge_time(edge_now() + 4 + 3 * index) + 0.37 * PERIOD);
-      wait_clocks(2000);
-      traffic_stop();
-      read_register(channel_register(CMP_LOSSY, `HL_CH_QUEUE_LEVEL), level);
-      if (level != CMP_QUEUE_DEPTH) fail($sformatf("try %0d: queue level %0d after the error stop", tries, level));
+    // Fill the ring and the queue, then stop with the drop run open
+    u_memory.latency_min = 100;
+    u_memory.latency_max = 400;
+    interval_period[CMP_LOSSY] = PERIOD * 1.52;
+    next_edge[CMP_LOSSY] = u_line.edge_time(edge_now() + 4) + 0.37 * PERIOD;
+    traffic[CMP_LOSSY] = TRAFFIC_PERIODIC;
+    cmp_wait_level(CMP_LOSSY, CMP_QUEUE_DEPTH, 1, 30000, "queue full behind the full ring");
+    wait_clocks(300);
+    traffic_stop();
+    wait_clocks(CMP_WIDE_CLOCKS);
+    cmp_read_counts(CMP_LOSSY, accepted_after, lost_after);
+    ahead = accepted_after - accepted_before - (lost_after - lost_before);
+    if (lost_after == lost_before) fail("no tag dropped behind the full ring");
 
-      // Restart from record 0, then the flagged tag
-      u_memory.error_burst = -1;
-      write_register(`HL_REG_FLUSH_TIMEOUT, 32'd0);
-      consumer_pause();
-      note($sformatf("SOFT %0d", `HL_RESET_DMA));
-      write_register(`HL_REG_SOFT_RESET, 32'h1 << `HL_RESET_DMA);
-      note("SOFT_END");
-      ring_epoch++;
-      consumed = 0;
-      write_register(`HL_REG_DMA_CTRL, 32'h1);
-      clear_irq();
-      consumer_resume();
-      u_line.add_edge(CMP_LOSSY, u_line.edge_time(edge_now() + 4) + 0.37 * PERIOD, 1);
-      u_line.add_edge(CMP_LOSSY, u_line.edge_time(edge_now() + 12) + 0.37 * PERIOD, 0);
-      wait_clocks(2000);
-      write_register(`HL_REG_DMA_CTRL, 32'h3);
-      wait_clocks(700);
-
-      // Tags ahead of the overflow record in this epoch
-      ahead = 0;
-      overflow_at = -1;
-      foreach (cmp_epoch[index]) begin
-        if (cmp_epoch[index][63] && cmp_epoch[index][62:60] == `HL_KIND_OVERFLOW) begin
-          overflow_at = index;
-          break;
-        end
-        ahead += cmp_tags_in(cmp_epoch[index]);
-      end
-      target = cmp_boundary_run(ahead - extra);
-      $display("cmp-anchors: try %0d, %0d tags of channel %0d: %0d tags ahead of the overflow record", tries, extra,
-               CMP_EXTRA, ahead);
-      $display("cmp-anchors: overflow record in record %0d, %0d tags wanted ahead of it", overflow_at, target);
-      segment($sformatf("cmp_boundary_%0d", tries), first, edge_now(), "gap", ring_epoch - 1, ring_epoch);
-      if (overflow_at < 0) begin
-        fail($sformatf("try %0d: no overflow record after the DMA reset", tries));
-        break;
-      end
-      extra += target - ahead;
-      if (extra < 0) extra = 0;
+    // A wide tag of the second channel goes out full, and the short tags after it bring two held to slot 31
+    extra = -1;
+    for (int count = 0; count < 4 * CMP_BLOCK && extra < 0; count++) begin
+      cmp_state_t state;
+      state.number = 0;
+      state.flag = 1;
+      state.held = 0;
+      state.held_short = '{0, 0};
+      repeat (ahead) cmp_count_tag(state, 0);
+      cmp_count_tag(state, 2);
+      repeat (count) cmp_count_tag(state, 0);
+      if (state.held == 2 && state.number % CMP_BLOCK == CMP_BLOCK - 1) extra = count;
     end
+    $display("cmp-anchors: %0d tags of channel %0d ahead of the drops, a wide tag and %0d short tags of channel %0d",
+             ahead, CMP_LOSSY, extra, CMP_EXTRA);
+    if (extra < 0) fail("no count of short tags leaves two held before a block's last slot");
+
+    // Release the ring, and once the queue has room drive the second channel, the flagged tag and three more
+    consumer_resume();
+    cmp_wait_level(CMP_LOSSY, CMP_QUEUE_DEPTH, 0, 2000, "queue draining after the ring was released");
+    start = edge_now() + 4;
+    cmp_pulse_short(CMP_EXTRA, u_line.edge_time(start) + 0.37 * PERIOD);
+    for (int index = 1; index <= extra; index++)
+      cmp_pulse_short(CMP_EXTRA, u_line.edge_time(start + 3 * index) + 0.37 * PERIOD);
+    for (int index = 0; index < 4; index++)
+      u_line.add_edge(CMP_LOSSY, u_line.edge_time(start + 3 * extra + 2 + 2 * index) + 0.37 * PERIOD,
+                      index % 2 == 0);
+    while (edge_now() < start + 3 * extra + 20) @(negedge clk);
+    read_register(channel_register(CMP_LOSSY, `HL_CH_QUEUE_LEVEL), level);
+    if (level <= CMP_QUEUE_DEPTH / 2)
+      fail($sformatf("queue level %0d once the flagged tag was driven, a tagless entry may have ended the drops",
+                     level));
+
+    // No flush until every tag has passed the encoder, since a flush releases held tags
+    cmp_wait_level(CMP_LOSSY, 0, 1, 4000, "queue empty after the flagged tag");
+    cmp_wait_level(CMP_EXTRA, 0, 1, 1000, "second channel's queue empty");
+    wait_clocks(200);
+    drain();
+    $display("cmp-anchors: %0d overflow records in a block's first slot, %0d of them after a pair",
+             cmp_overflow_first, cmp_pair_boundary);
+    segment("cmp_boundary", first, edge_now(), "exact", ring_epoch, ring_epoch);
     if (cmp_overflow_first == 0) fail("no overflow record in a block's first slot");
     if (cmp_pair_boundary == 0) fail("no overflow record in a block's first slot after a pair");
-    drain();
     log_counters("cmp-anchors");
   endtask
 
@@ -626,6 +688,8 @@
     for (int channel = 0; channel < CHANNELS; channel++) offsets[channel] = (channel < CHANNELS / 2) ? -32768 : 32767;
     poll_min = 16;
     poll_max = 32;
+    u_memory.latency_min = 100;
+    u_memory.latency_max = 400;
     cmp_bring_up(20, '1, offsets);
     first = edge_now();
     for (int channel = 0; channel < CHANNELS; channel++) begin
