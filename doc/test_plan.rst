@@ -279,10 +279,13 @@ top-cmp-held         A host flush and the flush timeout, each with one and with
                      the flush, then ``RING_HEAD`` and the timer interrupt
                      covering the single or pair
 top-cmp-anchors      A rollover marker in a block's first slot after a held tag
-                     released as a single, then two channels at the capture
-                     limit until an overflow record lands in a block's first
-                     slot, once after a pair of held tags with its flagged tag
-                     full behind it
+                     released as a single, then an overflow record in a block's
+                     first slot after a pair of held tags, with its flagged tag
+                     full behind it and a triple after that. The ring is held
+                     full after a DMA reset until one channel drops tags, its
+                     counters give the tags ahead of the drops, and short tags
+                     of a second channel bring two held tags to the block's
+                     last slot
 top-cmp-deltas       Deltas of exactly 0, 2^14 - 1, 2^14, 2^24 - 1 and 2^24 from
                      channel offsets on mirrored lines, a delta above 2^40 after
                      a counter load, and a tag every period across the 58-bit
