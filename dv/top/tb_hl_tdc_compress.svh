@@ -299,7 +299,6 @@
       longint start;
       held = round % 2 + 1;
       by_timeout = round >= 2;
-      start = edge_now() + 8;
       write_register(`HL_REG_FLUSH_TIMEOUT, by_timeout ? 32'd1000 : 32'd0);
       clear_irq();
 
@@ -307,6 +306,7 @@
       $display("cmp-held: %s with %0d tag%s held and no later traffic", by_timeout ? "flush timeout" : "host flush",
                held, held > 1 ? "s" : "");
       note($sformatf("CMP_HELD %0d %0d", held, by_timeout));
+      start = edge_now() + 8;
       cmp_pulse(0, u_line.edge_time(start) + 0.37 * PERIOD);
       for (int index = 1; index <= held; index++) cmp_pulse(index, u_line.edge_time(start + index) + 0.37 * PERIOD);
       driven += held + 1;
