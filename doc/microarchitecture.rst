@@ -407,7 +407,7 @@ First-in first-out storage
 first-out buffer that accepts a push and a pop in every clock. It is the only
 module besides ``hl_ram_1p`` that knows how entries sit in a RAM word.
 
-======================  ===  ===============  ===========================================
+======================  ===  ===============  ==================================================
 Port                    Dir  Width            Meaning
 ======================  ===  ===============  ==================================================
 ``clear``               in   1                Empty the buffer in this clock
@@ -474,7 +474,7 @@ properties without bound, with numbered entries, for one lane with words of two
 (the queue at its proof size) and of four, and for two lanes over eight and
 sixteen entries in words of four. The proofs keep the RAM in flip-flops, so the
 macro path of ``hl_ram_1p`` is covered by the unit and top-level tests only.
-=======
+
 hl_cmp
 ~~~~~~
 
@@ -494,8 +494,10 @@ Port                Dir  Width  Meaning
                                 up to this clock
 ``in_0_valid``      in   1      Earlier record of the clock
 ``in_0_record``     in   64
-``in_1_valid``      in   1      Later record, only with ``in_0_valid``
+``in_1_valid``      in   1      Flagged tag, only behind its overflow record on ``in_0``
 ``in_1_record``     in   64
+``in_time``         in   58     Time of the clock's tag, when one of its records is a tag
+``in_stamp``        in   32     Clock in which the records entered the stage
 ``in_ready``        out  1      The clock's records are taken
 ``out_0_valid``     out  1      Earlier output record
 ``out_0_record``    out  64
@@ -504,11 +506,14 @@ Port                Dir  Width  Meaning
 ``out_saved``       out  2      Ring slots saved by the coded records of this clock
 ``released``        out  1      The records of a ``release_held`` are out in this clock
 ``held_count``      out  2      Tags held
+``oldest_valid``    out  1      A tag is held or a coded record is on the outputs
+``oldest_stamp``    out  32     ``in_stamp`` of the oldest record of the two
 ``idle``            out  1      No tag held and no record inside
 ==================  ===  =====  ==============================================================
 
 The parameters ``TIME_WIDTH`` (58), ``SHORT_BITS`` (14), ``LONG_BITS`` (24) and
-``BLOCK_BITS`` (5) are reduced only in the proof.
+``BLOCK_BITS`` (5) are reduced only in the proof, and ``STAMP_WIDTH`` (32)
+is the width of the stream writer's clock count.
 
 Pipeline
 ^^^^^^^^
@@ -519,26 +524,40 @@ output registers.
 =====  ====================================================================
 Clock  Work
 =====  ====================================================================
-0      The tag's time is split at bit 29. The low half is subtracted from
-       the reference with its borrow, and the high half is compared with the
-       reference's high half and with that half plus one, which is formed
-       when the reference is taken. The high half of the delta is zero when
-       the compare that the borrow selects is true, so the class comes from
-       that and two zero checks of the low half. The entry goes into a
-       two-entry queue with its class and its low 24 delta bits.
+0      The tag's time (``in_time``) is split at bit 29. The low half is
+       subtracted from the reference in two parts of 14 and 15 bits, the
+       upper part formed for both borrows of the lower. The high half is
+       compared with the reference's high half and with that half plus one,
+       which is formed when the reference is taken. The high half of the
+       delta is zero when the compare that the borrow selects is true, so
+       the class comes from that and two zero checks of the low half. The
+       entry goes into a two-entry queue with its class and its low 24 delta
+       bits.
 1      Three coding steps (``hl_cmp_step``) run the head entry's two records
        and its release in order, and the records of the steps that fit two
        output slots go to the output registers.
 =====  ====================================================================
 
-No stage holds more than a 30-bit subtract. The coding steps hold only
-selects, a 5-bit record number add and the rules of the specification.
+No subtract in clock 0 is longer than 15 bits. The only longer carry chain
+is the 29-bit increment of the reference's high half, which loads its register
+directly. The coding steps hold only selects, a 5-bit record number add and
+the rules of the specification.
+``hl_dma`` drives ``in_time`` from the second staged record, which holds the
+tag of every entry that has one, so no record select sits ahead of the
+subtract.
 
 Each step can write two records, so a clock can need up to four. The steps
-that do not fit stay at the head of the queue for the next clock. The queue
-holds two entries and ``in_ready`` is low while both are taken, so an entry that
-needs a second clock costs the intake one clock. ``in_ready`` is a decode of
-registers and ``compress``, and ``hl_dma`` holds its stage while it is low.
+that do not fit stay at the head of the queue for the next clock. A lone
+record that writes two records leaves no tag held for a release, so the head
+needs a second clock exactly when an overflow record writes the held tags and
+itself and its flagged tag then goes out full (the anchor set before or by the
+two writes, or a wide tag) or a release follows it. This is decided from
+registers, so the queue loads and the output selects do
+not wait for the steps, and the bound checker compares the decision with the
+record counts of the steps. The queue holds two entries and ``in_ready`` is low
+while both are taken, so an entry that needs a second clock costs the intake
+one clock. ``in_ready`` is a decode of registers and ``compress``, and
+``hl_dma`` holds its stage while it is low.
 
 Releases and mode changes
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -570,18 +589,27 @@ subtracts from the buffer's intake count, so the level counts ring records.
 
 ``hl_dma`` counts a record as waiting from the clock it reaches the stage, as
 before, and treats a busy encoder as holding waiting records. The oldest
-waiting time therefore starts with the first tag held. After a burst the
-restart time comes from the beat buffer, so a tag taken by the encoder up to
-two clocks before a burst can be timed from up to two clocks after its arrival.
-The expired timeout issues a burst only once the encoder is idle or has
-released.
+waiting time therefore starts with the first tag held.
+
+Each intake entry carries the clock of its arrival in the stage through the
+encoder's queue. The encoder keeps the stamp of its oldest held tag and of the
+oldest tag in its output registers, and presents the older one as
+``oldest_stamp``. After a burst the next oldest time is the stamp of the next
+block in the beat buffer when the burst left part of the buffer behind, else
+``oldest_stamp`` when ``oldest_valid`` is set, else the current clock. A tag
+that stays held while a burst waits for the address channel or for room in the
+ring therefore keeps its own arrival time. Only an entry still in the
+encoder's queue, taken up to two clocks before a burst, can be timed from up to
+two clocks after its arrival. The expired timeout issues a burst only once the
+encoder is idle or has released.
 
 Proof
 ^^^^^
 
 ``make formal-cmp`` checks ``hl_cmp`` at a 10-bit time, short deltas below 4,
 long deltas below 16 and blocks of four records, with ``clear``, ``compress``,
-``release_held`` and the intake records free. A host decoder in the harness
+``release_held`` and the intake records free, except that two records in a
+clock are an overflow record and its flagged tag. A host decoder in the harness
 follows a chosen input record. The proof shows that the record decodes to that
 input at its place, that every coded record follows a full tag of its block,
 that the first tag after the mode is turned on is full, that no more records or
@@ -590,7 +618,9 @@ it took. It is bounded to depth 8, which a cover task shows is deep enough to
 reach a triple, an intake stall, a release that writes a pair, a special record
 in a block's first slot and a mode change with tags held. The bound checker
 ``hl_cmp_internal_checker`` states the same properties for simulation, at the
-shipped sizes.
+shipped sizes, and also checks ``oldest_stamp`` against the arrival of the
+oldest record not yet written. The proof ties the stamp to a constant, so the
+stamps are checked in simulation only.
 
 hl_reg
 ~~~~~~
