@@ -143,15 +143,8 @@ The rules, the record layouts, the anchors at block starts and a worked example
 are in the interface specification, section "Stream", subsection
 "Compression".
 
-FIGURE: Compressed stream, 2^16 tags at one per clock, compression ratio against the target of 2.5 tags per record (`make test-top-cmp-stream`)
-
-FIGURE: Compressed stream target, 2^20 tags at write latency 100 to 400 clocks, stream rate and compression ratio (`make test-top-cmp-stream-long`)
-
-FIGURE: Ring held full for 10,000 clocks with compression on, overflow counts (`make test-top-cmp-held-full`)
-
-FIGURE: Line and branch coverage of `hl_cmp` and `hl_cmp_step`, and the ten compression cover points (`make coverage`)
-
-FIGURE: Sixteen-channel build with the encoder, area, cells and slack at the slow corner (`make synth`)
+The compression figures (ratio, stream target, ring held full, synthesis) are
+in Measured results below.
 
 ## Building and testing
 
@@ -318,9 +311,12 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Counter load with an analysis unit busy | refused with `ERROR.LOAD` by an open bank, running coincidence counters, a running context, a wander run and a bank just closed; accepted loads back and forward then need no soft reset, and every tag, bin, context and wander result equals the model | | `make test-top-load-guard` |
 | Calibration START during the histogram clear after a time-out or an abort | every START ignored until `BUSY` falls after `CLEARING`, the next run's tables equal to the model | | `make test-top-cal-clear` |
 | Ring held full for 10,000 clocks at one tag per clock | every loss reported with its exact count, order kept | | `make test-top-corners` |
+| Compressed stream target, 2^20 tags at one tag per clock, write latency 100 to 400 clocks | 1,048,578 tags in 356,964 ring records, 2.937 tags per record, no loss, no overflow record, the ring decoded equal to the model's plain stream and bit for bit equal to the model's encoder (simulator half; the Verilator half passed on the encoder before its last timing changes, at 2.906 tags per record) | no loss; at least 2.5 tags per record | `make test-top-cmp-stream-long` |
+| Compressed stream, 2^16 tags at one tag per clock | 2.937 tags per record under both simulators, no loss, no overflow record | at least 2.5 tags per record | `make test-top-cmp-stream` |
+| Ring held full for 10,000 clocks at one tag per clock, compression on | every loss reported with its exact count, no loss after the release | | `make test-top-cmp-held-full` |
 | Sixteen-channel build with the stream encoder, slow corner | 521,459 um2, 1,475,311 cells, 161 macros; 170 ps to spare by the layout estimate, no path under 60 ps by the estimate; worst ideal slack -209.5 ps, on one histogram bank's start-buffer pops (see `syn/README.rst`) | 480 MHz | `make synth` |
 | Two-channel, one-bank build with the stream encoder, slow corner | 155,143 um2, 419,445 cells, 43 macros; 130 ps to spare by the layout estimate, worst ideal slack -1.2 ps, only on a measurement context's time register | 480 MHz | `make layout-synth` |
-| Stream encoder and stream writer alone, slow corner | `hl_cmp` 475.0 um2, 742 flops, 213 ps to spare by the layout estimate, worst ideal slack +215 ps; `hl_dma` 3,652.8 um2, 121 ps to spare, three paths with 16.9 to 20.1 ps by the estimate (see `syn/README.rst`), worst ideal slack +226 ps | 480 MHz | `make synth SYNTH_TOP=hl_cmp`, `make synth SYNTH_TOP=hl_dma` |
+| Stream encoder and stream writer alone, slow corner | `hl_cmp` 475.0 um2, 742 flops, 213 ps to spare by the layout estimate, worst ideal slack +215 ps; `hl_dma` 3,652.8 um2, 121 ps to spare, three paths with 16.9 to 20.1 ps by the estimate that have at least 73.9 ps in the sixteen-channel build (see `syn/README.rst`), worst ideal slack +226 ps | 480 MHz | `make synth SYNTH_TOP=hl_cmp`, `make synth SYNTH_TOP=hl_dma` |
 | Layout of the two-channel, one-bank build | every net routed, 0 router violations after 16 passes; setup -308.1 ps (WC, missed on one path from a capture tap to the channel's idle flag) and +951.2 ps (BC); hold +40.9 ps (WC) and +13.4 ps (BC); 507,584 cells, 43 macros, 164,144 um2 of cells at 47.4% utilization | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
 | Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 204,718 between the netlist and its copy-free form; the synthesized netlist also proves equal (`make equiv-synth`) | | `make equiv` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
@@ -354,16 +350,21 @@ resets free), the histogram bin counts with forwarding on the two copies
 with each bin's last write (unbounded, with and without the lookahead), the
 queue wrapper's exactly-once in-order delivery and port schedule (unbounded,
 at four sizes) and the histogram pairing buffer bound (bounded, depth 24, two
-channels, buffers of three entries). Each proved property is also a bound
-assertion in the simulator tests.
+channels, buffers of three entries), and the stream encoder at 10-bit times
+and blocks of four records with clear, release, mode and intake free: every
+record taken comes out once, in order, and decodes to itself, no more records
+come out than went in, the first tag of every block and after the mode is
+turned on is full, and an idle encoder holds nothing (unbounded, k-induction
+at depth 3, `make formal-cmp-track`; also bounded to depth 8 with its covers,
+`make formal-cmp`). Each proved property is also a bound assertion in the
+simulator tests.
 
 ## Known issues
 
-Release 1.0 has every feature of its specification, and no data corruption or
-hang is known. The layout of the two-channel build routes clean but misses
-the clock at the slow corner on one path, as the first item says. Stream
-compression is built and passes its unit test and its proof, but its
-top-level tests have not yet run against the design.
+Release 1.1 has every feature of release 1.0 and stream compression, and no
+data corruption or hang is known. The layout of the two-channel build routes
+clean but misses the clock at the slow corner on one path, as the first item
+says, and it was made before the stream encoder was added.
 
 - The layout of the two-channel, one-bank build (`make pnr`) routes every net
   with no router violation and meets hold at both corners and setup at the
@@ -374,15 +375,23 @@ top-level tests have not yet run against the design.
   layout on the one-port storage; a second attempt with a lower utilization
   and wider macro halos was stopped before routing for lack of time. The
   routed netlist is proved equal to its RTL (`make equiv`).
-- The seven top-level compression tests (`top-cmp-*`, fourteen halves in
-  `dv/testlist.txt`) are listed as known-fail, because they have not yet been
-  run against `hl_cmp`. Their testbench, the bound checker and the model replay
-  were written from the specification and the encoder's port contract. Until
-  they pass, stream compression is verified by the encoder unit test (`cmp`),
-  the stream writer's held-tag test (`test-cmp-dma-sim`) and
-  `make formal-cmp`, which is bounded to depth 8 at a reduced size, and
-  `make formal-cmp-track`, which proves order, decode and anchors without
-  bound at that size.
+- The layout and its equivalence (`make pnr`, `make equiv`) were not run
+  again with the stream encoder. The synthesized two-channel netlist with the
+  encoder passes the gate-level tests with compression off (`make test-gate`),
+  and the sixteen-channel and two-channel builds meet the estimate's 60 ps
+  mark in the stream writer and the encoder.
+- The top-level compression test that places an overflow record in a block's
+  first slot behind a pair (`top-cmp-anchors`) needs the flagged tag to reach
+  its queue while the queue is more than half full, with a margin of about 100
+  to 200 entries at seed 1. The test checks that the case occurred and fails
+  otherwise, so a change of traffic timing can make it fail without a design
+  fault.
+- A record still in the encoder's queue when a burst issues can be timed up to
+  two clocks late for the flush timeout. The held tags and coded records keep
+  the arrival of their oldest tag.
+- The Verilator half of the compressed stream target (`make
+  test-top-cmp-stream-long`) was run on the encoder before its last timing
+  changes, not on the final RTL; its simulator half passed on the final RTL.
 - In `make check` only the Verilator half of the encoder unit test hits the
   compression cover points, because the other top-level tests leave
   compression off and the Verilator halves of the compression tests run in
