@@ -8,9 +8,8 @@ the fix now in the design, and the test or run that covers it. Rows DR11 to
 DR16 come from a second reading of the plan against the requirements. Rows DR17
 and DR18 come from the review of stream compression, and rows DR19 to DR21 from
 the review of the storage on one-port macros. The fixes of DR17 and DR18 are in
-the specification and in ``hl_cmp``. The encoder unit test and ``make
-formal-cmp`` pass on them, and the top-level compression tests that cover them
-are listed as known-fail until they have been run against the design.
+the specification and in ``hl_cmp``, and the encoder unit test, the
+top-level compression tests and the encoder proofs cover them.
 
 Tests are named as in the test plan. A test without ``make`` in front of it is
 in ``dv/testlist.txt`` (``top-main`` stands for both of its halves), and a
@@ -215,8 +214,8 @@ The README's known-issues list names every test that fails.
        checker's decoder, which fails a coded record ahead of its block's first
        full tag) and ``make formal-cmp`` (every coded record follows a full tag
        of its block, to depth 8, with a cover of a special record in a block's
-       first slot before a full tag). ``top-cmp-anchors`` is listed as
-       known-fail and has not yet run against the design.
+       first slot before a full tag), and ``make formal-cmp-track`` (the same
+       without bound at the proof's size).
    * - DR18
      - Flush timeout 1,000, a lone tag held for a partner and no later tag (the
        end of a frame). The timeout counts only the records waiting in the
@@ -237,8 +236,9 @@ The README's known-issues list names every test that fails.
        ``cmp-flush-one-held`` and ``cmp-flush-two-held``, and a release in the
        clock of an overflow record and its tag) and ``make formal-cmp`` (an
        idle encoder has written every record it took, to depth 8, with a cover
-       of a pair written by a release). ``top-cmp-held`` and ``top-cmp-modes``
-       are listed as known-fail and have not yet run against the design.
+       of a pair written by a release), and ``make formal-cmp-track`` (an idle
+       encoder holds nothing, and the oldest arrival stamp it reports is that of
+       the oldest record written or held, without bound at the proof's size).
    * - DR19
      - One-port storage, two bins per word, no write mask. Hits on bins 6 and 7
        of one word in consecutive clocks both read the word, and the second

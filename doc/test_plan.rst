@@ -559,8 +559,8 @@ records it takes and writes, so a point needs no internal signal of
 the encoder unit test, because the top-level tests of that group leave
 compression off and the Verilator halves of the top-level compression tests
 run outside it. ``top-cmp-anchors``, ``top-cmp-held`` and ``top-cmp-modes``
-are written to drive the same cases at the top level, but they are listed as
-known-fail and have not yet been run against the design.
+drive the same cases at the top level, and their simulator halves run in
+``make check``.
 
 Proofs
 ------
