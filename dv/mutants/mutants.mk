@@ -12,7 +12,7 @@ MUTANT_UNITS := \
 	chq:test-chq-sim:hl_chq:rtl/hl_chq.v,rtl/hl_chq_queue.v,rtl/hl_chq_count_fifo.v,rtl/hl_chq_counter.v:$(MUTANT_RAM) \
 	mrg:test-mrg-sim:hl_mrg:rtl/hl_mrg.v,rtl/hl_mrg_node.v: \
 	cmp:test-cmp-sim:hl_cmp:rtl/hl_cmp.v,rtl/hl_cmp_step.v: \
-	dma:test-dma-sim:hl_dma:rtl/hl_dma.v,rtl/hl_dma_data.v,rtl/hl_dma_irq.v,rtl/hl_dma_buffer.v,rtl/hl_dma_response.v:$(MUTANT_RAM) \
+	dma:test-dma-sim:hl_dma:rtl/hl_dma.v,rtl/hl_dma_data.v,rtl/hl_dma_irq.v,rtl/hl_dma_buffer.v,rtl/hl_dma_response.v:rtl/hl_cmp_step.v,rtl/hl_cmp.v,$(MUTANT_RAM) \
 	reg:test-reg-sim:hl_reg:rtl/hl_reg.v,rtl/hl_reg_write.v,rtl/hl_reg_global.v,rtl/hl_reg_table.v,rtl/hl_reg_irq.v,rtl/hl_reg_read.v,rtl/hl_reg_channel.v,rtl/hl_reg_unit.v,rtl/hl_reg_reset.v: \
 	lane:test-lane-sim:hl_lane:rtl/hl_lane.v:$(MUTANT_RAM) \
 	cdt:test-cdt-sim:hl_cdt:rtl/hl_cdt_histogram.v,rtl/hl_cdt_count.v,rtl/hl_cdt_build.v,rtl/hl_cdt_offset.v,rtl/hl_cdt_settings.v,rtl/hl_cdt_control.v,rtl/hl_cdt.v:$(MUTANT_RAM) \
