@@ -93,27 +93,33 @@ class LineSearch:
 
     def __init__(self, stimulus):
         maps = transitions(bubble_filter(stimulus.taps))
-        previous = np.zeros_like(maps)
-        previous[1:] = maps[:-1]
-        codes = np.arange(CODES)
 
         window = stimulus.window.astype(np.int64)[:, :, None]
         guard = stimulus.guard.astype(np.int64)[:, :, None]
         window = np.broadcast_to(window, maps.shape[:-1])
         guard = np.broadcast_to(guard, maps.shape[:-1])
 
+        # Lowest and highest transition of every map, and the same of the sample before
+        shown = maps.any(axis=-1)
+        self.lowest = np.where(shown, np.argmax(maps, axis=-1), -1)
+        highest = np.where(shown, CODES - 1 - np.argmax(maps[..., ::-1], axis=-1), -1)
+        shown_before = np.zeros_like(shown)
+        shown_before[1:] = shown[:-1]
+        lowest_before = np.full_like(self.lowest, -1)
+        lowest_before[1:] = self.lowest[:-1]
+
         # Narrow the window after a young transition in the previous sample
-        young = (previous & (codes < guard[..., None])).any(axis=-1)
+        young = shown_before & (lowest_before < guard)
         self.effective = np.where(young, np.maximum(window - guard, 0), window)
-        self.candidate = highest_below(maps, self.effective)
+
+        # Search below the window only where the highest transition is not already below it
+        self.candidate = highest.copy()
+        outside = np.nonzero(highest >= self.effective)
+        self.candidate[outside] = highest_below(maps[outside], self.effective[outside])
 
         # Window misses and calibration hits
-        shown = maps.any(axis=-1)
-        shown_before = previous.any(axis=-1)
-        self.late_first = (maps & (codes >= window[..., None])).any(axis=-1) & ~shown_before
-        self.lowest = lowest(maps)
-        below_lowest = previous & (codes < self.lowest[..., None])
-        self.cal_hit = shown & ~below_lowest.any(axis=-1)
+        self.late_first = shown & (highest >= window) & ~shown_before
+        self.cal_hit = shown & ~(shown_before & (lowest_before < self.lowest))
         self.maps = maps
 
 
@@ -132,9 +138,11 @@ def collect(search, sample, polarity, version):
     """Codes, late bits and sources of an edge accepted in this sample."""
     samples = search.candidate.shape[0]
     code, late, present = [0] * LINES, [0] * LINES, [False] * LINES
+    now_codes = search.candidate[sample, :, polarity].tolist()
+    after_codes = search.candidate[sample + 1, :, polarity].tolist() if sample + 1 < samples else [-1] * LINES
     for line in range(LINES):
-        now = int(search.candidate[sample, line, polarity])
-        after = int(search.candidate[sample + 1, line, polarity]) if sample + 1 < samples else -1
+        now = now_codes[line]
+        after = after_codes[line]
         if now >= 0:
             code[line], present[line] = now, True
         elif after >= 0:
@@ -155,27 +163,36 @@ def run(stimulus, latency=LATENCY):
     held_cycles = set()
     flushes = [int(cycle) for cycle in np.flatnonzero(stimulus.flush)]
 
+    # Reduce over the lines once and leave numpy, as the loop below visits every sample
+    found = (search.candidate >= 0).any(axis=1).tolist()
+    late_first = search.late_first.any(axis=1).tolist()
+    token = np.asarray(stimulus.token).tolist()
+    pending_enable = np.asarray(stimulus.pending_enable).tolist()
+    flush = np.asarray(stimulus.flush).tolist()
+    ready = np.asarray(stimulus.ready).tolist()
+    cal_enable = np.asarray(stimulus.cal_enable).tolist()
+
     for sample in range(stimulus.samples):
-        if stimulus.token[sample]:
-            enable = int(stimulus.pending_enable[sample])
+        if token[sample]:
+            enable = int(pending_enable[sample])
             cycle = sample + latency
             # The token follows a held edge of the sample before
             out.tokens.append(cycle + 1 if cycle in held_cycles else cycle)
 
-        if stimulus.flush[sample]:
+        if flush[sample]:
             dead_until = [-1, -1]
             continue
 
-        taking = enable and stimulus.ready[sample]
+        taking = enable and ready[sample]
         accepted = []
         missed = 0
         for polarity in (RISING, FALLING):
             if not taking or sample <= dead_until[polarity]:
                 continue
-            if (search.candidate[sample, :, polarity] >= 0).any():
+            if found[sample][polarity]:
                 accepted.append(collect(search, sample, polarity, stimulus.version[sample]))
                 dead_until[polarity] = sample + 2
-            elif search.late_first[sample, :, polarity].any():
+            elif late_first[sample][polarity]:
                 missed += 1
 
         # Older edge (larger key) first, rising first on a tie
@@ -189,7 +206,7 @@ def run(stimulus, latency=LATENCY):
         if missed:
             out.misses[sample + latency] = missed
 
-        if stimulus.cal_enable[sample]:
+        if cal_enable[sample]:
             polarity = int(stimulus.cal_falling[sample])
             hits = search.cal_hit[sample, :, polarity]
             if hits.any():
