@@ -72,6 +72,37 @@ def decode_line(text):
     return taps
 
 
+# Decoded lines by their text, as a run repeats few distinct lines
+DECODED = {}
+
+
+def decode_samples(logged, samples):
+    """Tap levels of the samples, shape (samples, lines, taps); a sample that was not logged reads as zeros."""
+    index = {}
+    rows = []
+    odd = []
+    for row, sample in enumerate(samples):
+        texts = logged.get(sample) if sample is not None else None
+        if texts is None:
+            rows.append([0] * LINES)
+        elif len(texts) != LINES:
+            rows.append([0] * LINES)
+            odd.append((row, texts))
+        else:
+            rows.append([index.setdefault(text, len(index) + 1) for text in texts])
+
+    # Decode each distinct line once and gather the rows from that table
+    table = np.zeros((len(index) + 1, TAPS), dtype=np.uint8)
+    for text, number in index.items():
+        if text not in DECODED:
+            DECODED[text] = decode_line(text)
+        table[number] = DECODED[text]
+    taps = table[np.array(rows, dtype=np.int64).reshape(len(rows), LINES)]
+    for row, texts in odd:
+        taps[row] = np.stack([decode_line(text) for text in texts])
+    return taps
+
+
 class LineLog:
     def __init__(self, path, channels):
         self.period_ps = None
@@ -433,15 +464,13 @@ def run_capture(line_log, settings, channel):
 
     # Soft resets are left out here, and no segment holds the samples around them
     count = len(rows)
-    taps = np.zeros((count, LINES, TAPS), dtype=np.uint8)
+    taps = decode_samples(logged, rows)
     enable = np.zeros(count, dtype=np.int64)
     ready = np.ones(count, dtype=np.int64)
     flush = np.zeros(count, dtype=np.int64)
     for row, sample in enumerate(rows):
         if sample is None:
             continue
-        if sample in logged:
-            taps[row] = np.stack([decode_line(text) for text in logged[sample]])
         control = settings.control_at(channel, sample)
         enable[row] = 1 if control & CTRL_ENABLE and not settings.reset_low(sample) else 0
     for row in range(1, count):
@@ -473,12 +502,10 @@ def window_capture(line_log, settings, channel, first, last, not_ready=None):
     logged = line_log.taps.get(channel, {})
     samples = list(range(first, last + 1))
     count = len(samples)
-    taps = np.zeros((count, LINES, TAPS), dtype=np.uint8)
+    taps = decode_samples(logged, samples)
     enable = np.zeros(count, dtype=np.int64)
     ready = np.ones(count, dtype=np.int64)
     for row, sample in enumerate(samples):
-        if sample in logged:
-            taps[row] = np.stack([decode_line(text) for text in logged[sample]])
         enable[row] = 1 if settings.control_at(channel, sample) & CTRL_ENABLE else 0
         if not_ready and not_ready[0] <= sample <= not_ready[1]:
             ready[row] = 0
