@@ -675,8 +675,9 @@ test that must catch each fault. ``make mutants`` applies each fault to a copy
 of the tree and runs its test. A unit's rows run once its own tests pass
 (``dv/mutants/units.txt``). A mutant that does not build or whose line is gone
 is an error, not a kill, and a wall-clock time-out is never a kill. In a mutant
-run the simulator ends a test at its hundredth error, so a fault that fails on
-every clock does not write a log of many gigabytes. Every row is a deliberate
+run the simulator ends a test at its first error, which already fails the
+test, so a fault that fails on every clock does not write a log of many
+gigabytes. Every row is a deliberate
 test bug and is only ever applied to a copy.
 A row that survives and is equivalent to the design is proved so with
 ``make mutant-prove MUTANT=<id>``, which compares the mutated module with the

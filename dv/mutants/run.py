@@ -80,9 +80,9 @@ def main():
     parser.add_argument("--units", default="dv/mutants/units.txt")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=900)
-    # Errors after which the simulator ends a test: a test that fails every clock
-    # would otherwise run to its end and write a log of many gigabytes
-    parser.add_argument("--error-limit", type=int, default=100)
+    # End the catching test at its first error. One error already fails the run, and a
+    # test that fails every clock would otherwise run on and write a log of many gigabytes.
+    parser.add_argument("--error-limit", type=int, default=1)
     parser.add_argument("--only", nargs="*", default=None)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
