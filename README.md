@@ -225,8 +225,11 @@ Verilator builds count no coverage in the testbenches and models, the
 top-level Verilator builds are made two at a time, the three lints run side by
 side, the Verilator builds of the unit tests whose runs take seconds are
 compiled without optimization (`VERILATOR_UNOPTIMIZED`), the halves of `cdt`,
-`hst`, `cdt-smoke` and `wnd` run as rows of their own, and the top-level
-simulator and unit groups run more tests at a time. No test, check or case was
+`hst`, `cdt-smoke` and `wnd` run as rows of their own, the top-level
+simulator and unit groups run more tests at a time, the capture model finds
+each transition map's lowest and highest code once instead of searching the
+map several times, the top-level check decodes each distinct logged line once,
+and a mutant's test ends at its first error instead of its hundredth. No test, check or case was
 dropped. The parts were measured one at a time on the same shared eight-core
 machine, with `VERILATOR_JOBS=2`:
 
@@ -243,6 +246,8 @@ machine, with `VERILATOR_JOBS=2`:
 | Run of `top-corners` under Verilator, build excluded | 346 s, 172 CPU-s in the last full run | 117 s, 116 CPU-s | `make test-top-corners-verilator` |
 | Verilator lint of the full build | 271 s, 120 CPU-s | unchanged | `make lint-full` |
 | The three lints and the elaboration check | one after another, about 300 s for each lint in the last full run | 146 s, 334 CPU-s side by side | `make -j 4 lint-full lint-no-hst lint-no-wnd elab`, as `make check` runs them |
+| Top-level check (`dv/top/check_top.py`) on the 29 run folders of the last full run that it reads | 620 CPU-s in all, of which 111 for `top-stream-analysis`, 39 for `top-resets` and 34 for `top-histogram` | 327 CPU-s in all, of which 66, 23 and 14 | `python3 dv/top/check_top.py --simulator simulator <run folder>` under `/usr/bin/time`, two at a time |
+| Model self-tests | 4.9 and 5.8 CPU-s in two runs | 5.5 and 5.8 CPU-s in two runs | `python3 dv/model/test_model.py`, as `make test-model` runs it |
 
 The runs of `top-main` under both simulators wrote the same event, ring,
 memory and tap logs before and after the host model change, and so did the
@@ -256,12 +261,39 @@ compared. As rows of their own, the wander unit test's halves
 176 s and 198 CPU-s) and the calibration unit test's Verilator half
 (`make test-cdt-verilator`, 377 s and 375 CPU-s, with the K = 24 run) passed.
 
+The top-level check printed the same lines, byte for byte, and gave the same
+verdict before and after the capture model and decoding changes on each of the
+29 run folders of the last full run (`--simulator Verilator` for the Verilator
+runs and `--channels 2` for `top-wander-absent`). `top-errors-reg` fails on
+both for the reason given above. The capture model's search results, edges,
+tokens, misses and calibration hits were also the same on 400 random
+stimuli with random windows, guards, tokens, flushes and calibration
+selections, and `make test-model` passes. The top-level tests whose folders
+were not in that run, the compression tests among them, were not timed. The
+check is about 10 of the 135 CPU-minutes of the top-level tests, so the change
+saves about 5 CPU-minutes.
+
+A mutant's catching test ends at its first error, which fails the test just as
+the hundredth did, because the simulator exits with an error and every recipe
+stops on it. A fault that the model comparison catches after the simulation
+runs as before. Four mutants, each killed under both limits:
+
+| Mutant | Caught by | Errors at 100 | CPU-s at 100 | CPU-s at 1 |
+|---|---|---|---|---|
+| M01 | `test-cap-sim`, model comparison | 0 | 24.7 | 24.0 |
+| M03 | `test-cap-sim`, bound checker | 37 | 19.5 | 18.6 |
+| M59 | `test-msr-bus-sim`, bound checker | 66 | 7.5 | 2.9 |
+| M34 | `test-hst-sim`, testbench | 100 | 63.6 | 18.5 |
+
+These were measured with `python3 dv/mutants/run.py --only <id> --jobs 1
+--error-limit 100`, then `--error-limit 1`, under `/usr/bin/time`.
+
 `make check` has not been run since these changes. From the parts above, the
-check comes to about 290 CPU-minutes on this machine without
-the compression tests, and about 315 with `test-cmp` and the seven
+check comes to about 285 CPU-minutes on this machine without
+the compression tests, and about 310 with `test-cmp` and the seven
 `top-cmp-*-sim` tests at about 3 minutes each. Scaled by the clean-clone run,
 which took 267 CPU-minutes on a 2.0 GHz machine against 321 here, that is
-about 260 CPU-minutes, so at best about 33 minutes of wall on eight cores, if
+still about 260 CPU-minutes (258), so at best about 33 minutes of wall on eight cores, if
 the groups keep every core busy to the end, and about 130 minutes on two. Both
 remain over the aims (see the known issues).
 
@@ -417,8 +449,10 @@ top-level tests have not yet run against the design.
 - `make check` is over its aims. Its last full run took 52.7 minutes and 321
   CPU-minutes on eight cores shared with a layout and an equivalence check,
   against 30 minutes and 150 CPU-minutes. The changes described under Check
-  time cut the Verilator builds, but the compression tests add about as much
-  again. By the estimate there, the check needs about 260 CPU-minutes on the
+  time cut the Verilator builds and about 5 CPU-minutes of the top-level
+  check, but the compression tests add about as much again. The mutants'
+  saving from ending at the first error was measured on four rows only and
+  is not counted. By the estimate there, the check needs about 260 CPU-minutes on the
   machine of the clean-clone run, so at best about 33 minutes on eight cores,
   about 3 minutes and 110 CPU-minutes over the aims, and about 130 minutes on
   two cores, about 10 minutes over the 120 minutes that CI allows. Most of
