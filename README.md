@@ -247,6 +247,7 @@ machine, with `VERILATOR_JOBS=2`:
 | Verilator lint of the full build | 271 s, 120 CPU-s | unchanged | `make lint-full` |
 | The three lints and the elaboration check | one after another, about 300 s for each lint in the last full run | 146 s, 334 CPU-s side by side | `make -j 4 lint-full lint-no-hst lint-no-wnd elab`, as `make check` runs them |
 | Top-level check (`dv/top/check_top.py`) on the 29 run folders of the last full run that it reads | 620 CPU-s in all, of which 111 for `top-stream-analysis`, 39 for `top-resets` and 34 for `top-histogram` | 327 CPU-s in all, of which 66, 23 and 14 | `python3 dv/top/check_top.py --simulator simulator <run folder>` under `/usr/bin/time`, two at a time |
+| Top-level check with the histogram model's interval test inlined and the coincidence counters' events filtered before their sort, not taken | 327 CPU-s | 342 CPU-s, the same output on every folder but no gain beyond the shared machine's spread | `python3 dv/top/check_top.py` on the same 29 folders |
 | Model self-tests | 4.9 and 5.8 CPU-s in two runs | 5.5 and 5.8 CPU-s in two runs | `python3 dv/model/test_model.py`, as `make test-model` runs it |
 
 The runs of `top-main` under both simulators wrote the same event, ring,
