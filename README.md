@@ -269,7 +269,12 @@ runs and `--channels 2` for `top-wander-absent`). `top-errors-reg` fails on
 both for the reason given above. The capture model's search results, edges,
 tokens, misses and calibration hits were also the same on 400 random
 stimuli with random windows, guards, tokens, flushes and calibration
-selections, and `make test-model` passes. The top-level tests whose folders
+selections, and `make test-model` passes. The capture unit test passes
+(`make test-cap-sim`), and the calibration unit test's check
+(`dv/unit/cdt/check_cdt.py`) printed the same lines on the four logs of the
+last full run (both seeds, the random start and the Verilator run). That check
+took 62 to 93 CPU-s on each log before and after, about 5 CPU-minutes of the
+check in all, and was not profiled. The top-level tests whose folders
 were not in that run, the compression tests among them, were not timed. The
 check is about 10 of the 135 CPU-minutes of the top-level tests, so the change
 saves about 5 CPU-minutes.
