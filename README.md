@@ -276,8 +276,8 @@ last full run (both seeds, the random start and the Verilator run). That check
 took 62 to 93 CPU-s on each log before and after, about 5 CPU-minutes of the
 check in all, and was not profiled. The top-level tests whose folders
 were not in that run, the compression tests among them, were not timed. The
-check is about 10 of the 135 CPU-minutes of the top-level tests, so the change
-saves about 5 CPU-minutes.
+top-level check took about 10 of the 135 CPU-minutes of the top-level tests in
+the last full run, so the change saves about 5 CPU-minutes.
 
 A mutant's catching test ends at its first error, which fails the test just as
 the hundredth did, because the simulator exits with an error and every recipe
