@@ -245,8 +245,9 @@ machine, with `VERILATOR_JOBS=2`:
 
 The runs of `top-main` under both simulators wrote the same event, ring,
 memory and tap logs before and after the host model change, and so did the
-simulator's run of `top-errors-reg`, which fails before and after it in the
-same way, because its list of unmapped addresses still holds `STREAM_CTRL`. The Verilator
+simulator's run of `top-errors-reg`, which failed before and after it in the
+same way, because its list of unmapped addresses still held `STREAM_CTRL`
+(since taken out of that list, and the test passes). The Verilator
 runs of `top-main`, `hst`, `reg`, `mrg`, `msr-bus`, `lane`, `fin` and `chq` hit
 the same lines and branches of `rtl/` and counted the same cover points before
 and after. The coverage of `top-no-hst` and `top-wander-absent` was not
