@@ -188,7 +188,7 @@ module tb_hl_tdc_smoke #(
 
     // Identify the build
     read(`HL_REG_BUILD_ID, data);
-    check(data == {8'h48, 8'h10, 5'(CHANNELS), 1'(HAS_HST), 1'(HAS_WND), 3'd4, 6'd0}, $sformatf("BUILD_ID 0x%08h", data));
+    check(data == {8'h48, 8'h11, 5'(CHANNELS), 1'(HAS_HST), 1'(HAS_WND), 3'd4, 6'd0}, $sformatf("BUILD_ID 0x%08h", data));
     $display("smoke: BUILD_ID 0x%08h", data);
 
     // Wait for the table reset sequence
