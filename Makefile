@@ -55,8 +55,12 @@ CHECK_TEST_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) * 3 / 8 ))))
 CHECK_VERILATOR_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) * 3 / 8 ))))
 CHECK_FORMAL_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) / 2 ))))
 
+# The top-level Verilator builds are the longest chain of the check, so the
+# other groups run at a lower priority and leave them the cores they need.
+CHECK_NICE ?= nice -n 10
+
 check-top:
-	MAKEFLAGS= TEST_JOBS=$(CHECK_TOP_JOBS) dv/run_tests.sh dv/testlist.txt top
+	MAKEFLAGS= TEST_JOBS=$(CHECK_TOP_JOBS) $(CHECK_NICE) dv/run_tests.sh dv/testlist.txt top
 
 # The Verilator builds of the top level are made before the tests: the
 # sixteen-channel one beside the two-channel ones without the histogram or the
@@ -81,12 +85,12 @@ check-top-verilator-long:
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator-long
 
 check-unit:
-	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt unit
+	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) $(CHECK_NICE) dv/run_tests.sh dv/testlist.txt unit
 
 check-static:
-	MAKEFLAGS= $(MAKE) --no-print-directory -j 4 lint-full lint-no-hst lint-no-wnd elab
-	MAKEFLAGS= $(MAKE) --no-print-directory -j $(CHECK_FORMAL_JOBS) formal
-	MAKEFLAGS= $(MAKE) --no-print-directory mutants
+	MAKEFLAGS= $(CHECK_NICE) $(MAKE) --no-print-directory -j 4 lint-full lint-no-hst lint-no-wnd elab
+	MAKEFLAGS= $(CHECK_NICE) $(MAKE) --no-print-directory -j $(CHECK_FORMAL_JOBS) formal
+	MAKEFLAGS= $(CHECK_NICE) $(MAKE) --no-print-directory mutants
 	MAKEFLAGS= $(MAKE) --no-print-directory check-test-plan
 
 # Lint
