@@ -343,13 +343,17 @@ fails at its end on any error it reported, as in the simulator. The Verilator
 halves of top-analysis, top-cal-live, top-cal-idle, top-accuracy-short,
 top-stream-analysis, top-cal-reset-write, top-hst-close, top-load-back,
 top-load-guard, top-cal-clear, top-wander, top-offset-close, top-resets,
-top-stream, top-table-reset, top-hst-storage, top-table-load and the seven
-compression tests are listed apart (kind ``top-verilator-long``), so ``make test`` and ``make
-check-top-verilator-long`` run them and ``make check`` does not. Their
-simulator halves run the same tests with every assertion, and the coverage
-measured without them has the same lines, branches and cover points hit. That
-measurement was made before top-load-guard, top-cal-clear, top-hst-storage and
-top-table-load were added, and has not been repeated for them.
+top-stream, top-table-reset, top-hst-storage, top-table-load and six of the
+seven compression tests are listed apart (kind ``top-verilator-long``), so
+``make test`` and ``make check-top-verilator-long`` run them and ``make check``
+does not. Their simulator halves run the same tests with every assertion, and
+the coverage measured without them has the same lines, branches and cover
+points hit. That measurement was made before top-load-guard, top-cal-clear,
+top-hst-storage and top-table-load were added, and has not been repeated for
+them. The Verilator half of top-cmp-held runs in ``make check``, because the
+stream writer's held-tag release and the arrival stamps of held tags at a
+burst (four lines and two branches of ``hl_dma``) are reached in no other
+Verilator run of the check.
 
 A saturated histogram bin is not reached in simulation. It needs 2^32 hits on
 one bin, about nine seconds of traffic at one hit per clock, and the

@@ -310,7 +310,7 @@ make target:
 | `make test-top-stream-long` | The stream target, 2^20 tags, with every analysis unit loaded |
 | `make test-top-accuracy` | The interval accuracy target on the two-channel build, simulator only |
 | `make test-top-histogram` | The histogram intake target under both simulators (its simulator half is also in `make check`) |
-| `make check-top-verilator-long` | The Verilator halves of top-stream-analysis, top-cal-live, top-accuracy-short, top-analysis, top-cal-idle, top-cal-reset-write, top-hst-close, top-load-back, top-wander, top-offset-close, top-resets, top-stream, top-table-reset, top-load-guard, top-cal-clear, top-hst-storage and top-table-load, with the two-channel Verilator build. Their simulator halves run in `make check`. The line, branch and cover point figures were the same without the first thirteen; what the last four add was not measured |
+| `make check-top-verilator-long` | The Verilator halves of top-stream-analysis, top-cal-live, top-accuracy-short, top-analysis, top-cal-idle, top-cal-reset-write, top-hst-close, top-load-back, top-wander, top-offset-close, top-resets, top-stream, top-table-reset, top-load-guard, top-cal-clear, top-hst-storage, top-table-load and six compression tests (all but top-cmp-held), with the two-channel Verilator build. Their simulator halves run in `make check`. The line, branch and cover point figures were the same without the first thirteen; what the next four and the six compression tests add was not measured |
 | `make test-top-cal-reset-075`, `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap` | Further top-level calibration tests |
 | `make test-cdt-long` | The K = 24 calibration unit run under the simulator |
 | `make formal-split` | The proofs that splitting hl_reg, hl_cdt and hl_dma into files changed no logic (read the files before and after each split from the git history) |
@@ -431,19 +431,20 @@ says, and it was made before the stream encoder was added.
 - The Verilator half of the compressed stream target (`make
   test-top-cmp-stream-long`) was run on the encoder before its last timing
   changes, not on the final RTL; its simulator half passed on the final RTL.
-- In `make check` only the Verilator half of the encoder unit test hits the
-  compression cover points, because the other top-level tests leave
-  compression off and the Verilator halves of the compression tests run in
-  `make check-top-verilator-long`. Two points are counted conservatively at the
+- In `make check` the compression cover points are hit by the Verilator
+  halves of the encoder unit test and of `top-cmp-held`. The other top-level
+  tests of the check leave compression off, and the Verilator halves of the
+  other six compression tests run in `make check-top-verilator-long`. Two points are counted conservatively at the
   encoder's ports. `cmp-flush-two-held` counts a flush only when two tags were
   held at the start of its clock, and `cmp-anchor-mode-on` only when the block
   already holds a tag.
-- Six lines of `hl_cmp.v` (one branch) are not reached by the encoder unit
-  test, and no test can reach them. They pack two records from the second
-  record of a clock after a first record that wrote none, and keep the tail
-  while the head's remainder waits. Both need a second intake record that is
-  not the flagged tag behind its overflow record, which the stream writer
-  never presents.
+- Four lines of `hl_cmp.v` (one branch) are reached by no run of `make
+  check`: the queue's tail entry kept in place while the head's flagged tag
+  waits a clock. By reading of the RTL, not by a run, reaching them needs two
+  overflow records with their tags within three clocks and a tag held between
+  them, which no directed case drives. The proof without bound
+  (`make formal-cmp-track`), whose intake is free apart from the rule that two
+  records of a clock are an overflow record and its tag, includes that state.
 - The storage sits in one-port `fakeram7` macros, because the register-file
   macros did not route (see `syn/README.rst`). The histogram banks pay for it:
   two copies of every bin and a live-value table of 16,384 flip-flops per bank,
