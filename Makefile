@@ -123,7 +123,7 @@ test:
 # $(call VERILATOR_BUILD,file list,top,build folder[,more options])
 VERILATOR_JOBS ?= $(NPROC)
 VERILATOR_BUILD = cover_points=$$(dv/coverage/cover_files.sh $(1)) && \
-	verilator --binary --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
+	MAKEFILES=$(CURDIR)/dv/verilator_hier.mk verilator --binary --timing --timescale 1ns/1ps --x-assign unique --x-initial unique \
 	$(VERILATOR_COVERAGE) -Wno-fatal -j $(VERILATOR_JOBS) --top-module $(2) -f $(1) $$cover_points \
 	-Mdir $(3) -o $(2) $(4) > $(3).build.log 2>&1 || { tail -n 40 $(3).build.log; exit 1; }
 
