@@ -288,14 +288,21 @@ runs as before. Four mutants, each killed under both limits:
 These were measured with `python3 dv/mutants/run.py --only <id> --jobs 1
 --error-limit 100`, then `--error-limit 1`, under `/usr/bin/time`.
 
-`make check` has not been run since these changes. From the parts above, the
-check comes to about 285 CPU-minutes on this machine without
-the compression tests, and about 310 with `test-cmp` and the seven
-`top-cmp-*-sim` tests at about 3 minutes each. Scaled by the clean-clone run,
-which took 267 CPU-minutes on a 2.0 GHz machine against 321 here, that is
-still about 260 CPU-minutes (258), so at best about 33 minutes of wall on eight cores, if
-the groups keep every core busy to the end, and about 130 minutes on two. Both
-remain over the aims (see the known issues).
+Two changes came after these measurements. The groups beside the top-level
+Verilator builds run at a lower priority (`CHECK_NICE`), because those builds
+are the longest chain of the check: in two full runs the builds took 1,692 s
+of wall before and 993 s and 1,053 s after. And the Verilator run of the
+capture line's hierarchical block starts once (`dv/verilator_hier.mk`), where
+Verilator's own makefile could start it twice under a parallel make and
+compile against half-written headers, which failed the smoke test's build in
+one full run.
+
+The last full run (`.ci/run` on a clean clone, nothing else on the machine)
+took 2,056 s of wall and 244 CPU-minutes: 70.8 CPU-minutes in the top-level
+simulator tests, 65.6 in the unit tests, 14.2 in the top-level Verilator
+tests, 34 in the three top-level Verilator builds, 13 in the mutants, and the
+rest in the lints, the elaboration check, the proofs and the coverage report.
+Both aims are missed (see the known issues).
 
 `make synth` synthesizes the sixteen-channel build for the ASAP7 slow corner at
 480 MHz, and `make pnr` places and routes the build with two channels and one
@@ -360,11 +367,11 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 204,718 between the netlist and its copy-free form; the synthesized netlist also proves equal (`make equiv-synth`) | | `make equiv` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
 | Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back` and `accuracy-short` pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (317 s for the three, with the stream encoder, compression off) | | `make test-gate` |
-| Line coverage of `rtl/`, three shipped builds | 99.7% (4,556 of 4,570) | 90% | `make coverage` |
-| Branch coverage of `rtl/` | 99.4% (1,509 of 1,518) | 90% | `make coverage` |
-| Test plan cover points | 50 of 51 hit in the last full run; the missing `fin-rollover-edge` is hit (2 hits) by the fin unit test's Verilator half with its added directed edge | every point | `make coverage` |
-| Mutants | 61 of 61 killed or proved equivalent: 59 killed, 2 waived as proved equivalent (M33, M37); M22 left the table with its line | | `make mutants` |
-| `make check` on eight cores | 52.7 minutes (3,163 s) and 321 CPU-minutes (18,322 s user, 950 s system) on a machine that ran a layout and an equivalence check at the same time; every test, proof and mutant passed, lines 99.7% and branches 99.4%, but the cover point `fin-rollover-edge` was missed, which the fin unit test's added directed edge now hits (its Verilator half was run again alone) | 30 minutes, 150 CPU-minutes | `.ci/run` |
+| Line coverage of `rtl/`, three shipped builds | 99.6% (4,807 of 4,825); `hl_cmp` 150 of 154, `hl_cmp_step` 78 of 78, `hl_dma` 149 of 149 | 90% | `make coverage` |
+| Branch coverage of `rtl/` | 99.4% (1,614 of 1,624); `hl_cmp` 57 of 58, `hl_cmp_step` 32 of 32, `hl_dma` 78 of 78 | 90% | `make coverage` |
+| Test plan cover points | 61 of 61 hit, the ten compression points among them (3,873 triples, 12,728 pairs, 5,318 singles counted in the encoder unit test alone in an earlier run) | every point | `make coverage` |
+| Mutants | 69 of 69 killed or proved equivalent: 67 killed, 2 waived as proved equivalent (M33, M37); the eight encoder rows M66 to M73 all killed by `test-cmp-sim` | | `make mutants` |
+| `make check` on eight cores | 34.3 minutes (2,056 s) and 244 CPU-minutes (13,859 s user, 753 s system) in `.ci/run` on a clean clone, with nothing else running on the machine; every test, proof and mutant passed, lines 99.6%, branches 99.4%, 61 of 61 cover points. A run before the last two changes (a Verilator build fix and one test added to the check) took 30.5 minutes and 220 CPU-minutes | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
 The stream and accuracy figures were measured on the release RTL before hl_reg
 and hl_cdt were split into files, and before the storage moved to one-port
@@ -463,19 +470,16 @@ says, and it was made before the stream encoder was added.
   under 60 ps by the estimate (16.9 to 20.1 ps), which have at least 73.9 ps in
   the sixteen-channel build. The routed two-channel layout is that of release
   1.0, without the encoder.
-- `make check` is over its aims. Its last full run took 52.7 minutes and 321
-  CPU-minutes on eight cores shared with a layout and an equivalence check,
-  against 30 minutes and 150 CPU-minutes. The changes described under Check
-  time cut the Verilator builds and about 5 CPU-minutes of the top-level
-  check, but the compression tests add about as much again. The mutants'
-  saving from ending at the first error was measured on four rows only and
-  is not counted. By the estimate there, the check needs about 260 CPU-minutes on the
-  machine of the clean-clone run, so at best about 33 minutes on eight cores,
-  about 3 minutes and 110 CPU-minutes over the aims, and about 130 minutes on
-  two cores, about 10 minutes over the 120 minutes that CI allows. Most of
-  the time left is simulation: the top-level simulator tests, the simulator
-  runs of the unit tests, the proofs and the mutants. The check has not been
-  run as a whole since these changes, nor on a quiet machine.
+- `make check` is over its aims after two rounds of cuts (see Check time):
+  its last full run took 34.3 minutes and 244 CPU-minutes on this eight-core
+  machine with nothing else running (`.ci/run`), against 30 minutes and 150
+  CPU-minutes, and a run before the last two changes took 30.5 minutes and 220
+  CPU-minutes. On two cores it would take about 122 minutes by the CPU time,
+  about the 120 minutes that CI allows. Most of the time left is simulation:
+  the top-level simulator tests, the unit tests, the proofs and the mutants.
+  Not tried: the calibration unit check (`check_cdt.py`, 62 to 93 CPU-s per
+  log), the coincidence unit's loop that Verilator unrolls into about 24 MB of
+  C++, and ccache.
 - The stream target and the accuracy target were measured on the release RTL
   before the storage moved to one-port macros, and were not run again. On the
   final RTL the 2^16-tag stream test (`top-stream`), `top-corners` (the ring
