@@ -99,6 +99,20 @@ module tb_hl_cmp_dma;
     errors++;
   endfunction
 
+  // Record the clock of every intake handshake and write address, and whether a burst issued
+  // while a record waited in the encoder's stage or queue
+  longint unsigned accept_clock;
+  longint unsigned address_clocks[$];
+  bit              queued_at_issue;
+
+  always @(posedge clk) begin
+    if (in_valid && in_ready) accept_clock <= cycle;
+    if (m_axi_awvalid && m_axi_awready) address_clocks.push_back(cycle);
+    if (u_dut.issue && (u_dut.stage_valid_reg || u_dut.u_cmp.head_valid_reg || u_dut.u_cmp.tail_valid_reg)) begin
+      queued_at_issue <= 1'b1;
+    end
+  end
+
   function automatic logic [63:0] tag(input logic [3:0] channel, input logic [57:0] time_value);
     return {1'b0, 1'b0, channel, time_value};
   endfunction
@@ -340,6 +354,79 @@ module tb_hl_cmp_dma;
     host_flush();
     wait_head(1, 100, waited);
     expect_record(0, tag(4'd15, 58'h400_0000_0002), "anchor after the error stop and reset");
+
+    // A tag that reaches the encoder just before a flush's burst issues must time out as many
+    // clocks after its arrival as a tag that reaches an empty stream writer. Send the second
+    // tag 0 to 7 clocks after the flush, so its arrival moves across the clock of the issue.
+    $display("tb_hl_cmp_dma: flush timeout of a tag in the encoder when a burst issues");
+    begin
+      longint unsigned reference_latency;
+      int unsigned head_before;
+      int boundary_cases;
+      flush_timeout = TIMEOUT;
+      send(tag(4'd8, 58'h400_0000_0010));
+      wait_head(2, TIMEOUT + 100, waited);
+      address_clocks.delete();
+      send(tag(4'd9, 58'h400_0000_0011));
+      sent_cycle = accept_clock;
+      wait_head(3, TIMEOUT + 100, waited);
+      if (address_clocks.size() != 1) fail($sformatf("%0d write addresses for one timeout", address_clocks.size()));
+      reference_latency = address_clocks[0] - sent_cycle;
+      $display("tb_hl_cmp_dma: lone held tag, write address %0d clocks after its handshake", reference_latency);
+      if (reference_latency < TIMEOUT || reference_latency > TIMEOUT + TIMEOUT_SLACK) begin
+        fail("lone held tag timed out outside its window");
+      end
+      expect_record(1, single(entry(4'd8, 24'he)), "single released by the timeout");
+      expect_record(2, single(entry(4'd9, 24'h1)), "single released by the timeout");
+
+      boundary_cases = 0;
+      for (int delay = 0; delay < 8; delay++) begin
+        head_before = ring_head;
+        address_clocks.delete();
+        send(tag(4'd10, 58'h400_0000_0020 + 58'(4 * delay)));
+        @(negedge clk);
+        queued_at_issue = 1'b0;
+        fork
+          begin
+            flush = 1'b1;
+            @(negedge clk);
+            flush = 1'b0;
+          end
+          begin
+            repeat (delay) @(negedge clk);
+            in_valid = 1'b1;
+            in_record = {2'b00, 48'd0, tag(4'd11, 58'h400_0000_0021 + 58'(4 * delay))};
+            @(posedge clk);
+            while (!in_ready) @(posedge clk);
+            @(negedge clk);
+            in_valid = 1'b0;
+          end
+        join
+        sent_cycle = accept_clock;
+        repeat (TIMEOUT + 60) @(posedge clk);
+        if (!empty) fail($sformatf("records left in the stream writer after the tag %0d clocks after the flush", delay));
+        if (ring_head != head_before + address_clocks.size()) begin
+          fail($sformatf("head %0d after %0d bursts from %0d", ring_head, address_clocks.size(), head_before));
+        end
+        if (address_clocks.size() == 2) begin
+          if (queued_at_issue) boundary_cases++;
+          $display("tb_hl_cmp_dma: second tag %0d clocks after the flush%s, write address %0d clocks after it",
+                   delay, queued_at_issue ? " (in the encoder at the flush's burst)" : "",
+                   address_clocks[1] - sent_cycle);
+          if (address_clocks[1] - sent_cycle != reference_latency) begin
+            fail($sformatf("tag sent %0d clocks after the flush timed out %0d clocks after its handshake, not %0d",
+                           delay, address_clocks[1] - sent_cycle, reference_latency));
+          end
+        end else begin
+          $display("tb_hl_cmp_dma: second tag %0d clocks after the flush went with the flush", delay);
+          if (address_clocks.size() != 1) fail($sformatf("%0d write addresses for a flush", address_clocks.size()));
+        end
+      end
+      $display("tb_hl_cmp_dma: %0d cases with the tag in the encoder at the flush's burst", boundary_cases);
+      if (boundary_cases == 0) fail("no tag reached the encoder's stage or queue at a burst");
+    end
+
+    flush_timeout = 0;
 
     if (errors != 0) $fatal(1, "tb_hl_cmp_dma: FAIL, %0d errors", errors);
     $display("tb_hl_cmp_dma: PASS");
