@@ -539,8 +539,8 @@ module hl_cmp #(
 
   assign released = released_reg;
   assign held_count = held_count_reg;
-  assign oldest_valid = out_0_valid_reg || (held_count_reg != HELD_NONE);
-  assign oldest_stamp = out_0_valid_reg ? out_stamp_reg : held_stamp_reg;
+  assign oldest_valid = out_0_valid_reg || (held_count_reg != HELD_NONE) || (head_valid_reg && head_record_0_valid_reg);
+  assign oldest_stamp = out_0_valid_reg ? out_stamp_reg : (held_count_reg != HELD_NONE) ? held_stamp_reg : head_stamp_reg;
   assign idle = idle_reg;
 
 endmodule

@@ -468,14 +468,16 @@ module hl_dma #(
   // Age of the oldest waiting record, which restarts when a burst takes it. The next oldest
   // time is formed for both outcomes, so the issue decision drives only the last select.
   // Records inside the encoder wait like the others, from the clock they entered the stage.
-  // After a burst the held tags and the encoder's output keep their own stamps, because a
-  // tag can stay held for as long as a burst is blocked.
+  // After a burst the encoder's output, held tags and queue and then the stage keep their own
+  // stamps, because a tag can stay held for as long as a burst is blocked.
   wire records_inside;
 
   assign records_inside = (waiting_reg != {LEVEL_WIDTH{1'b0}}) || !cmp_idle;
   assign oldest_start = !records_inside && stage_valid_reg;
   assign oldest_restart = issue || oldest_start;
-  assign oldest_time_issued = block_overrun ? next_block_time : cmp_oldest_valid ? cmp_oldest_stamp : now_reg;
+  assign oldest_time_issued = block_overrun ? next_block_time :
+                              cmp_oldest_valid ? cmp_oldest_stamp :
+                              stage_valid_reg ? stage_stamp_reg : now_reg;
   assign oldest_time_held = oldest_start ? now_reg : oldest_time_reg;
 
   always @(posedge clk) begin

@@ -125,8 +125,9 @@ module hl_cmp_internal_checker #(
     end else begin
       idle_error = idle && expected.size() != 0;
 
-      // Held tags and coded output carry the arrival of the oldest record still inside
-      if ((held_count != 2'd0 && !oldest_valid) || (oldest_valid && (stamps.size() == 0 || oldest_stamp != stamps[0])))
+      // Every record inside carries the arrival of the oldest of them, so no record is timed late
+      if ((held_count != 2'd0 && !oldest_valid) || (stamps.size() != 0 && !oldest_valid) ||
+          (oldest_valid && (stamps.size() == 0 || oldest_stamp != stamps[0])))
         stamp_error = 1'b1;
       if (compress && !compress_previous) begin
         mode_full_due = 1'b1;

@@ -13,7 +13,7 @@
 # every record written is well formed at the reduced size, that the saved
 # count is the tags written less their records, that the first tag of every
 # block and the first after the mode is turned on are full, that the oldest
-# stamp is the arrival of the oldest record written or held, and that an idle
+# stamp is the arrival of the oldest record inside, and that an idle
 # encoder holds nothing. The invariants that close the induction are
 # assertions on the encoder's held tags, queue entries, counts, anchor, record
 # number and reference, and are proved with the rest.

@@ -618,10 +618,9 @@ module track_harness #(
     end
   end
 
-  // Check that the oldest stamp is the arrival of the oldest record written or held, when that is the followed one
+  // Check that the oldest stamp is the arrival of the oldest record inside, when that is the followed one
   always @(posedge clk) begin
-    if (rst_n && track_state_reg == TRACK_INSIDE && track_ahead_reg == '0 &&
-        track_ahead_reg < behind_count + COUNT_WIDTH'(held)) begin
+    if (rst_n && track_state_reg == TRACK_INSIDE && track_ahead_reg == '0) begin
       assert (oldest_valid && oldest_stamp == track_stamp_reg);
     end
   end
