@@ -42,6 +42,7 @@ module hl_cmp #(
   localparam integer UPPER_WIDTH = LOW_WIDTH - LOW_SPLIT;
   localparam integer CHANNEL_PAD_WIDTH = `HL_CMP_CHANNEL_WIDTH - (`HL_REC_CHANNEL_MSB - `HL_REC_CHANNEL_LSB + 1);
   localparam [1:0] HELD_NONE = 2'd0;
+  localparam [1:0] HELD_TWO = 2'd2;
 
   // Intake and delta halves
 
@@ -212,7 +213,6 @@ module hl_cmp #(
   wire [  BLOCK_BITS-1:0] step_number      [0:3];
   wire [             1:0] step_count       [0:2];
   wire [RECORD_WIDTH-1:0] step_out_0       [0:2];
-  wire [RECORD_WIDTH-1:0] step_out_1       [0:2];
   wire [             1:0] step_saved       [0:2];
   wire                    step_valid       [0:2];
   wire                    step_release     [0:2];
@@ -272,7 +272,6 @@ module hl_cmp #(
           .number_next      (step_number[step+1]),
           .out_count        (step_count[step]),
           .out_0            (step_out_0[step]),
-          .out_1            (step_out_1[step]),
           .saved            (step_saved[step]),
           .hold             (step_hold[step])
       );
@@ -314,26 +313,44 @@ module hl_cmp #(
   assign out_count = step_count[0] + count_1 + count_2;
   assign saved_total = step_saved[0] + (accept_1 ? step_saved[1] : 2'd0) + (accept_2 ? step_saved[2] : 2'd0);
 
-  // Pack the records of the accepted steps in order
+  // Pick the output records from registers, so no select waits for a later step. A pair's
+  // overflow record always writes, so the first step writes whenever the second does. With no
+  // tag held the overflow record writes alone, and its flagged tag goes out full when the
+  // anchor is set before or by that write, or the tag is wide. Any other record of a clock
+  // comes from the release, which writes what the first step left held: the tags held before
+  // the head when the head has no record, the head's tag alone or beside one held tag when the
+  // first step writes nothing, and the head's tag alone when the first step writes one.
+  wire                    pair_tag_out;
+  wire [ ENTRY_WIDTH-1:0] head_tag_entry;
+  wire [RECORD_WIDTH-1:0] held_release_record;
+  wire [RECORD_WIDTH-1:0] head_tag_single;
+  wire [RECORD_WIDTH-1:0] head_tag_pair;
+
+  assign pair_tag_out = head_pair && (held_count_reg == HELD_NONE) &&
+                        (step_anchor[0] || (number_reg == {BLOCK_BITS{1'b1}}) || (!head_short_reg && !head_long_reg));
+  assign head_tag_entry = head_record_1_valid_reg ? head_entry_1 : head_entry_0;
+  assign held_release_record = (held_count_reg == HELD_TWO) ? {1'b1, `HL_KIND_PAIR, held_1_reg, held_0_reg} :
+                                                               {1'b1, `HL_KIND_SINGLE, {ENTRY_WIDTH{1'b0}}, held_0_reg};
+  assign head_tag_single = {1'b1, `HL_KIND_SINGLE, {ENTRY_WIDTH{1'b0}}, head_tag_entry};
+  assign head_tag_pair = {1'b1, `HL_KIND_PAIR, head_entry_0, held_0_reg};
+
   always @* begin
     if (step_count[0] != 2'd0) begin
       coded_0 = step_out_0[0];
-    end else if (count_1 != 2'd0) begin
-      coded_0 = step_out_0[1];
+    end else if (!step_valid[0]) begin
+      coded_0 = held_release_record;
+    end else if (held_count_reg == HELD_NONE) begin
+      coded_0 = head_tag_single;
     end else begin
-      coded_0 = step_out_0[2];
+      coded_0 = head_tag_pair;
     end
 
     if (step_count[0] == 2'd2) begin
-      coded_1 = step_out_1[0];
-    end else if (step_count[0] == 2'd1) begin
-      coded_1 = (count_1 != 2'd0) ? step_out_0[1] : step_out_0[2];
-    end else if (count_1 == 2'd2) begin
-      coded_1 = step_out_1[1];
-    end else if (count_1 == 2'd1) begin
-      coded_1 = step_out_0[2];
+      coded_1 = head_record_0_reg;
+    end else if (pair_tag_out) begin
+      coded_1 = head_record_1_reg;
     end else begin
-      coded_1 = step_out_1[2];
+      coded_1 = head_tag_single;
     end
   end
 

@@ -26,7 +26,6 @@ module hl_cmp_step #(
     output     [         BLOCK_BITS-1:0] number_next,
     output reg [                    1:0] out_count,
     output reg [   `HL_RECORD_WIDTH-1:0] out_0,
-    output reg [   `HL_RECORD_WIDTH-1:0] out_1,
     output reg [                    1:0] saved,
     output reg                           hold
 );
@@ -79,7 +78,6 @@ module hl_cmp_step #(
     held_1_next = held_1;
     out_count = 2'd0;
     out_0 = event_record;
-    out_1 = event_record;
     first_full = 1'b0;
     second_full = 1'b0;
     saved = 2'd0;
@@ -96,7 +94,6 @@ module hl_cmp_step #(
       if (held_count != HELD_NONE) begin
         out_count = 2'd2;
         out_0 = release_record;
-        out_1 = event_record;
         saved = (held_count == HELD_TWO) ? 2'd1 : 2'd0;
         held_count_next = HELD_NONE;
       end else begin
@@ -106,7 +103,6 @@ module hl_cmp_step #(
       if (held_count != HELD_NONE) begin
         out_count = 2'd2;
         out_0 = release_record;
-        out_1 = event_record;
         second_full = 1'b1;
         saved = (held_count == HELD_TWO) ? 2'd1 : 2'd0;
         held_count_next = HELD_NONE;

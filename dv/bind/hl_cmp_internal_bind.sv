@@ -26,6 +26,7 @@ bind hl_cmp hl_cmp_internal_checker #(
     .step_count_2(step_count[2]),
     .accept_1    (accept_1),
     .accept_2    (accept_2),
+    .pair_tag_out(pair_tag_out),
     .oldest_valid(oldest_valid),
     .oldest_stamp(oldest_stamp),
     .idle        (idle)

@@ -28,6 +28,7 @@ module hl_cmp_internal_checker #(
     input logic [ 1:0] step_count_2,
     input logic        accept_1,
     input logic        accept_2,
+    input logic        pair_tag_out,
     input logic        oldest_valid,
     input logic [STAMP_WIDTH-1:0] oldest_stamp,
     input logic        idle
@@ -193,6 +194,15 @@ module hl_cmp_internal_checker #(
     accept_1 == (first_two <= 3'd2) && accept_2 == (first_two <= 3'd2 && first_two + 3'(step_count_2) <= 3'd2))
   else $error("hl_cmp: steps of %0d, %0d and %0d records accepted as %0b%0b", $sampled(step_count_0),
               $sampled(step_count_1), $sampled(step_count_2), $sampled(accept_1), $sampled(accept_2));
+
+  // The output selects, decided from registers, agree with the steps. The second step writes
+  // only behind a first step that writes, and its flagged tag goes out alone.
+  a_select :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    pair_tag_out == (accept_1 && step_count_1 != 2'd0) && (step_count_1 == 2'd0 || step_count_0 != 2'd0) &&
+    step_count_1 != 2'd2)
+  else $error("hl_cmp: output select %0b for steps of %0d and %0d records", $sampled(pair_tag_out),
+              $sampled(step_count_0), $sampled(step_count_1));
 
   // Two records in a clock are an overflow record and its flagged tag
   a_pair :
