@@ -363,7 +363,6 @@ module hl_cmp #(
   wire                    to_head_from_rest;
   wire                    to_head_from_tail;
   wire                    to_head_from_input;
-  wire                    to_tail_from_tail;
   wire                    to_tail_from_input;
   wire [             1:0] slot_count_next;
 
@@ -375,7 +374,6 @@ module hl_cmp #(
   assign to_head_from_rest = rest_valid;
   assign to_head_from_tail = !rest_valid && tail_valid_reg;
   assign to_head_from_input = !rest_valid && !tail_valid_reg && take;
-  assign to_tail_from_tail = rest_valid && tail_valid_reg;
   assign to_tail_from_input = take && (rest_valid || tail_valid_reg);
   assign slot_count_next = {1'b0, rest_valid} + {1'b0, tail_valid_reg} + {1'b0, take};
 
@@ -417,17 +415,13 @@ module hl_cmp #(
         head_report_reg <= release_held;
         head_first_on_reg <= first_on;
       end
-      tail_valid_reg <= to_tail_from_tail || to_tail_from_input;
-      if (to_tail_from_tail) begin
-        tail_record_1_valid_reg <= tail_record_1_valid_reg;
-        tail_release_reg <= tail_release;
-        tail_report_reg <= tail_report;
-      end else begin
-        tail_record_1_valid_reg <= in_1_valid;
-        tail_release_reg <= release_request;
-        tail_report_reg <= release_held;
-        tail_first_on_reg <= first_on;
-      end
+      // Load the tail from the intake only. A rest entry is never a pair, so an entry queued
+      // behind it moves up in the next clock and the tail never has to wait in place.
+      tail_valid_reg <= to_tail_from_input;
+      tail_record_1_valid_reg <= in_1_valid;
+      tail_release_reg <= release_request;
+      tail_report_reg <= release_held;
+      tail_first_on_reg <= first_on;
     end
   end
 

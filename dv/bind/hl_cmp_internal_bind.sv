@@ -27,6 +27,8 @@ bind hl_cmp hl_cmp_internal_checker #(
     .accept_1    (accept_1),
     .accept_2    (accept_2),
     .pair_tag_out(pair_tag_out),
+    .rest_valid  (rest_valid),
+    .tail_valid  (tail_valid_reg),
     .oldest_valid(oldest_valid),
     .oldest_stamp(oldest_stamp),
     .idle        (idle)

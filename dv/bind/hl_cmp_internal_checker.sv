@@ -29,6 +29,8 @@ module hl_cmp_internal_checker #(
     input logic        accept_1,
     input logic        accept_2,
     input logic        pair_tag_out,
+    input logic        rest_valid,
+    input logic        tail_valid,
     input logic        oldest_valid,
     input logic [STAMP_WIDTH-1:0] oldest_stamp,
     input logic        idle
@@ -203,6 +205,10 @@ module hl_cmp_internal_checker #(
     step_count_1 != 2'd2)
   else $error("hl_cmp: output select %0b for steps of %0d and %0d records", $sampled(pair_tag_out),
               $sampled(step_count_0), $sampled(step_count_1));
+
+  // No entry waits in the tail while the head's flagged tag takes a second clock
+  a_tail_moves :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) !(tail_valid && rest_valid));
 
   // Two records in a clock are an overflow record and its flagged tag
   a_pair :

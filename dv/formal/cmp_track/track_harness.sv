@@ -527,6 +527,7 @@ module track_harness #(
       assert (in_flight_reg == queue_end);
       assert (u_cmp.slot_count_reg == 2'(u_cmp.head_valid_reg) + 2'(u_cmp.tail_valid_reg));
       assert (!u_cmp.tail_valid_reg || u_cmp.head_valid_reg);
+      assert (!(u_cmp.tail_valid_reg && u_cmp.rest_valid));
       assert (u_cmp.idle_reg == (u_cmp.slot_count_reg == 2'd0 && held == 2'd0 && !reg_0_valid));
       assert (!reg_1_valid || reg_0_valid);
       assert (held != 2'd3);
