@@ -69,13 +69,16 @@ cmp        Encoder alone (lint, both simulators, random start state):      Host 
            and its bounds, flushes, mode changes and DMA soft resets in    from the
            mid-traffic, a release in the clock of a take and in the        specification
            clock of an overflow record and its tag with one and with two
-           tags held, and three records from one step. Held tags in the
+           tags held, three records from one step, and two overflow
+           records with wide tags around a held tag. Held tags in the
            stream writer, simulator only (``test-cmp-dma-sim``): a host
            flush and the flush timeout with one and with two tags held,
            a DMA soft reset dropping a held tag, a held tag behind a
            waiting burst, the timer interrupt, a mode change and an
-           error stop with a tag held, and a held tag that keeps the
-           writer busy
+           error stop with a tag held, a held tag that keeps the
+           writer busy, and the flush timeout of a tag that reaches the
+           encoder as a flush's burst issues, equal to that of a lone
+           tag
 reg        Register map against the C header, access types, SLVERR, W1C,   C header and the
            snapshots, apply, counter load accepted and refused on each     specification
            condition (busy channel, merge, stream writer, analysis
@@ -555,11 +558,15 @@ cmp-flush-one-held            A flush writes one held tag as a single
 cmp-flush-two-held            A flush writes two held tags as a pair (``cmp``)
 cmp-off-held                  Compression is turned off with tags held
                               (``cmp``)
+cmp-queued-behind-tag         An entry is taken into the encoder's queue
+                              while the head's flagged tag waits a clock
+                              (``cmp``)
 ============================  ================================================
 
 The compression points are counted at the encoder's ports, against the
-records it takes and writes, so a point needs no internal signal of
-``hl_cmp``. Within ``make check`` they are hit only by the Verilator half of
+records it takes and writes. Only ``cmp-queued-behind-tag`` reads two
+internal signals of ``hl_cmp``, the take and the decision that the head needs
+a second clock. Within ``make check`` they are hit only by the Verilator half of
 the encoder unit test, because the top-level tests of that group leave
 compression off and the Verilator halves of the top-level compression tests
 run outside it. ``top-cmp-anchors``, ``top-cmp-held`` and ``top-cmp-modes``

@@ -19,7 +19,9 @@ module hl_cmp_cover #(
     input logic                        out_1_valid,
     input logic [`HL_RECORD_WIDTH-1:0] out_1_record,
     input logic                        released,
-    input logic [                 1:0] held_count
+    input logic [                 1:0] held_count,
+    input logic                        rest_valid,
+    input logic                        take
 );
 
   typedef enum logic [1:0] {
@@ -51,7 +53,8 @@ module hl_cmp_cover #(
   bit                    flush_one_held;
   bit                    flush_two_held;
   bit                    off_held;
-  int unsigned           hits              [10];
+  bit                    queued_behind_rest;
+  int unsigned           hits              [11];
 
   function automatic bit is_kind(input logic [`HL_RECORD_WIDTH-1:0] record, input logic [2:0] kind);
     return record[`HL_REC_SPECIAL_BIT] && record[`HL_REC_KIND_MSB:`HL_REC_KIND_LSB] == kind;
@@ -116,6 +119,7 @@ module hl_cmp_cover #(
     flush_one_held = 1'b0;
     flush_two_held = 1'b0;
     off_held = 1'b0;
+    queued_behind_rest = 1'b0;
 
     if (!rst_n || clear) begin
       // Only a DMA soft reset that finds compression on and tags taken arms the reset anchor
@@ -134,6 +138,7 @@ module hl_cmp_cover #(
         mode_on_index = tags_taken;
       end
       off_held = compress_previous && !compress && held_count != 2'd0;
+      queued_behind_rest = rest_valid && take;
 
       // Take the intake
       if (in_ready && in_0_valid) begin
@@ -182,6 +187,8 @@ module hl_cmp_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) flush_two_held) hits[8]++;
   cover_off_held :
   cover property (@(posedge clk) disable iff (!rst_n) off_held) hits[9]++;
+  cover_queued_behind_rest :
+  cover property (@(posedge clk) disable iff (!rst_n) queued_behind_rest) hits[10]++;
 
   final begin
     hl_cover_pkg::record("cmp-triple", hits[0]);
@@ -194,6 +201,7 @@ module hl_cmp_cover #(
     hl_cover_pkg::record("cmp-flush-one-held", hits[7]);
     hl_cover_pkg::record("cmp-flush-two-held", hits[8]);
     hl_cover_pkg::record("cmp-off-held", hits[9]);
+    hl_cover_pkg::record("cmp-queued-behind-tag", hits[10]);
   end
 
 endmodule
@@ -215,5 +223,7 @@ bind hl_cmp hl_cmp_cover #(
     .out_1_valid (out_1_valid),
     .out_1_record(out_1_record),
     .released    (released),
-    .held_count  (held_count)
+    .held_count  (held_count),
+    .rest_valid  (rest_valid),
+    .take        (take)
 );

@@ -306,6 +306,32 @@ module tb_hl_cmp;
     repeat (6) @(negedge clk);
     expect_captured('{{1'b1, `HL_KIND_SINGLE, 30'd0, pair_entry(4'd9, 24'h1)}, {1'b1, `HL_KIND_OVERFLOW, 4'd10, 8'd0, 48'd4},
                       {1'b1, `HL_KIND_SINGLE, 30'd0, pair_entry(4'd10, 24'h2)}}, "release with a held flagged tag");
+
+    // Two overflow records with wide flagged tags in consecutive intake clocks and a short tag
+    // between them. Each flagged tag waits a clock behind the single that its overflow record
+    // releases, and the short tag queues behind it and is held in turn.
+    $display("tb_hl_cmp: two overflow records with wide tags, a tag held between them");
+    @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    stalls_before = stall_clocks;
+    send(1'b0, short_tag(4'd1, 58'h90_0000_0000), '0);
+    send(1'b0, short_tag(4'd2, 58'h90_0000_0001), '0);
+    send(1'b1, {1'b1, `HL_KIND_OVERFLOW, 4'd3, 8'd0, 48'd5}, short_tag(4'd3, 58'hA0_0000_0000));
+    send(1'b0, short_tag(4'd4, 58'hA0_0000_0002), '0);
+    send(1'b1, {1'b1, `HL_KIND_OVERFLOW, 4'd5, 8'd0, 48'd6}, short_tag(4'd5, 58'hB0_0000_0000));
+    pulse_release();
+    repeat (8) @(negedge clk);
+    expect_captured('{short_tag(4'd1, 58'h90_0000_0000), {1'b1, `HL_KIND_SINGLE, 30'd0, pair_entry(4'd2, 24'h1)},
+                      {1'b1, `HL_KIND_OVERFLOW, 4'd3, 8'd0, 48'd5}, short_tag(4'd3, 58'hA0_0000_0000),
+                      {1'b1, `HL_KIND_SINGLE, 30'd0, pair_entry(4'd4, 24'h2)},
+                      {1'b1, `HL_KIND_OVERFLOW, 4'd5, 8'd0, 48'd6}, short_tag(4'd5, 58'hB0_0000_0000)},
+                    "two overflow records around a held tag");
+    if (stall_clocks == stalls_before) begin
+      $error("tb_hl_cmp: the intake never waited behind the first flagged tag");
+      errors++;
+    end
     capture = 1'b0;
 
     if (released_seen != releases) begin
