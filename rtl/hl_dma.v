@@ -81,6 +81,7 @@ module hl_dma #(
   localparam [OUTSTANDING_WIDTH-1:0] OUTSTANDING_MAX = MAX_BURSTS[OUTSTANDING_WIDTH-1:0];
   localparam [LEVEL_WIDTH-1:0] LEVEL_ONE = 1;
   localparam [LEVEL_WIDTH-1:0] LEVEL_TWO = 2;
+  localparam [BURST_COUNT_WIDTH-1:0] LIST_COUNT_ONE = 1;
 
   integer bit_index;
 
@@ -539,12 +540,16 @@ module hl_dma #(
   reg  [BURST_INDEX_WIDTH-1:0] list_data_reg;
   reg  [BURST_INDEX_WIDTH-1:0] list_response_reg;
   reg  [OUTSTANDING_WIDTH-1:0] data_pending_reg;
+  reg                          data_pending_any_reg;
+  reg                          data_many_next_reg;
+  wire [BURST_INDEX_WIDTH-1:0] list_data_next;
   wire                         data_start;
   wire                         response_taken;
   wire [OUTSTANDING_WIDTH-1:0] data_pending_up;
   wire [OUTSTANDING_WIDTH-1:0] data_pending_down;
 
   // Form both counts ahead so the issue decision only selects
+  assign list_data_next = list_data_reg + {{(BURST_INDEX_WIDTH - 1) {1'b0}}, data_start};
   assign data_pending_up = data_pending_reg + 1'b1;
   assign data_pending_down = data_pending_reg - 1'b1;
 
@@ -560,7 +565,14 @@ module hl_dma #(
       list_data_reg <= {BURST_INDEX_WIDTH{1'b0}};
       list_response_reg <= {BURST_INDEX_WIDTH{1'b0}};
       data_pending_reg <= {OUTSTANDING_WIDTH{1'b0}};
+      data_pending_any_reg <= 1'b0;
+      data_many_next_reg <= 1'b0;
     end else begin
+      // Tell the data engine a clock ahead whether a burst waits for it and whether that
+      // burst has more than one record, from the list as the issue of this clock leaves it
+      data_pending_any_reg <= issue || (data_pending_reg > {{(OUTSTANDING_WIDTH - 1) {1'b0}}, data_start});
+      data_many_next_reg <= (issue && list_write_reg == list_data_next) ? (burst_count > LIST_COUNT_ONE) :
+                                                                          (burst_list_reg[list_data_next] > LIST_COUNT_ONE);
       if (issue) begin
         list_write_reg <= list_write_reg + 1'b1;
       end
@@ -580,10 +592,8 @@ module hl_dma #(
 
   // Write data engine
 
-  wire                         data_burst_pending;
   wire [BURST_COUNT_WIDTH-1:0] data_burst_count;
 
-  assign data_burst_pending = data_pending_reg != {OUTSTANDING_WIDTH{1'b0}};
   assign data_burst_count = burst_list_reg[list_data_reg];
 
   hl_dma_data #(
@@ -593,8 +603,9 @@ module hl_dma #(
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (reset_finish),
-      .burst_pending (data_burst_pending),
+      .burst_pending (data_pending_any_reg),
       .burst_count   (data_burst_count),
+      .burst_many    (data_many_next_reg),
       .burst_start   (data_start),
       .read_enable   (read_enable),
       .read_addr     (read_addr),

@@ -36,5 +36,14 @@ bind hl_dma hl_dma_checker u_hl_dma_checker (
   .encoded_0_record   (cmp_out_0_record),
   .encoded_1_valid    (cmp_out_1_valid),
   .encoded_1_record   (cmp_out_1_record),
-  .ring_base          (ring_base_reg)
+  .ring_base          (ring_base_reg),
+  .read_credit        (u_data.credit_reg),
+  .skid_in_flight     (u_data.skid_in_flight),
+  .data_active        (u_data.data_active_reg),
+  .data_many          (u_data.data_many_reg),
+  .data_left          (u_data.data_left_reg),
+  .data_pending       (data_pending_reg),
+  .data_pending_any   (data_pending_any_reg),
+  .data_many_next     (data_many_next_reg),
+  .data_burst_count   (data_burst_count)
 );

@@ -38,7 +38,16 @@ module hl_dma_checker (
   input logic [`HL_RECORD_WIDTH-1:0]   encoded_0_record,
   input logic                          encoded_1_valid,
   input logic [`HL_RECORD_WIDTH-1:0]   encoded_1_record,
-  input logic [`HL_AXI_ADDR_WIDTH-1:0] ring_base
+  input logic [`HL_AXI_ADDR_WIDTH-1:0] ring_base,
+  input logic                          read_credit,
+  input logic [2:0]                    skid_in_flight,
+  input logic                          data_active,
+  input logic                          data_many,
+  input logic [5:0]                    data_left,
+  input logic [4:0]                    data_pending,
+  input logic                          data_pending_any,
+  input logic                          data_many_next,
+  input logic [5:0]                    data_burst_count
 );
 
   localparam int BEATS_PER_BLOCK = `HL_BURST_BEATS;
@@ -125,6 +134,12 @@ module hl_dma_checker (
 
   // No burst once stopped
   assert_no_issue_stopped: assert property (stopped |-> !issue);
+
+  // The data engine's read decision, taken from registers, agrees with the counts behind it
+  assert_read_credit: assert property (read_credit == (skid_in_flight != 3'd4));
+  assert_read_pending: assert property (data_pending_any == (data_pending != 5'd0));
+  assert_read_many: assert property (data_many == (data_left > 6'd1));
+  assert_read_many_next: assert property (data_active || !data_pending_any || data_many_next == (data_burst_count > 6'd1));
 
   // Input ready falls in the clock after a soft reset
   assert_ready_after_soft_reset: assert property (soft_reset |=> !in_ready);
