@@ -400,6 +400,14 @@ the next record to read instead. A beat that starts on an odd record has its
 one record in the high half, and the data path zeroes the half that a beat does
 not use.
 
+The data engine (``hl_dma_data``) reads one beat per clock while its four-beat
+skid queue toward the W channel has room. The read enable and the beat's record
+count set the pop of the buffer's head, which shifts a wide register file, so
+both are a short decode of registers. The skid credit, the flag that a burst is
+pending and whether the burst in progress or the next one in the burst list has
+more than one record left are each formed a clock ahead. The bound checker
+``hl_dma_checker`` compares every such flag with the count it stands for.
+
 First-in first-out storage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -506,8 +514,8 @@ Port                Dir  Width  Meaning
 ``out_saved``       out  2      Ring slots saved by the coded records of this clock
 ``released``        out  1      The records of a ``release_held`` are out in this clock
 ``held_count``      out  2      Tags held
-``oldest_valid``    out  1      A tag is held or a coded record is on the outputs
-``oldest_stamp``    out  32     ``in_stamp`` of the oldest record of the two
+``oldest_valid``    out  1      A record is inside: on the outputs, held or queued
+``oldest_stamp``    out  32     ``in_stamp`` of the oldest record inside
 ``idle``            out  1      No tag held and no record inside
 ==================  ===  =====  ==============================================================
 
@@ -534,14 +542,24 @@ Clock  Work
        entry goes into a two-entry queue with its class and its low 24 delta
        bits.
 1      Three coding steps (``hl_cmp_step``) run the head entry's two records
-       and its release in order, and the records of the steps that fit two
-       output slots go to the output registers.
+       and its release in order. The coder state after the accepted steps and
+       the output records go to their registers.
 =====  ====================================================================
 
 No subtract in clock 0 is longer than 15 bits. The only longer carry chain
 is the 29-bit increment of the reference's high half, which loads its register
 directly. The coding steps hold only selects, a 5-bit record number add and
 the rules of the specification.
+
+The output records are picked from registers, not from the later steps. The
+first output is the first step's first record when that step writes. Otherwise
+it is a release of what the first step leaves held: the tags held before the
+head when the head has no record, else the head's tag alone or paired with the
+one held tag. The second output is the overflow record when the first step
+writes two records, the flagged tag of a pair when no tag is held and the
+anchor is set before or by the overflow record's write or the tag is wide, and
+otherwise the head's tag released alone. The bound checker
+``hl_cmp_internal_checker`` compares these selects with the step counts.
 ``hl_dma`` drives ``in_time`` from the second staged record, which holds the
 tag of every entry that has one, so no record select sits ahead of the
 subtract.
@@ -556,7 +574,10 @@ registers, so the queue loads and the output selects do
 not wait for the steps, and the bound checker compares the decision with the
 record counts of the steps. The queue holds two entries and ``in_ready`` is low
 while both are taken, so an entry that needs a second clock costs the intake
-one clock. ``in_ready`` is a decode of registers and ``compress``, and
+one clock. The entry left at the head for that second clock is never a pair,
+so an entry taken behind it moves to the head in the next clock and the tail
+is loaded from the intake only. ``make formal-cmp-track`` proves that the tail
+never waits behind such an entry. ``in_ready`` is a decode of registers and ``compress``, and
 ``hl_dma`` holds its stage while it is low.
 
 Releases and mode changes
@@ -592,16 +613,15 @@ before, and treats a busy encoder as holding waiting records. The oldest
 waiting time therefore starts with the first tag held.
 
 Each intake entry carries the clock of its arrival in the stage through the
-encoder's queue. The encoder keeps the stamp of its oldest held tag and of the
-oldest tag in its output registers, and presents the older one as
-``oldest_stamp``. After a burst the next oldest time is the stamp of the next
-block in the beat buffer when the burst left part of the buffer behind, else
-``oldest_stamp`` when ``oldest_valid`` is set, else the current clock. A tag
-that stays held while a burst waits for the address channel or for room in the
-ring therefore keeps its own arrival time. Only an entry still in the
-encoder's queue, taken up to two clocks before a burst, can be timed from up to
-two clocks after its arrival. The expired timeout issues a burst only once the
-encoder is idle or has released.
+encoder's queue. ``oldest_stamp`` is the stamp of the oldest record inside the
+encoder: the output registers' when they hold records, else the held tags',
+else the head entry's. After a burst the next oldest time is the stamp of the
+next block in the beat buffer when the burst left part of the buffer behind,
+else ``oldest_stamp`` when ``oldest_valid`` is set, else the stage's stamp when
+the stage holds a record, else the current clock. Every record therefore keeps
+its own arrival time, also a tag that stays held while a burst waits for the
+address channel or for room in the ring. The expired timeout issues a burst
+only once the encoder is idle or has released.
 
 Proof
 ^^^^^
@@ -618,8 +638,9 @@ it took. It is bounded to depth 8, which a cover task shows is deep enough to
 reach a triple, an intake stall, a release that writes a pair, a special record
 in a block's first slot and a mode change with tags held. The bound checker
 ``hl_cmp_internal_checker`` states the same properties for simulation, at the
-shipped sizes, and also checks ``oldest_stamp`` against the arrival of the
-oldest record not yet written. The proof ties the stamp to a constant, so the
+shipped sizes, and also checks that ``oldest_valid`` is set whenever a record
+is inside and that ``oldest_stamp`` is then the arrival of the oldest record
+not yet written. The proof ties the stamp to a constant, so the
 stamps are checked in simulation only.
 
 ``make formal-cmp-track`` proves the order, decode, anchor, count and idle
