@@ -139,7 +139,8 @@ module hl_dma_checker (
   assert_read_credit: assert property (read_credit == (skid_in_flight != 3'd4));
   assert_read_pending: assert property (data_pending_any == (data_pending != 5'd0));
   assert_read_many: assert property (data_many == (data_left > 6'd1));
-  assert_read_many_next: assert property (data_active || !data_pending_any || data_many_next == (data_burst_count > 6'd1));
+  assert_read_many_next: assert property (data_active || !data_pending_any ||
+                                          data_many_next == (data_burst_count > 6'd1));
 
   // Input ready falls in the clock after a soft reset
   assert_ready_after_soft_reset: assert property (soft_reset |=> !in_ready);

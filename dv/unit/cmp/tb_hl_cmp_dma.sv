@@ -404,7 +404,9 @@ module tb_hl_cmp_dma;
         join
         sent_cycle = accept_clock;
         repeat (TIMEOUT + 60) @(posedge clk);
-        if (!empty) fail($sformatf("records left in the stream writer after the tag %0d clocks after the flush", delay));
+        if (!empty) begin
+          fail($sformatf("records left in the stream writer after the tag %0d clocks after the flush", delay));
+        end
         if (ring_head != head_before + address_clocks.size()) begin
           fail($sformatf("head %0d after %0d bursts from %0d", ring_head, address_clocks.size(), head_before));
         end
