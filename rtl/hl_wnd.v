@@ -44,6 +44,7 @@ module hl_wnd #(
   wire [              `HL_WND_RAW_WIDTH-2:0]   sample_raw;
   wire                                        engine_busy;
   wire [              `HL_WND_COUNT_WIDTH-1:0] samples;
+  wire [`HL_WND_COUNT_WIDTH-`HL_WND_COUNT_LOW_WIDTH-1:0] samples_less;
   wire [              `HL_WND_COUNT_WIDTH-1:0] missing;
   wire [                 `HL_WND_TE_WIDTH-1:0] te;
   wire [            `HL_WND_TIE_SUM_WIDTH-1:0] tie_sum;
@@ -81,6 +82,7 @@ module hl_wnd #(
       .start_count      (start_count),
       .engine_busy      (engine_busy),
       .samples          (samples),
+      .samples_less     (samples_less),
       .missing          (missing),
       .te               (te),
       .tie_sum          (tie_sum),
@@ -124,6 +126,7 @@ module hl_wnd #(
       .period        (period),
       .busy          (engine_busy),
       .samples       (samples),
+      .samples_less  (samples_less),
       .missing       (missing),
       .te            (te),
       .tie_sum       (tie_sum),

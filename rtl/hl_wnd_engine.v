@@ -12,6 +12,7 @@ module hl_wnd_engine (
     input  [                      `HL_WND_PERIOD_WIDTH-1:0]  period,
     output                                                   busy,
     output [                       `HL_WND_COUNT_WIDTH-1:0]  samples,
+    output [`HL_WND_COUNT_WIDTH-`HL_WND_COUNT_LOW_WIDTH-1:0]  samples_less,
     output [                       `HL_WND_COUNT_WIDTH-1:0]  missing,
     output [                          `HL_WND_TE_WIDTH-1:0]  te,
     output [                     `HL_WND_TIE_SUM_WIDTH-1:0]  tie_sum,
@@ -31,6 +32,12 @@ module hl_wnd_engine (
   localparam integer INDEX_WIDTH = `HL_WND_INDEX_WIDTH;
   localparam integer N_COUNT = `HL_WND_N_COUNT;
   localparam integer N_SLOTS = 16;
+  localparam integer SLICE_WIDTH = 16;
+  localparam integer COUNT_LOW_WIDTH = `HL_WND_COUNT_LOW_WIDTH;
+  localparam integer TOP_LSB = 2 * SLICE_WIDTH;
+  localparam integer STEP_TOP_WIDTH = STEP_WIDTH - TOP_LSB;
+  localparam integer TE_SLICES = TE_WIDTH / SLICE_WIDTH;
+  localparam integer SUM_SLICES = TIE_SUM_WIDTH / SLICE_WIDTH;
   localparam [3:0] SQUARES_TARGET = 4'd10;
   localparam [3:0] LAST_SELECT = 4'd9;
 
@@ -62,6 +69,7 @@ module hl_wnd_engine (
   reg  [   STEP_WIDTH-1:0] tie_reg;
   reg  [   STEP_WIDTH-1:0] tie_magnitude_reg;
   reg  [  COUNT_WIDTH-1:0] samples_reg;
+  reg  [COUNT_WIDTH-COUNT_LOW_WIDTH-1:0] samples_less_reg;
   reg  [  COUNT_WIDTH-1:0] missing_reg;
   reg  [  COUNT_WIDTH-1:0] index_reg;
   reg  [     TE_WIDTH-1:0] te_reg;
@@ -71,11 +79,43 @@ module hl_wnd_engine (
   reg  [   MTIE_WIDTH-1:0] range_reg;
   reg  [   MTIE_WIDTH-1:0] mtie_reg           [0:N_SLOTS-1];
   reg                      started_reg;
+  reg  [     TE_WIDTH-1:0] ring_value_reg;
+
+  // One bit per clock of the states that add a 16-bit slice per clock
+  reg  [              2:0] step_part_reg;
+  reg  [              2:0] wrap_part_reg;
+  reg  [              3:0] te_part_reg;
+  reg  [              3:0] sum_part_reg;
+  reg  [              2:0] range_part_reg;
+  reg  [              3:0] mtie_part_reg;
+
+  // Carries from one slice to the next
+  reg                      step_borrow_reg;
+  reg                      below_carry_reg;
+  reg                      above_borrow_reg;
+  reg                      plus_carry_reg;
+  reg                      minus_borrow_reg;
+  reg                      magnitude_borrow_reg;
+  reg                      te_carry_reg;
+  reg                      sum_carry_reg;
+  reg                      range_borrow_reg;
+  reg                      mtie_greater_reg;
+  reg                      samples_carry_reg;
 
   // Unwrap limits
   wire [   STEP_WIDTH-1:0] period_wide;
   wire [   STEP_WIDTH-1:0] half_wide;
-  wire [   STEP_WIDTH-1:0] rest_wide;
+
+  // Slice operands
+  wire [   STEP_WIDTH-1:0] raw_wide;
+  wire [   STEP_WIDTH-1:0] previous_wide;
+  wire [TIE_SUM_WIDTH-1:0] tie_wide;
+  wire [   MTIE_WIDTH-1:0] mtie_selected;
+  wire [STEP_TOP_WIDTH-1:0] below_top;
+  wire [STEP_TOP_WIDTH-1:0] above_top;
+  wire [  SLICE_WIDTH-1:0] range_top;
+  wire [  SLICE_WIDTH-1:0] mtie_top;
+  wire                     mtie_greater;
 
   // Span limits of the selected n
   reg  [  COUNT_WIDTH-1:0] span;
@@ -95,10 +135,14 @@ module hl_wnd_engine (
   wire                     square_done;
 
   integer entry;
+  integer slice;
 
   assign period_wide = {{(STEP_WIDTH - PERIOD_WIDTH) {1'b0}}, period};
   assign half_wide = {{(STEP_WIDTH - PERIOD_WIDTH + 1) {1'b0}}, period[PERIOD_WIDTH-1:1]};
-  assign rest_wide = period_wide - half_wide;
+  assign raw_wide = {{(STEP_WIDTH - RAW_WIDTH) {1'b0}}, raw_reg};
+  assign previous_wide = {{(STEP_WIDTH - RAW_WIDTH) {1'b0}}, previous_raw_reg};
+  assign tie_wide = {{(TIE_SUM_WIDTH - STEP_WIDTH) {tie_reg[STEP_WIDTH-1]}}, tie_reg};
+  assign mtie_selected = mtie_reg[select_reg];
 
   always @(*) begin
     case (select_reg)
@@ -120,32 +164,62 @@ module hl_wnd_engine (
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       state_reg <= STATE_IDLE;
+      step_part_reg <= 3'd0;
+      wrap_part_reg <= 3'd0;
+      te_part_reg <= 4'd0;
+      sum_part_reg <= 4'd0;
+      range_part_reg <= 3'd0;
+      mtie_part_reg <= 4'd0;
+      samples_carry_reg <= 1'b0;
       select_reg <= 4'd0;
       samples_reg <= {COUNT_WIDTH{1'b0}};
+      samples_less_reg <= {(COUNT_WIDTH - COUNT_LOW_WIDTH) {1'b1}};
       missing_reg <= {COUNT_WIDTH{1'b0}};
       started_reg <= 1'b0;
     end else begin
+      step_part_reg <= {step_part_reg[1:0], 1'b0};
+      wrap_part_reg <= {wrap_part_reg[1:0], 1'b0};
+      te_part_reg <= {te_part_reg[2:0], 1'b0};
+      sum_part_reg <= {sum_part_reg[2:0], 1'b0};
+      range_part_reg <= {range_part_reg[1:0], 1'b0};
+      mtie_part_reg <= {mtie_part_reg[2:0], 1'b0};
       case (state_reg)
         STATE_IDLE: begin
           if (sample_valid && sample_missing) begin
             missing_reg <= missing_reg + 40'd1;
           end else if (sample_valid) begin
             state_reg <= STATE_STEP;
+            step_part_reg[0] <= 1'b1;
           end
         end
         STATE_STEP: begin
-          state_reg <= STATE_WRAP;
+          if (step_part_reg[2]) begin
+            state_reg <= STATE_WRAP;
+            wrap_part_reg[0] <= 1'b1;
+          end
         end
         STATE_WRAP: begin
-          state_reg <= STATE_CORRECT;
+          if (wrap_part_reg[2]) begin
+            state_reg <= STATE_CORRECT;
+          end
         end
         STATE_CORRECT: begin
           state_reg <= STATE_TE;
+          te_part_reg[0] <= 1'b1;
+          sum_part_reg[0] <= !first_reg;
         end
         STATE_TE: begin
-          samples_reg <= samples_reg + 40'd1;
-          started_reg <= 1'b1;
-          state_reg <= STATE_APPEND;
+          if (te_part_reg[2]) begin
+            samples_reg[COUNT_LOW_WIDTH-1:0] <= samples_reg[COUNT_LOW_WIDTH-1:0] + 12'd1;
+            samples_carry_reg <= &samples_reg[COUNT_LOW_WIDTH-1:0];
+          end
+          if (te_part_reg[3]) begin
+            samples_reg[COUNT_WIDTH-1:COUNT_LOW_WIDTH] <= samples_reg[COUNT_WIDTH-1:COUNT_LOW_WIDTH] +
+                                                          {{(COUNT_WIDTH - COUNT_LOW_WIDTH - 1) {1'b0}}, samples_carry_reg};
+            samples_less_reg <= samples_less_reg + {{(COUNT_WIDTH - COUNT_LOW_WIDTH - 1) {1'b0}}, samples_carry_reg};
+            started_reg <= 1'b1;
+            state_reg <= STATE_APPEND;
+          end
         end
         STATE_APPEND: begin
           select_reg <= 4'd0;
@@ -164,13 +238,19 @@ module hl_wnd_engine (
         STATE_MINIMUM: begin
           if (deque_done) begin
             state_reg <= STATE_RANGE;
+            range_part_reg[0] <= 1'b1;
           end
         end
         STATE_RANGE: begin
-          state_reg <= STATE_MTIE;
+          if (range_part_reg[2]) begin
+            state_reg <= STATE_MTIE;
+            mtie_part_reg[0] <= 1'b1;
+          end
         end
         STATE_MTIE: begin
-          state_reg <= (samples_reg >= triple_span) ? STATE_FETCH : STATE_NEXT;
+          if (mtie_part_reg[3]) begin
+            state_reg <= (samples_reg >= triple_span) ? STATE_FETCH : STATE_NEXT;
+          end
         end
         STATE_FETCH: begin
           if (fetch_done) begin
@@ -190,33 +270,113 @@ module hl_wnd_engine (
     end
   end
 
-  // Unwrap by the nominal period, one correction at most
+  // Carry out of one slice
+  function slice_carry;
+    input [SLICE_WIDTH-1:0] left;
+    input [SLICE_WIDTH-1:0] right;
+    input carry_in;
+    reg [SLICE_WIDTH:0] total;
+    begin
+      total = {1'b0, left} + {1'b0, right} + {{SLICE_WIDTH{1'b0}}, carry_in};
+      slice_carry = total[SLICE_WIDTH];
+    end
+  endfunction
+
+  // Borrow out of one slice
+  function slice_borrow;
+    input [SLICE_WIDTH-1:0] left;
+    input [SLICE_WIDTH-1:0] right;
+    input borrow_in;
+    reg [SLICE_WIDTH:0] total;
+    begin
+      total = {1'b0, left} - {1'b0, right} - {{SLICE_WIDTH{1'b0}}, borrow_in};
+      slice_borrow = total[SLICE_WIDTH];
+    end
+  endfunction
+
+  // Top slices of the unwrap, bits 39:32
+  assign below_top = step_reg[STEP_WIDTH-1:TOP_LSB] + half_wide[STEP_WIDTH-1:TOP_LSB] +
+                     {{(STEP_TOP_WIDTH - 1) {1'b0}}, below_carry_reg};
+  assign above_top = step_reg[STEP_WIDTH-1:TOP_LSB] - half_wide[STEP_WIDTH-1:TOP_LSB] -
+                     {{(STEP_TOP_WIDTH - 1) {1'b0}}, above_borrow_reg};
+
+  // Unwrap by the nominal period, one correction at most, a slice per clock.
+  // The upper limit is the period less its half, so step - limit is formed as
+  // step - half with period[0] as the first borrow.
   always @(posedge clk) begin
     if (state_reg == STATE_IDLE && sample_valid) begin
       raw_reg <= sample_raw;
     end
-    if (state_reg == STATE_STEP) begin
+    if (step_part_reg[0]) begin
       first_reg <= !started_reg;
-      step_reg <= {{(STEP_WIDTH - RAW_WIDTH) {1'b0}}, raw_reg} -
-                  {{(STEP_WIDTH - RAW_WIDTH) {1'b0}}, previous_raw_reg};
     end
-    if (state_reg == STATE_WRAP) begin
-      below_reg <= $signed(step_reg + half_wide) < 0;
-      above_reg <= $signed(step_reg - rest_wide) >= 0;
-      step_plus_reg <= step_reg + period_wide;
-      step_minus_reg <= step_reg - period_wide;
+    for (slice = 0; slice < 2; slice = slice + 1) begin
+      if (step_part_reg[slice]) begin
+        step_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] <=
+            raw_wide[slice*SLICE_WIDTH+:SLICE_WIDTH] - previous_wide[slice*SLICE_WIDTH+:SLICE_WIDTH] -
+            {{(SLICE_WIDTH - 1) {1'b0}}, (slice == 0) ? 1'b0 : step_borrow_reg};
+        step_borrow_reg <= slice_borrow(raw_wide[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                        previous_wide[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                        (slice == 0) ? 1'b0 : step_borrow_reg);
+      end
+      if (wrap_part_reg[slice]) begin
+        below_carry_reg <= slice_carry(step_reg[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                       half_wide[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                       (slice == 0) ? 1'b0 : below_carry_reg);
+        above_borrow_reg <= slice_borrow(step_reg[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                         half_wide[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                         (slice == 0) ? period[0] : above_borrow_reg);
+        step_plus_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] <=
+            step_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] + period_wide[slice*SLICE_WIDTH+:SLICE_WIDTH] +
+            {{(SLICE_WIDTH - 1) {1'b0}}, (slice == 0) ? 1'b0 : plus_carry_reg};
+        plus_carry_reg <= slice_carry(step_reg[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                      period_wide[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                      (slice == 0) ? 1'b0 : plus_carry_reg);
+        step_minus_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] <=
+            step_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] - period_wide[slice*SLICE_WIDTH+:SLICE_WIDTH] -
+            {{(SLICE_WIDTH - 1) {1'b0}}, (slice == 0) ? 1'b0 : minus_borrow_reg};
+        minus_borrow_reg <= slice_borrow(step_reg[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                         period_wide[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                         (slice == 0) ? 1'b0 : minus_borrow_reg);
+      end
+      if (te_part_reg[slice]) begin
+        tie_magnitude_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] <= tie_reg[STEP_WIDTH-1] ?
+            {SLICE_WIDTH{1'b0}} - tie_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] -
+            {{(SLICE_WIDTH - 1) {1'b0}}, (slice == 0) ? 1'b0 : magnitude_borrow_reg} :
+            tie_reg[slice*SLICE_WIDTH+:SLICE_WIDTH];
+        magnitude_borrow_reg <= slice_borrow({SLICE_WIDTH{1'b0}}, tie_reg[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                             (slice == 0) ? 1'b0 : magnitude_borrow_reg);
+      end
+    end
+    if (step_part_reg[2]) begin
+      step_reg[STEP_WIDTH-1:TOP_LSB] <= raw_wide[STEP_WIDTH-1:TOP_LSB] - previous_wide[STEP_WIDTH-1:TOP_LSB] -
+                                        {{(STEP_TOP_WIDTH - 1) {1'b0}}, step_borrow_reg};
+    end
+    if (wrap_part_reg[2]) begin
+      below_reg <= below_top[STEP_TOP_WIDTH-1];
+      above_reg <= !above_top[STEP_TOP_WIDTH-1];
+      step_plus_reg[STEP_WIDTH-1:TOP_LSB] <= step_reg[STEP_WIDTH-1:TOP_LSB] + period_wide[STEP_WIDTH-1:TOP_LSB] +
+                                             {{(STEP_TOP_WIDTH - 1) {1'b0}}, plus_carry_reg};
+      step_minus_reg[STEP_WIDTH-1:TOP_LSB] <= step_reg[STEP_WIDTH-1:TOP_LSB] - period_wide[STEP_WIDTH-1:TOP_LSB] -
+                                              {{(STEP_TOP_WIDTH - 1) {1'b0}}, minus_borrow_reg};
     end
     if (state_reg == STATE_CORRECT) begin
       tie_reg <= below_reg ? step_plus_reg : above_reg ? step_minus_reg : step_reg;
     end
-    if (state_reg == STATE_TE) begin
+    if (te_part_reg[0]) begin
       previous_raw_reg <= raw_reg;
       index_reg <= samples_reg;
-      tie_magnitude_reg <= tie_reg[STEP_WIDTH-1] ? {STEP_WIDTH{1'b0}} - tie_reg : tie_reg;
+    end
+    if (te_part_reg[2]) begin
+      tie_magnitude_reg[STEP_WIDTH-1:TOP_LSB] <= tie_reg[STEP_WIDTH-1] ?
+          {STEP_TOP_WIDTH{1'b0}} - tie_reg[STEP_WIDTH-1:TOP_LSB] -
+          {{(STEP_TOP_WIDTH - 1) {1'b0}}, magnitude_borrow_reg} :
+          tie_reg[STEP_WIDTH-1:TOP_LSB];
     end
   end
 
-  // Keep TE, the TIE sum and MTIE
+  // Keep TE, the TIE sum and MTIE, a slice per clock. The first sample sets
+  // TE to its raw value and leaves the sum.
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       te_reg <= {TE_WIDTH{1'b0}};
@@ -225,19 +385,53 @@ module hl_wnd_engine (
         mtie_reg[entry] <= {MTIE_WIDTH{1'b0}};
       end
     end else begin
-      if (state_reg == STATE_TE) begin
-        if (first_reg) begin
-          te_reg <= {{(TE_WIDTH - RAW_WIDTH) {1'b0}}, raw_reg};
-        end else begin
-          te_reg <= te_reg + {{(TE_WIDTH - STEP_WIDTH) {tie_reg[STEP_WIDTH-1]}}, tie_reg};
-          tie_sum_reg <= tie_sum_reg + {{(TIE_SUM_WIDTH - STEP_WIDTH) {tie_reg[STEP_WIDTH-1]}}, tie_reg};
+      if (te_part_reg[0] && first_reg) begin
+        te_reg <= {{(TE_WIDTH - RAW_WIDTH) {1'b0}}, raw_reg};
+      end
+      for (slice = 0; slice < TE_SLICES; slice = slice + 1) begin
+        if (sum_part_reg[slice]) begin
+          te_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] <=
+              te_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] + tie_wide[slice*SLICE_WIDTH+:SLICE_WIDTH] +
+              {{(SLICE_WIDTH - 1) {1'b0}}, (slice == 0) ? 1'b0 : te_carry_reg};
         end
       end
-      if (state_reg == STATE_MTIE && index_reg >= span && range_reg > mtie_reg[select_reg]) begin
+      for (slice = 0; slice < SUM_SLICES; slice = slice + 1) begin
+        if (sum_part_reg[slice]) begin
+          tie_sum_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] <=
+              tie_sum_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] + tie_wide[slice*SLICE_WIDTH+:SLICE_WIDTH] +
+              {{(SLICE_WIDTH - 1) {1'b0}}, (slice == 0) ? 1'b0 : sum_carry_reg};
+        end
+      end
+      if (mtie_part_reg[3] && index_reg >= span && mtie_greater_reg) begin
         mtie_reg[select_reg] <= range_reg;
       end
     end
   end
+
+  always @(posedge clk) begin
+    for (slice = 0; slice < TE_SLICES; slice = slice + 1) begin
+      if (sum_part_reg[slice]) begin
+        te_carry_reg <= slice_carry(te_reg[slice*SLICE_WIDTH+:SLICE_WIDTH], tie_wide[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                    (slice == 0) ? 1'b0 : te_carry_reg);
+      end
+    end
+    for (slice = 0; slice < SUM_SLICES; slice = slice + 1) begin
+      if (sum_part_reg[slice]) begin
+        sum_carry_reg <= slice_carry(tie_sum_reg[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                     tie_wide[slice*SLICE_WIDTH+:SLICE_WIDTH], (slice == 0) ? 1'b0 : sum_carry_reg);
+      end
+    end
+    if (te_part_reg[3]) begin
+      ring_value_reg <= te_reg;
+    end
+  end
+
+  // Take the range and compare it with MTIE(n) a slice per clock, from the
+  // bottom up, so the top slice decides unless it is equal. MTIE(n) is
+  // written a clock after the top slice.
+  assign range_top = range_reg[MTIE_WIDTH-1:TOP_LSB];
+  assign mtie_top = mtie_selected[MTIE_WIDTH-1:TOP_LSB];
+  assign mtie_greater = (range_top > mtie_top) || (range_top == mtie_top && mtie_greater_reg);
 
   always @(posedge clk) begin
     if (state_reg == STATE_MAXIMUM && deque_done) begin
@@ -246,8 +440,25 @@ module hl_wnd_engine (
     if (state_reg == STATE_MINIMUM && deque_done) begin
       minimum_reg <= deque_extreme;
     end
-    if (state_reg == STATE_RANGE) begin
-      range_reg <= maximum_reg - minimum_reg;
+    for (slice = 0; slice < TE_SLICES; slice = slice + 1) begin
+      if (range_part_reg[slice]) begin
+        range_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] <=
+            maximum_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] - minimum_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] -
+            {{(SLICE_WIDTH - 1) {1'b0}}, (slice == 0) ? 1'b0 : range_borrow_reg};
+        range_borrow_reg <= slice_borrow(maximum_reg[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                         minimum_reg[slice*SLICE_WIDTH+:SLICE_WIDTH],
+                                         (slice == 0) ? 1'b0 : range_borrow_reg);
+      end
+    end
+    if (mtie_part_reg[2]) begin
+      mtie_greater_reg <= mtie_greater;
+    end
+    for (slice = 0; slice < 2; slice = slice + 1) begin
+      if (mtie_part_reg[slice]) begin
+        mtie_greater_reg <= (range_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] > mtie_selected[slice*SLICE_WIDTH+:SLICE_WIDTH]) ||
+                            (range_reg[slice*SLICE_WIDTH+:SLICE_WIDTH] == mtie_selected[slice*SLICE_WIDTH+:SLICE_WIDTH] &&
+                             (slice != 0) && mtie_greater_reg);
+      end
     end
   end
 
@@ -279,7 +490,7 @@ module hl_wnd_engine (
       .rst_n     (rst_n),
       .clear     (clear),
       .append    (append),
-      .value     (te_reg),
+      .value     (ring_value_reg),
       .position  (samples_reg[INDEX_WIDTH-1:0]),
       .fetch     (fetch),
       .select    (select_reg),
@@ -321,6 +532,7 @@ module hl_wnd_engine (
 
   assign busy = (state_reg != STATE_IDLE);
   assign samples = samples_reg;
+  assign samples_less = samples_less_reg;
   assign missing = missing_reg;
   assign te = te_reg;
   assign tie_sum = tie_sum_reg;

@@ -30,6 +30,7 @@ module hl_wnd_regs (
     input  [                  `HL_COARSE_WIDTH-1:0]     start_count,
     input                                               engine_busy,
     input  [               `HL_WND_COUNT_WIDTH-1:0]     samples,
+    input  [`HL_WND_COUNT_WIDTH-`HL_WND_COUNT_LOW_WIDTH-1:0] samples_less,
     input  [               `HL_WND_COUNT_WIDTH-1:0]     missing,
     input  [                  `HL_WND_TE_WIDTH-1:0]     te,
     input  [             `HL_WND_TIE_SUM_WIDTH-1:0]     tie_sum,
@@ -50,6 +51,7 @@ module hl_wnd_regs (
   localparam integer N_SLOTS = 16;
   localparam integer TAU0_WIDTH = `HL_WND_TAU0_WIDTH;
   localparam integer SELECT_WIDTH = `HL_WND_SELECT_WIDTH;
+  localparam integer SPAN_WIDTH = `HL_WND_COUNT_LOW_WIDTH;
   localparam [DATA_WIDTH-1:0] CTRL_MASK = `HL_WND_CTRL_MASK;
   localparam [DATA_WIDTH-1:0] TAU0_MASK = `HL_WND_TAU0_MASK;
   localparam [DATA_WIDTH-1:0] TAU0_RESET = `HL_WND_TAU0_RESET;
@@ -106,8 +108,11 @@ module hl_wnd_regs (
   reg  [   TDEV_WIDTH-1:0] selected_tdev_reg;
   reg  [  COUNT_WIDTH-1:0] selected_count_reg;
   reg                      selected_enough_reg;
-  reg  [  COUNT_WIDTH-1:0] selected_triple_reg;
-  reg  [  COUNT_WIDTH-1:0] selected_below_reg;
+  reg  [   SPAN_WIDTH-1:0] selected_triple_reg;
+  reg  [   SPAN_WIDTH-1:0] selected_below_reg;
+  reg  [COUNT_WIDTH-SPAN_WIDTH-1:0] snap_samples_less_reg;
+  wire [     SPAN_WIDTH:0] selected_low;
+  wire                     snap_samples_high;
   wire [  COUNT_WIDTH-1:0] selected_terms;
   reg  [             15:0] selected_n_reg;
   reg  [             15:0] span;
@@ -262,6 +267,7 @@ module hl_wnd_regs (
   always @(posedge clk) begin
     if (!rst_n || reset_active) begin
       snap_samples_reg <= {COUNT_WIDTH{1'b0}};
+      snap_samples_less_reg <= {(COUNT_WIDTH - SPAN_WIDTH) {1'b1}};
       snap_missing_reg <= {COUNT_WIDTH{1'b0}};
       snap_te_reg <= {TE_WIDTH{1'b0}};
       snap_tie_sum_reg <= {TIE_SUM_WIDTH{1'b0}};
@@ -272,6 +278,7 @@ module hl_wnd_regs (
       end
     end else if (take) begin
       snap_samples_reg <= samples;
+      snap_samples_less_reg <= samples_less;
       snap_missing_reg <= missing;
       snap_te_reg <= te;
       snap_tie_sum_reg <= tie_sum;
@@ -306,10 +313,8 @@ module hl_wnd_regs (
 
   always @(posedge clk) begin
     selected_n_reg <= span;
-    selected_triple_reg <= {{(COUNT_WIDTH - 16) {1'b0}}, span} +
-                           {{(COUNT_WIDTH - 17) {1'b0}}, span, 1'b0};
-    selected_below_reg <= {{(COUNT_WIDTH - 16) {1'b0}}, span} +
-                          {{(COUNT_WIDTH - 17) {1'b0}}, span, 1'b0} - 40'd1;
+    selected_triple_reg <= span[SPAN_WIDTH-1:0] + {span[SPAN_WIDTH-2:0], 1'b0};
+    selected_below_reg <= span[SPAN_WIDTH-1:0] + {span[SPAN_WIDTH-2:0], 1'b0} - 12'd1;
     if (span_valid) begin
       selected_mtie_reg <= snap_mtie_reg[select_reg];
       selected_tdev_reg <= snap_tdev_reg[select_reg];
@@ -317,9 +322,16 @@ module hl_wnd_regs (
       selected_mtie_reg <= {MTIE_WIDTH{1'b0}};
       selected_tdev_reg <= {TDEV_WIDTH{1'b0}};
     end
-    selected_enough_reg <= span_valid && (snap_samples_reg >= selected_triple_reg);
-    selected_count_reg <= snap_samples_reg - selected_below_reg;
+    selected_enough_reg <= span_valid &&
+                           (snap_samples_high || snap_samples_reg[SPAN_WIDTH-1:0] >= selected_triple_reg);
+    selected_count_reg <= {selected_low[SPAN_WIDTH] ? snap_samples_less_reg : snap_samples_reg[COUNT_WIDTH-1:SPAN_WIDTH],
+                           selected_low[SPAN_WIDTH-1:0]};
   end
+
+  // Subtract 3n - 1, which is below 2^12, from the low bits only. A borrow
+  // takes the upper bits less one, which the engine counts beside them.
+  assign selected_low = {1'b0, snap_samples_reg[SPAN_WIDTH-1:0]} - {1'b0, selected_below_reg};
+  assign snap_samples_high = |snap_samples_reg[COUNT_WIDTH-1:SPAN_WIDTH];
 
   assign selected_terms = selected_enough_reg ? selected_count_reg : {COUNT_WIDTH{1'b0}};
 

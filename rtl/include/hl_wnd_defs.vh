@@ -9,6 +9,7 @@
 `define HL_WND_TE_WIDTH          48
 `define HL_WND_PREFIX_WIDTH      64
 `define HL_WND_COUNT_WIDTH       40
+`define HL_WND_COUNT_LOW_WIDTH   12
 `define HL_WND_TIE_SUM_WIDTH     64
 `define HL_WND_TIE_SQUARES_WIDTH 128
 `define HL_WND_MTIE_WIDTH        48
