@@ -53,10 +53,14 @@ module hl_wnd_tdev (
   reg  [      2*DIGIT-1:0] partial_reg;
   reg                      partial_valid_reg;
   reg                      partial_last_reg;
-  reg  [ COLUMN_WIDTH-1:0] column_reg;
+  reg  [        DIGIT-1:0] column_low_reg;
+  reg  [COLUMN_WIDTH-DIGIT-1:0] column_high_reg;
+  reg                      low_carry_reg;
+  reg                      high_carry_reg;
   reg  [              2:0] column_index_reg;
   reg  [PRODUCT_WIDTH-1:0] product_reg;
-  wire [ COLUMN_WIDTH-1:0] column_sum;
+  wire [          DIGIT:0] low_sum;
+  wire [COLUMN_WIDTH-DIGIT-1:0] high_sum;
   reg  [              1:0] index_a;
   reg  [              1:0] index_b;
   reg                      index_last;
@@ -181,24 +185,38 @@ module hl_wnd_tdev (
     partial_last_reg <= half_last_reg;
   end
 
-  // Sum each column, emit its low digit and carry the rest
-  assign column_sum = column_reg + {{(COLUMN_WIDTH - 2 * DIGIT) {1'b0}}, partial_reg};
+  // Sum each column, emit its low digit and carry the rest. The column is
+  // kept as a low digit and a high part, and the carry between them waits a
+  // clock in high_carry_reg, so no add is wider than the high part. After a
+  // shift the carry out of the low digit waits in low_carry_reg instead.
+  assign low_sum = {1'b0, column_low_reg} + {1'b0, partial_reg[DIGIT-1:0]} + {{DIGIT{1'b0}}, low_carry_reg};
+  assign high_sum = column_high_reg + {{(COLUMN_WIDTH - 2 * DIGIT) {1'b0}}, partial_reg[2*DIGIT-1:DIGIT]} +
+                    {{(COLUMN_WIDTH - DIGIT - 1) {1'b0}}, high_carry_reg};
 
   always @(posedge clk) begin
     if (state_reg == STATE_IDLE) begin
-      column_reg <= {COLUMN_WIDTH{1'b0}};
+      column_low_reg <= {DIGIT{1'b0}};
+      column_high_reg <= {(COLUMN_WIDTH - DIGIT) {1'b0}};
+      low_carry_reg <= 1'b0;
+      high_carry_reg <= 1'b0;
       column_index_reg <= 3'd0;
       product_reg <= {PRODUCT_WIDTH{1'b0}};
     end else if (partial_valid_reg) begin
       if (partial_last_reg) begin
-        product_reg[column_index_reg*DIGIT+:DIGIT] <= column_sum[DIGIT-1:0];
-        column_reg <= column_sum >> DIGIT;
+        product_reg[column_index_reg*DIGIT+:DIGIT] <= low_sum[DIGIT-1:0];
+        column_low_reg <= high_sum[DIGIT-1:0];
+        column_high_reg <= high_sum >> DIGIT;
+        low_carry_reg <= low_sum[DIGIT];
+        high_carry_reg <= 1'b0;
         column_index_reg <= column_index_reg + 3'd1;
       end else begin
-        column_reg <= column_sum;
+        column_low_reg <= low_sum[DIGIT-1:0];
+        column_high_reg <= high_sum;
+        low_carry_reg <= 1'b0;
+        high_carry_reg <= low_sum[DIGIT];
       end
     end else if (state_reg == STATE_DRAIN && drain_reg == 3'd4) begin
-      product_reg[PRODUCT_WIDTH-1-:DIGIT] <= column_reg[DIGIT-1:0];
+      product_reg[PRODUCT_WIDTH-1-:DIGIT] <= column_low_reg + {{(DIGIT - 1) {1'b0}}, low_carry_reg};
     end
   end
 
