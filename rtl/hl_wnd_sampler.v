@@ -37,15 +37,30 @@ module hl_wnd_sampler #(
   localparam integer STAGE_WIDTH = 2 * TIME_WIDTH + 1;
   localparam [COUNT_WIDTH-1:0] START_LEAD = `HL_WND_START_LEAD;
 
+  // Boundary sums split above the bits that twice tau0 reaches, and the raw TE
+  // split in halves
+  localparam integer END_LOW_WIDTH = FRAC_WIDTH + TAU0_WIDTH + 1;
+  localparam integer END_HIGH_WIDTH = TIME_WIDTH - END_LOW_WIDTH;
+  localparam integer RAW_LOW_WIDTH = RAW_WIDTH / 2;
+
   // Run state
   reg                         running_reg;
-  reg  [                 1:0] arm_reg;
+  reg  [                 2:0] arm_reg;
   reg  [     COUNT_WIDTH-1:0] start_count_reg;
   reg  [      TIME_WIDTH-1:0] step_reg;
   reg  [      TIME_WIDTH-1:0] window_start_reg;
   reg  [      TIME_WIDTH-1:0] window_end_reg;
   reg  [      TIME_WIDTH-1:0] next_end_reg;
   reg  [      TIME_WIDTH-1:0] following_end_reg;
+  reg  [   END_LOW_WIDTH-1:0] following_low_reg;
+  reg                         following_carry_reg;
+  reg                         first_carry_reg;
+  reg                         second_carry_reg;
+  wire [      TIME_WIDTH-1:0] start_time;
+  wire [      TIME_WIDTH-1:0] double_step;
+  wire [     END_LOW_WIDTH:0] first_low;
+  wire [     END_LOW_WIDTH:0] second_low;
+  wire [     END_LOW_WIDTH:0] following_low;
   reg                         advanced_reg;
 
   // Selected lanes
@@ -104,6 +119,10 @@ module hl_wnd_sampler #(
 
   // Output
   reg                         close_reg;
+  reg                         handed_reg;
+  reg  [   RAW_LOW_WIDTH-1:0] raw_low_reg;
+  reg                         raw_borrow_reg;
+  wire [     RAW_LOW_WIDTH:0] raw_low;
   reg                         close_present_reg;
   reg  [       RAW_WIDTH-1:0] close_reference_reg;
   reg  [       RAW_WIDTH-1:0] close_tested_reg;
@@ -124,30 +143,40 @@ module hl_wnd_sampler #(
     end
   endfunction
 
-  // Latch the start count and arm the ticks two clocks later
+  // Latch the start count and arm the ticks three clocks later
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       running_reg <= 1'b0;
-      arm_reg <= 2'd0;
+      arm_reg <= 3'd0;
       start_count_reg <= {COUNT_WIDTH{1'b0}};
       step_reg <= {TIME_WIDTH{1'b0}};
     end else if (start) begin
       running_reg <= 1'b0;
-      arm_reg <= 2'd1;
+      arm_reg <= 3'd1;
       start_count_reg <= coarse_count + START_LEAD;
       step_reg <= {{(TIME_WIDTH - TAU0_WIDTH - FRAC_WIDTH) {1'b0}}, tau0, {FRAC_WIDTH{1'b0}}};
     end else if (stop) begin
       running_reg <= 1'b0;
-      arm_reg <= 2'd0;
+      arm_reg <= 3'd0;
     end else begin
-      arm_reg <= {arm_reg[0], 1'b0};
-      if (arm_reg[1]) begin
+      arm_reg <= {arm_reg[1:0], 1'b0};
+      if (arm_reg[2]) begin
         running_reg <= 1'b1;
       end
     end
   end
 
-  // Step the window boundaries, the one after next always precomputed
+  // Add the boundaries in two parts, the upper a clock after the lower
+  assign start_time = {start_count_reg, {FRAC_WIDTH{1'b0}}};
+  assign double_step = {step_reg[TIME_WIDTH-2:0], 1'b0};
+  assign first_low = {1'b0, start_time[END_LOW_WIDTH-1:0]} + {1'b0, step_reg[END_LOW_WIDTH-1:0]};
+  assign second_low = {1'b0, start_time[END_LOW_WIDTH-1:0]} + {1'b0, double_step[END_LOW_WIDTH-1:0]};
+  assign following_low = {1'b0, next_end_reg[END_LOW_WIDTH-1:0]} + {1'b0, step_reg[END_LOW_WIDTH-1:0]};
+
+  // Step the window boundaries, the one after next always precomputed. The
+  // first two ends take the arming clocks 0 and 1. The one after next settles
+  // two clocks after next_end_reg changes, far inside the tau0 before the next
+  // close.
   always @(posedge clk) begin
     if (!rst_n) begin
       window_start_reg <= {TIME_WIDTH{1'b0}};
@@ -156,12 +185,21 @@ module hl_wnd_sampler #(
       following_end_reg <= {TIME_WIDTH{1'b0}};
       advanced_reg <= 1'b0;
     end else if (arm_reg[0]) begin
-      window_start_reg <= {start_count_reg, {FRAC_WIDTH{1'b0}}};
-      window_end_reg <= {start_count_reg, {FRAC_WIDTH{1'b0}}} + step_reg;
-      next_end_reg <= {start_count_reg, {FRAC_WIDTH{1'b0}}} + {step_reg[TIME_WIDTH-2:0], 1'b0};
+      window_start_reg <= start_time;
+      window_end_reg[END_LOW_WIDTH-1:0] <= first_low[END_LOW_WIDTH-1:0];
+      next_end_reg[END_LOW_WIDTH-1:0] <= second_low[END_LOW_WIDTH-1:0];
+      advanced_reg <= 1'b1;
+    end else if (arm_reg[1]) begin
+      window_end_reg[TIME_WIDTH-1:END_LOW_WIDTH] <= start_time[TIME_WIDTH-1:END_LOW_WIDTH] +
+                                                    step_reg[TIME_WIDTH-1:END_LOW_WIDTH] +
+                                                    {{(END_HIGH_WIDTH - 1) {1'b0}}, first_carry_reg};
+      next_end_reg[TIME_WIDTH-1:END_LOW_WIDTH] <= start_time[TIME_WIDTH-1:END_LOW_WIDTH] +
+                                                  double_step[TIME_WIDTH-1:END_LOW_WIDTH] +
+                                                  {{(END_HIGH_WIDTH - 1) {1'b0}}, second_carry_reg};
       advanced_reg <= 1'b1;
     end else begin
-      following_end_reg <= next_end_reg + step_reg;
+      following_end_reg <= {next_end_reg[TIME_WIDTH-1:END_LOW_WIDTH] +
+                             {{(END_HIGH_WIDTH - 1) {1'b0}}, following_carry_reg}, following_low_reg};
       advanced_reg <= close;
       if (close) begin
         window_start_reg <= window_end_reg;
@@ -169,6 +207,13 @@ module hl_wnd_sampler #(
         next_end_reg <= following_end_reg;
       end
     end
+  end
+
+  always @(posedge clk) begin
+    first_carry_reg <= first_low[END_LOW_WIDTH];
+    second_carry_reg <= second_low[END_LOW_WIDTH];
+    following_low_reg <= following_low[END_LOW_WIDTH-1:0];
+    following_carry_reg <= following_low[END_LOW_WIDTH];
   end
 
   // Select the two lanes
@@ -313,29 +358,39 @@ module hl_wnd_sampler #(
     pending_tested_reg <= pending_tested_next;
   end
 
-  // Hand over the closed window, the raw TE one clock later
+  // Hand over the closed window, the raw TE two clocks later, its lower half
+  // first. The closed edges hold until the next close.
   always @(posedge clk) begin
     if (!rst_n || clear || start || stop) begin
       close_reg <= 1'b0;
+      handed_reg <= 1'b0;
       sample_valid_reg <= 1'b0;
     end else begin
       close_reg <= close;
-      sample_valid_reg <= close_reg;
+      handed_reg <= close_reg;
+      sample_valid_reg <= handed_reg;
     end
   end
 
+  assign raw_low = {1'b0, close_tested_reg[RAW_LOW_WIDTH-1:0]} - {1'b0, close_reference_reg[RAW_LOW_WIDTH-1:0]};
+
   always @(posedge clk) begin
-    close_present_reg <= current_reference_valid_next && current_tested_valid_next;
-    close_reference_reg <= current_reference_next[RAW_WIDTH-1:0];
-    close_tested_reg <= current_tested_next[RAW_WIDTH-1:0];
+    if (close) begin
+      close_present_reg <= current_reference_valid_next && current_tested_valid_next;
+      close_reference_reg <= current_reference_next[RAW_WIDTH-1:0];
+      close_tested_reg <= current_tested_next[RAW_WIDTH-1:0];
+    end
+    raw_low_reg <= raw_low[RAW_LOW_WIDTH-1:0];
+    raw_borrow_reg <= raw_low[RAW_LOW_WIDTH];
     sample_missing_reg <= !close_present_reg;
-    sample_raw_reg <= close_tested_reg - close_reference_reg;
+    sample_raw_reg <= {close_tested_reg[RAW_WIDTH-1:RAW_LOW_WIDTH] - close_reference_reg[RAW_WIDTH-1:RAW_LOW_WIDTH] -
+                       {{(RAW_WIDTH - RAW_LOW_WIDTH - 1) {1'b0}}, raw_borrow_reg}, raw_low_reg};
   end
 
   assign start_count = start_count_reg;
   assign sample_valid = sample_valid_reg;
   assign sample_missing = sample_missing_reg;
   assign sample_raw = sample_raw_reg;
-  assign busy = running_reg || (|arm_reg) || close_reg || sample_valid_reg;
+  assign busy = running_reg || (|arm_reg) || close_reg || handed_reg || sample_valid_reg;
 
 endmodule
