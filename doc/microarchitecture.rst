@@ -998,6 +998,40 @@ fetch forms ``inner = X2 - X1``, ``outer = X3 - X0``, ``3 inner``, ``d`` and
 picks the magnitude by the sign of ``d`` in step 9, the clock of the done
 pulse. The square unit takes the magnitude in the next clock.
 
+The engine takes its own sums in slices of 16 bits, one slice per clock, and
+the carry or borrow between slices waits in a register. The unwrap takes three
+clocks in each of ``STEP`` and ``WRAP``. TE, the TIE sum and the TIE magnitude
+take the four clocks of ``TE``, the range the three clocks of ``RANGE``, and the
+comparison with ``MTIE(n)`` the four clocks of ``MTIE``, the last of which
+writes ``MTIE(n)``. Each of these states has a one-hot part register that is
+loaded as the state is entered and enables its slices, so no slice waits on a
+decode of the state. The upper unwrap limit ``P - floor(P / 2)`` is never
+formed, because ``step`` less the limit is taken as ``step - floor(P / 2)`` with
+``P[0]`` as the first borrow. These clocks add 7 clocks per sample and 5 per
+``n``, 57 in all.
+
+The sample count is incremented in two clocks, its low 12 bits first. Beside
+its upper 28 bits the engine counts the same bits less one, and the snapshot
+copies both. The registers form ``WND_TDEV_COUNT = N - 3n + 1`` by subtracting
+``3n - 1``, which is below 2^12, from the low 12 bits only, and a borrow takes
+the upper bits less one. The term count is therefore ready one clock after the
+snapshot and two clocks after a write of ``WND_SELECT``, with no carry chain
+longer than 12 bits. The ring takes TE from a copy that is loaded in the last
+clock of ``TE``, so its append sums do not hang on the TE register, which also
+feeds the deques and the snapshot.
+
+In ``hl_wnd_tdev`` each column of a product is kept as its low digit and a
+24-bit high part. The carry out of the low digit is added into the high part a
+clock later, and when the column is emitted it is added into the low digit of
+the next column instead, so no add of the column is wider than 24 bits.
+
+``hl_wnd_sampler`` adds the window boundaries in two parts, split at bit 37,
+above every bit that twice tau0 can reach. The first two ends are formed in
+the first two of three arming clocks, and the end after next settles two
+clocks after ``next_end_reg`` changes, far ahead of the next close. The raw TE
+is subtracted in halves of 18 bits, so a sample reaches the engine three clocks
+after its window closes.
+
 hl_cdt
 ~~~~~~
 
