@@ -1026,9 +1026,10 @@ clock later, and when the column is emitted it is added into the low digit of
 the next column instead, so no add of the column is wider than 24 bits.
 
 ``hl_wnd_sampler`` adds the window boundaries in two parts, split at bit 37,
-above every bit that twice tau0 can reach. The first two ends are formed in
-the first two of three arming clocks, and the end after next settles two
-clocks after ``next_end_reg`` changes, far ahead of the next close. The raw TE
+above every bit that twice tau0 can reach. The first two ends take the first
+two of three arming clocks, their lower parts in the first, and the end after
+next settles two clocks after ``next_end_reg`` changes, far ahead of the next
+close. The raw TE
 is subtracted in halves of 18 bits, so a sample reaches the engine three clocks
 after its window closes.
 
