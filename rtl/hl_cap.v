@@ -54,7 +54,7 @@ module hl_cap (
 
   // Sample side band, one bit per stage
   reg  [           SEARCH_STAGES-1:0] live_reg;
-  reg  [           SEARCH_STAGES-2:0] active_reg;
+  reg  [           SEARCH_STAGES-3:0] active_reg;
   wire                                sample_active;
   reg  [           SEARCH_STAGES-1:0] version_reg;
   reg  [            TOKEN_STAGES-1:0] token_reg;
@@ -63,6 +63,7 @@ module hl_cap (
 
   // Line results
   wire [               `HL_LINES-1:0] line_active;
+  reg  [               `HL_LINES-1:0] line_active_reg;
   wire [    POLARITIES*`HL_LINES-1:0] line_found;
   wire [  POLARITIES*CODES_WIDTH-1:0] line_code;
   wire [    POLARITIES*`HL_LINES-1:0] line_miss;
@@ -155,15 +156,21 @@ module hl_cap (
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       live_reg   <= {SEARCH_STAGES{1'b0}};
-      active_reg <= {(SEARCH_STAGES - 1) {1'b0}};
+      active_reg <= {(SEARCH_STAGES - 2) {1'b0}};
     end else begin
       live_reg   <= {live_reg[SEARCH_STAGES-2:0], started_reg & sample_enable & table_ready};
-      active_reg <= {active_reg[SEARCH_STAGES-3:0], sample_active};
+      active_reg <= {active_reg[SEARCH_STAGES-4:0], sample_active};
     end
   end
 
-  // Track live samples that show a transition, since only they can become edges
-  assign sample_active = live_reg[0] & |line_active;
+  // Track live samples that show a transition, since only they can become edges.
+  // The transition flag of each line is registered beside its taps first, because
+  // the taps of a channel are spread too far for one clock to the busy status.
+  always @(posedge clk) begin
+    line_active_reg <= line_active;
+  end
+
+  assign sample_active = live_reg[1] & |line_active_reg;
 
   // Carry tokens and calibration settings to the output
   always @(posedge clk) begin
@@ -404,8 +411,9 @@ module hl_cap (
   assign cal_hit_valid = cal_hit_valid_reg;
   assign cal_hit_code = cal_hit_code_reg;
 
-  // Report any edge that can still leave, and any token
-  assign busy = sample_active | |active_reg | |accept_reg | |assembled_reg | hold_valid_reg | edge_valid_reg
-      | |token_reg | token_defer_reg | token_out_reg;
+  // Report any edge that can still leave, and any token. A live sample in the tap
+  // stage counts whether or not it shows a transition, which is only known a clock later.
+  assign busy = live_reg[0] | sample_active | |active_reg | |accept_reg | |assembled_reg
+      | hold_valid_reg | edge_valid_reg | |token_reg | token_defer_reg | token_out_reg;
 
 endmodule

@@ -41,6 +41,12 @@ def final_enable(stimulus):
     return enable
 
 
+def final_busy(stimulus):
+    """The last sample sits in the tap stage at the end, and busy counts it if it was taken live."""
+    last = stimulus.samples - 1
+    return int(final_enable(stimulus) and stimulus.ready[last] and not stimulus.flush[last])
+
+
 def low_code_check(lines):
     """Calibration hits must reach every code near 0 on every line, for each polarity run."""
     problems = []
@@ -173,7 +179,7 @@ def compare_run(name, stimulus_path, events_path, counts):
     out = capture.run(stimulus)
     cover(stimulus, out, counts)
     expected = capfile.event_lines(out)
-    expected_end = f"END {stimulus.samples} 0 {final_enable(stimulus)}"
+    expected_end = f"END {stimulus.samples} {final_busy(stimulus)} {final_enable(stimulus)}"
 
     if not events_path.exists():
         return [f"no event file {events_path}"], len(expected)
