@@ -22,6 +22,7 @@ module hl_cap_checker (
     input logic [               `HL_LINES-1:0] cal_hit_valid,
     input logic [`HL_LINES*`HL_CODE_WIDTH-1:0] cal_hit_code,
     input logic                                busy,
+    input logic                                tap_live,
     input logic                                hold_valid,
     input logic [                         1:0] assembled
 );
@@ -125,6 +126,13 @@ module hl_cap_checker (
   a_busy_ahead: assert property (!busy |=> (!edge_valid && !token_out) [* LATENCY - 1])
     else $error("hl_cap_checker: output without busy before it");
 
+  // A live sample in the tap stage is counted as busy and was taken under the enable in force
+  a_live_busy: assert property (tap_live |-> busy)
+    else $error("hl_cap_checker: live sample in the tap stage without busy");
+
+  a_live_enabled: assert property (tap_live |-> active_enable)
+    else $error("hl_cap_checker: live sample in the tap stage while disabled");
+
 endmodule
 
 bind hl_cap hl_cap_checker u_hl_cap_checker (
@@ -147,6 +155,7 @@ bind hl_cap hl_cap_checker u_hl_cap_checker (
     .cal_hit_valid (cal_hit_valid),
     .cal_hit_code  (cal_hit_code),
     .busy          (busy),
+    .tap_live      (live_reg[0]),
     .hold_valid    (hold_valid_reg),
     .assembled     (assembled_reg)
 );

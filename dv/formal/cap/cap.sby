@@ -1,6 +1,7 @@
 # Capture output order: the held edge never meets a new edge and follows the
 # first edge of its sample, a token never sits beside a held edge, and no edge
-# or token leaves within six clocks of busy being low. Unbounded proof by PDR.
+# or token leaves within six clocks of busy being low, and a live sample in the
+# tap stage is busy and enabled. Unbounded proof by PDR.
 
 [options]
 timeout 1800

@@ -65,6 +65,7 @@ module cap_harness (
       assert (!(token_out && edge_valid && edge_held));
       assert (miss_count != 2'd3);
       assert (!(|quiet) || (!edge_valid && !token_out));
+      assert (!u_cap.live_reg[0] || (busy && active_enable));
     end
   end
 
