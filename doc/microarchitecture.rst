@@ -70,8 +70,8 @@ register holds the sample or the edge.
 Cycle   ``hl_cap``
 ======  ==========================================================================
 n + 1   Taps, window and guard per line, version, ready, enable and token
-n + 2   Filtered taps, and the effective window from the previous sample's
-        transitions below the guard
+n + 2   Filtered taps, the transition flag per line, and the effective window
+        from the previous sample's transitions below the guard
 n + 3   Transition vectors, window masks and the first encoder level (12 groups
         of 16), and the flag of a transition at or above ``W``
 n + 4   Candidate and lowest code per line and polarity, and the per-line miss
@@ -147,8 +147,17 @@ Port                    Dir  Width     Meaning
 ``miss_count``          out  2         Window misses counted this cycle (0 to 2)
 ``cal_hit_valid``       out  4         Calibration hit per line
 ``cal_hit_code``        out  32        Code of each hit
-``busy``                out  1         An edge or a token is inside ``hl_cap``
+``busy``                out  1         A live sample, an edge or a token is inside ``hl_cap``
 ======================  ===  ========  ==========================================================
+
+``hl_channel`` registers ``channel_idle`` from the enable in force, the busy flags
+of its three units, the queue's empty flag and the pending loss report, and holds
+it from ``apply_token`` until the token leaves ``hl_chq``. ``busy`` counts a live
+sample in the tap stage whatever its taps show, because the transition flag of
+each line is only registered a clock later, so no tap register reaches the idle
+flag in one clock. A live sample was taken with the enable in force, which keeps
+the channel from reading idle anyway, so the idle flag changes in the same clock
+as it would with the transition tested at once.
 
 hl_fin
 ~~~~~~
