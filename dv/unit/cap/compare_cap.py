@@ -15,6 +15,10 @@ from hl_model import capfile, capture  # noqa: E402
 SHOWN = 8
 LOW_CODES = 8
 
+# A held edge and a deferred token leave two clocks after the latency, so busy is
+# low once this many rows have passed without a live sample or a token
+QUIET_SPAN = capture.LATENCY + 2
+
 COVER_POINTS = [
     "two edges, rising first", "two edges, falling first", "two edges, equal keys", "late line",
     "late line across a swap", "1 missing line", "2 missing lines", "3 missing lines", "code W - 1",
@@ -22,7 +26,7 @@ COVER_POINTS = [
     "window miss", "token behind a held edge", "candidate while disabled", "candidate while not ready",
     "edge dropped by a flush", "window miss rule while disabled", "calibration hit while disabled",
     "guard of the new version after a swap", "calibration hit at code 0", "calibration hit blocked",
-    "tap changed by the bubble filter",
+    "tap changed by the bubble filter", "transition on the taps while quiet",
 ]
 
 
@@ -174,6 +178,44 @@ def busy_check(out, changes):
     return problems[:SHOWN]
 
 
+def live_rows(stimulus):
+    """Rows that may be taken as live samples: enabled by the last token, and ready."""
+    enable = 0
+    live = np.zeros(stimulus.samples, bool)
+    for sample in range(stimulus.samples):
+        if stimulus.token[sample]:
+            enable = int(stimulus.pending_enable[sample])
+        live[sample] = bool(enable and stimulus.ready[sample])
+    return live
+
+
+def quiet_check(stimulus, changes, counts):
+    """Busy must be low once no live sample and no token has entered for QUIET_SPAN rows."""
+    level = np.zeros(stimulus.samples + 1, bool)
+    value, since = 0, 0
+    for text in changes:
+        cycle, new_value = (int(field) for field in text.split()[1:])
+        level[since:cycle] = bool(value)
+        value, since = new_value, cycle
+    level[since:] = bool(value)
+
+    entering = live_rows(stimulus) | (stimulus.token == 1)
+    filtered = capture.bubble_filter(stimulus.taps)
+    active = (filtered.any(axis=2) & ~filtered.all(axis=2)).any(axis=1)
+
+    # The row on the taps in cycle c is row c - 1
+    problems = []
+    for cycle in range(QUIET_SPAN, stimulus.samples + 1):
+        if entering[cycle - QUIET_SPAN:cycle].any():
+            continue
+        if active[cycle - 2:cycle].any():
+            counts["transition on the taps while quiet"] += 1
+        if level[cycle]:
+            problems.append(f"busy high in cycle {cycle} with no live sample or token in the "
+                            f"{QUIET_SPAN} rows before")
+    return problems[:SHOWN]
+
+
 def compare_run(name, stimulus_path, events_path, counts):
     stimulus = capfile.read_stimulus(stimulus_path)
     out = capture.run(stimulus)
@@ -195,6 +237,7 @@ def compare_run(name, stimulus_path, events_path, counts):
     problems += [f"unknown output: {text}" for text in unknown[:SHOWN]]
 
     problems += busy_check(out, [text for text in actual if text.startswith("B")])
+    problems += quiet_check(stimulus, [text for text in actual if text.startswith("B")], counts)
     expected_cycles = by_cycle(expected)
     actual_cycles = by_cycle([text for text in actual if text[0] not in "XB"])
     mismatches = [cycle for cycle in sorted(set(expected_cycles) | set(actual_cycles))
