@@ -305,7 +305,8 @@ module tb_hl_cap_smoke;
       if (cycle == 6 && active_enable !== 1'b1) fail("active_enable not set by the token");
       if (cycle > 220 && cycle <= 220 + LATENCY && busy !== 1'b1)
         fail("busy low with an edge inside");
-      if (cycle > 228 && cycle < 235 && busy !== 1'b0) fail("busy on a quiet enabled channel");
+      if (cycle > 228 && cycle < 235 && busy !== 1'b1)
+        fail("busy low with a live sample in the tap stage");
       if (cycle == LAST_CYCLE && busy !== 1'b0) fail("busy while disabled and drained");
     end
 
