@@ -7,5 +7,7 @@ bind hl_channel hl_channel_checker u_hl_channel_checker (
   .apply_token (apply_token),
   .token_out   (token_out),
   .offset_error(offset_error),
-  .channel_idle(channel_idle)
+  .channel_idle(channel_idle),
+  .active_enable(active_enable),
+  .capture_busy(capture_busy)
 );

@@ -9,7 +9,9 @@ module hl_channel_checker #(
   input logic apply_token,
   input logic token_out,
   input logic offset_error,
-  input logic channel_idle
+  input logic channel_idle,
+  input logic active_enable,
+  input logic capture_busy
 );
 
   logic in_flight;
@@ -51,5 +53,11 @@ module hl_channel_checker #(
   offset_error_with_token :
   assert property (@(posedge clk) disable iff (!rst_n) offset_error |-> in_flight)
   else fail("offset_error_with_token");
+
+  // Outside a token's hold the idle flag shows a disabled channel with nothing in capture
+  idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    channel_idle && $past(!apply_token && !in_flight) |-> !active_enable && !capture_busy)
+  else fail("idle_quiet");
 
 endmodule
