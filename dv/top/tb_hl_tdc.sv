@@ -217,12 +217,13 @@ module tb_hl_tdc;
   longint      coded_tags = 0;
   logic [31:0] last_head = 0;
 
-  task automatic consume_once();
+  // Read the ring up to RING_HEAD, or up to a record count (limit) where the host holds the ring
+  task automatic consume_once(longint limit = -1);
     logic [31:0] head;
     longint      records = longint'(1) << (ring_log2 - 3);
     read_register(`HL_REG_RING_HEAD, head);
     last_head = head;
-    while (32'(consumed) != head) begin
+    while (32'(consumed) != head && (limit < 0 || consumed < limit)) begin
       logic [63:0] address = ring_base + 64'(8 * (consumed % records));
       logic [63:0] record = u_memory.read64(address);
       if (!u_memory.written(address)) begin

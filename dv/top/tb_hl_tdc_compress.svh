@@ -237,6 +237,24 @@
     $display("%s: queue level %0d after %0d clocks", test_name, level, waited);
   endtask
 
+  // Poll a queue level until it has stayed put for 1000 clocks
+  task automatic cmp_wait_still(int channel, output logic [31:0] level);
+    logic [31:0] previous;
+    int          still = 0;
+    int          waited = 0;
+    read_register(channel_register(channel, `HL_CH_QUEUE_LEVEL), previous);
+    while (still < 1000 && waited < 20000) begin
+      wait_clocks(50);
+      waited += 50;
+      read_register(channel_register(channel, `HL_CH_QUEUE_LEVEL), level);
+      if (level == previous) still += 50;
+      else still = 0;
+      previous = level;
+    end
+    if (still < 1000) fail($sformatf("queue level still moving after %0d clocks", waited));
+    level = previous & 32'h7FF;
+  endtask
+
   // Random traffic with host flushes, an overload burst and sparse traffic
   task automatic test_cmp_random();
     int     offsets[CHANNELS];
@@ -351,6 +369,8 @@
     longint      ahead;
     int          extra;
     logic [31:0] level;
+    logic [31:0] held_level;
+    int          blocks;
     foreach (offsets[channel]) offsets[channel] = 0;
     u_memory.latency_min = 10;
     u_memory.latency_max = 40;
@@ -386,8 +406,9 @@
     // Overflow record behind a pair in a block's first slot. The numbering starts at a DMA reset with the ring
     // consumer stopped, so the ring fills with short tags of one channel and its queue drops tags. The channel's
     // counters give the tags ahead of the flagged one, and the encoder's count of records and held tags sets how
-    // many tags of a second channel go between them. The flagged tag is driven once the queue has room, and it
-    // must reach the queue while it is more than half full, or the drops end in a tagless entry.
+    // many tags of a second channel go between them. The flagged tag must reach the queue while it is more than
+    // half full, or the drops end in a tagless entry, so the host frees the ring a block at a time and holds it
+    // full again until the queue has room but stays above half full, and the tags are driven only then.
     $display("cmp-anchors: flagged tag and its overflow record at a block boundary with two tags held");
     set_channels((16'h1 << CMP_LOSSY) | (16'h1 << CMP_EXTRA), 32'h0F);
     write_register(channel_register(CMP_EXTRA, `HL_CH_CTRL), 32'h07);
@@ -438,9 +459,24 @@
              ahead, CMP_LOSSY, extra, CMP_EXTRA);
     if (extra < 0) fail("no count of short tags leaves two held before a block's last slot");
 
-    // Release the ring, and once the queue has room drive the second channel, the flagged tag and three more
-    consumer_resume();
-    cmp_wait_level(CMP_LOSSY, CMP_QUEUE_DEPTH, 0, 2000, "queue draining after the ring was released");
+    // Free the ring a block at a time until the queue has drained to three quarters, holding it full in between
+    expect_register(channel_register(CMP_LOSSY, `HL_CH_STATUS), 32'h1 << `HL_CH_STATUS_LOSS,
+                    32'h1 << `HL_CH_STATUS_LOSS, "loss pending behind the full ring");
+    blocks = 0;
+    held_level = CMP_QUEUE_DEPTH;
+    while (held_level > CMP_QUEUE_DEPTH * 3 / 4 && blocks < CMP_QUEUE_DEPTH / CMP_BLOCK) begin
+      consume_once(consumed + CMP_BLOCK);
+      blocks++;
+      cmp_wait_head(32'(consumed + (longint'(1) << (ring_log2 - 3))), 2000, "ring full again after a block was freed");
+      cmp_wait_still(CMP_LOSSY, held_level);
+    end
+    $display("cmp-anchors: %0d blocks freed, queue held at %0d with the ring full", blocks, held_level);
+    if (held_level <= CMP_QUEUE_DEPTH / 2 || held_level >= CMP_QUEUE_DEPTH)
+      fail($sformatf("queue held at %0d with the ring full, not between half and full", held_level));
+    expect_register(channel_register(CMP_LOSSY, `HL_CH_STATUS), 32'h1 << `HL_CH_STATUS_LOSS,
+                    32'h1 << `HL_CH_STATUS_LOSS, "loss still pending once the queue has room");
+
+    // Drive the second channel, the flagged tag and three more while the ring is held full
     start = edge_now() + 4;
     cmp_pulse_short(CMP_EXTRA, u_line.edge_time(start) + 0.37 * PERIOD);
     for (int index = 1; index <= extra; index++)
@@ -449,10 +485,14 @@
       u_line.add_edge(CMP_LOSSY, u_line.edge_time(start + 3 * extra + 2 + 2 * index) + 0.37 * PERIOD,
                       index % 2 == 0);
     while (edge_now() < start + 3 * extra + 20) @(negedge clk);
+    cmp_wait_level(CMP_LOSSY, held_level + 4, 1, 200, "flagged tag and three more in the held queue");
     read_register(channel_register(CMP_LOSSY, `HL_CH_QUEUE_LEVEL), level);
     if (level <= CMP_QUEUE_DEPTH / 2)
       fail($sformatf("queue level %0d once the flagged tag was driven, a tagless entry may have ended the drops",
                      level));
+
+    // Release the ring
+    consumer_resume();
 
     // No flush until every tag has passed the encoder, since a flush releases held tags
     cmp_wait_level(CMP_LOSSY, 0, 1, 4000, "queue empty after the flagged tag");
