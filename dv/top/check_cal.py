@@ -804,7 +804,7 @@ def interval_accuracy(events, expected, line_log, report, targets):
     label = f"PVT scale {float(scale[0][0]):.4f}, K {scale[0][1]}, M {scale[0][2]}" if scale else "the run"
     sigma = errors.std() if len(errors) else float("nan")
     mean = errors.mean() if len(errors) else float("nan")
-    print(f"check: accuracy at {label}: {len(errors)} intervals, error sigma {sigma:.3f} ps, mean {mean:+.3f} ps, "
+    print(f"check: accuracy at {label}: {len(errors)} intervals, sigma {sigma:.3f} ps, mean {mean:+.3f} ps, "
           f"largest {np.abs(errors).max() if len(errors) else float('nan'):.2f} ps "
           f"(targets: sigma at most {SIGMA_TARGET} ps, mean at most {MEAN_TARGET} ps)")
     if targets == "mean" and not abs(mean) <= MEAN_TARGET:

@@ -899,7 +899,7 @@ def compare_load_errors(events, settings, report):
                          f"{int(expected)}")
     if settings.loads or settings.refused_loads:
         report.note(f"load: {len(settings.loads)} loads accepted, {len(settings.refused_loads)} refused, {compared} "
-                    "reads of ERROR.LOAD and LOAD_ERROR compared")
+                    "reads of the load-refused bits (0x0003C bit 1 and its interrupt cause) compared")
 
 
 # An edge of sample n reaches the analysis units in clock n + 23 + d, d being its channel's lane delay
@@ -930,7 +930,8 @@ def compare_errors(events, settings, report):
     refused = {edge for edge, _ in settings.refused}
     for edge, name, value in events.globals:
         if name == "ERROR":
-            report.note(f"ERROR register 0x{int(value):x} at edge {edge}, {len(refused)} refused offset applies")
+            report.note(f"status register at 0x{REG_ERROR:05X} reads 0x{int(value):x} at edge {edge}, "
+                        f"{len(refused)} refused offset applies")
 
 
 # Accuracy against the true edges
@@ -994,8 +995,8 @@ def accuracy(line_log, settings, expected, report):
                          f"bound {low:+.2f} to {high:+.2f} ps")
     for scale, values in sorted(errors_by_scale.items()):
         values = np.array(values)
-        report.note(f"accuracy at PVT scale {scale}: {len(values)} tags, error mean {values.mean():+.2f} ps, "
-                    f"sigma {values.std():.2f} ps, largest {np.abs(values).max():.2f} ps, "
+        report.note(f"accuracy at PVT scale {scale}: {len(values)} tags, offset from the true edge mean "
+                    f"{values.mean():+.2f} ps, sigma {values.std():.2f} ps, largest {np.abs(values).max():.2f} ps, "
                     f"widest bound {worst[scale]:.2f} ps")
     report.note(f"{checked} tags checked against their true edges, {sourced} near the calibration source not checked")
 
