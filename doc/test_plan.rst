@@ -303,7 +303,11 @@ top-cmp-anchors      A rollover marker in a block's first slot after a held tag
                      full after a DMA reset until one channel drops tags, its
                      counters give the tags ahead of the drops, and short tags
                      of a second channel bring two held tags to the block's
-                     last slot
+                     last slot. The host then frees the ring one block at a
+                     time until the queue holds between half and three
+                     quarters of its depth, and drives the flagged tag while
+                     the ring is full again, so the loss is reported on that
+                     tag and not by a tagless entry
 top-cmp-deltas       Deltas of exactly 0, 2^14 - 1, 2^14, 2^24 - 1 and 2^24 from
                      channel offsets on mirrored lines, a delta above 2^40 after
                      a counter load, and a tag every period across the 58-bit
