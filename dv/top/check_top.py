@@ -360,7 +360,8 @@ class Settings:
             return False
         refused = bool(following[0] & ERROR_LOAD)
         report.note(f"load at edge {edge}: {', '.join(verdict.reasons)} may still be busy, "
-                    f"{'refused' if refused else 'accepted'} by the ERROR read after it")
+                    f"{'refused' if refused else 'accepted'} by the read of the status register at 0x{REG_ERROR:05X} "
+                    "after it")
         return refused
 
     @staticmethod
