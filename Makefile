@@ -280,11 +280,14 @@ equiv-synth: $(LAYOUT_NETLIST)
 # list must stay within the layout build (two channels, histogram bank 0).
 # GATE_TEST runs one test alone, by default with the top-level checker. The RTL
 # of the same build runs beside the netlist on the same inputs, and every output
-# and macro pin is compared on each clock.
-GATE_TESTS ?= $(or $(GATE_TEST),main load-back accuracy-short)
+# and macro pin is compared on each clock. The compression test cmp-random logs
+# the compression unit of that RTL twin for the model's replay, because the flat
+# netlist has no unit to bind the logger to.
+GATE_TESTS ?= $(or $(GATE_TEST),main load-back accuracy-short cmp-random)
 GATE_BUILD := $(BUILD)/test/gate
 GATE_CELL_MODELS := $(sort $(wildcard $(PLATFORM)/verilog/stdcell/*RVT*.v)) $(PLATFORM)/verilog/stdcell/empty.v
 GATE_LIST := $(GATE_BUILD)/tb_hl_tdc_gate.f
+GATE_BINDS := dv/bind/hl_cmp_checker.sv dv/top/hl_tdc_gate_cmp.sv
 
 GATE_NAME_main := main
 GATE_ARGS_main :=
@@ -295,6 +298,9 @@ GATE_CHECK_load-back := check_top.py
 GATE_NAME_accuracy-short := accuracy
 GATE_ARGS_accuracy-short := +SCALE=-1 +K=14 +M=6 +INTERVALS=300 +TIMEOUT=300000
 GATE_CHECK_accuracy-short := check_cal.py
+GATE_NAME_cmp-random := cmp-random
+GATE_ARGS_cmp-random := +CMP_LOG +TIMEOUT=400000
+GATE_CHECK_cmp-random := check_top.py
 
 .PHONY: $(foreach test,$(GATE_TESTS),test-gate-$(test))
 
@@ -302,14 +308,14 @@ test-gate: $(foreach test,$(GATE_TESTS),test-gate-$(test))
 	@echo "test-gate: $(GATE_TESTS) passed"
 
 # The testbench list with the RTL top renamed, so that it can sit beside the netlist
-$(GATE_LIST): $(LAYOUT_NETLIST) dv/top/tb_hl_tdc_gate.f dv/top/lockstep.py
+$(GATE_LIST): $(LAYOUT_NETLIST) dv/top/tb_hl_tdc_gate.f dv/top/lockstep.py $(GATE_BINDS)
 	mkdir -p $(GATE_BUILD)
 	sed 's/^module hl_tdc #(/module hl_tdc_rtl #(/' rtl/hl_tdc.v > $(GATE_BUILD)/hl_tdc_rtl.v
 	grep -q '^module hl_tdc_rtl' $(GATE_BUILD)/hl_tdc_rtl.v
 	python3 dv/top/lockstep.py --netlist $(LAYOUT_NETLIST) --rtl-top hl_tdc_rtl \
 		$(addprefix --parameter ,$(LAYOUT_PARAMS)) --output $(GATE_BUILD)/hl_tdc_lockstep.sv $(MACRO_MODELS)
 	{ cat dv/top/tb_hl_tdc_gate.f; grep -v '^rtl/hl_tdc.v$$' rtl/hl_tdc.f; \
-	  echo $(GATE_BUILD)/hl_tdc_rtl.v; echo $(GATE_BUILD)/hl_tdc_lockstep.sv; } > $@
+	  echo $(GATE_BUILD)/hl_tdc_rtl.v; echo $(GATE_BUILD)/hl_tdc_lockstep.sv; printf '%s\n' $(GATE_BINDS); } > $@
 
 $(foreach test,$(GATE_TESTS),test-gate-$(test)): test-gate-%: $(GATE_LIST)
 	@echo "test-gate: $* on the synthesized netlist, 2 channels, seed $(SEED)"
