@@ -39,6 +39,65 @@ proc read_file_list {path} {
   return $sources
 }
 
+# Write at_risk.txt: every estimated path under the mark, and every endpoint
+# that misses the clock by the ideal timing. report_estimate shows at most four
+# paths of each kind, so a kind whose four are all under the mark may hide
+# more, and the file says so.
+proc list_at_risk {out mark shown} {
+  set handle [open $out/estimate.txt]
+  set text [read $handle]
+  close $handle
+  set kinds [dict create]
+  set listed 0
+  set risky {}
+  foreach line [split $text "\n"] {
+    if {![string match {Path from *} $line]} {
+      continue
+    }
+    set pattern {^Path from (\S+) to (\S+): starts at [-0-9.]+, arrives at [-0-9.]+, is needed at [-0-9.]+, slack ([-0-9.]+)$}
+    if {![regexp $pattern $line -> from to slack]} {
+      error "at_risk: unparsed line of estimate.txt: $line"
+    }
+    incr listed
+    set kind "[expr {[string match */* $from] ? {register} : {port}}] to [expr {[string match */* $to] ? {register} : {port}}]"
+    dict lappend kinds $kind $slack
+    if {$slack < $mark} {
+      lappend risky [format {%10.3f  %-20s  %s -> %s} $slack $kind $from $to]
+    }
+  }
+  if {$listed == 0} {
+    error "at_risk: estimate.txt lists no path"
+  }
+
+  # Flag a kind whose shown paths are all under the mark
+  set cut {}
+  dict for {kind slacks} $kinds {
+    if {[llength $slacks] >= $shown && [lindex [lsort -real $slacks] end] < $mark} {
+      lappend cut $kind
+    }
+  }
+
+  set handle [open $out/at_risk.txt w]
+  puts $handle "Estimated paths under the mark of $mark ps (slack of estimate.txt)"
+  if {[llength $risky] == 0} {
+    puts $handle "  none of the $listed shown"
+  }
+  foreach entry $risky {
+    puts $handle $entry
+  }
+  foreach kind $cut {
+    puts $handle "  $kind: all $shown shown are under the mark, so more may be hidden"
+  }
+  puts $handle ""
+  puts $handle "Endpoints that miss the clock by the ideal timing"
+  close $handle
+  report_checks -slack_max 0 -format end -path_count 1000000 >> $out/at_risk.txt
+  puts "at_risk: [llength $risky] estimated paths under $mark ps, lists cut off: [llength $cut] (see $out/at_risk.txt)"
+  foreach entry $risky {
+    puts "at_risk: $entry"
+  }
+}
+
 set top [env_or SYNTH_TOP hl_tdc]
 set out [env_or SYNTH_OUT build/synth]
 
@@ -95,6 +154,8 @@ report_results > $out/results.txt
 report_cell_usage > $out/area.txt
 report_design_area >> $out/area.txt
 report_checks -path_count 20 > $out/worst_paths.txt
-report_estimate -path_count 4 > $out/estimate.txt
+set estimate_paths 4
+report_estimate -path_count $estimate_paths > $out/estimate.txt
 write_netlist $out/$top.v
+list_at_risk $out [env_or SYNTH_MARK 60] $estimate_paths
 puts "reports in $out"
