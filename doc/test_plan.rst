@@ -432,8 +432,9 @@ equiv               The routed netlist against its RTL in the equivalence
                     checker, macros compared at their pins
 equiv-synth         The synthesized two-channel netlist against its RTL, as
                     ``equiv`` does
-test-gate           ``main``, ``load-back`` (histogram bank 0) and
-                    ``accuracy-short`` (calibration), or ``GATE_TESTS``, on the
+test-gate           ``main``, ``load-back`` (histogram bank 0),
+                    ``accuracy-short`` (calibration) and ``cmp-random``
+                    (compression on), or ``GATE_TESTS``, on the
                     synthesized two-channel netlist, started from unknown
                     values, with every control output required to be known
                     after reset, the RTL run beside the netlist on the same
