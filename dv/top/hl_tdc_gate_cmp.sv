@@ -1,5 +1,7 @@
 // Compression checker on the lockstep RTL
 
+`include "hl_defs.vh"
+
 // Bind the checker to the RTL twin's encoder from the testbench, because the
 // simulator puts no bound instance below the bound lockstep module. The twin
 // takes the netlist's inputs and matches its outputs in every clock.
