@@ -890,7 +890,9 @@ registers and slots hold one entry more than the buffer's depth, for the
 popped head that has not moved out yet, so every push is written at the write
 pointer before the pop of its clock is known. The slot there is free, or it is
 the one that moves into the registers in the same clock. A push into a full
-buffer is refused unless the same clock pops.
+buffer is refused unless the same clock pops. The slot at the read pointer is
+read by comparing the pointer with every slot number, so no value of the
+pointer can read outside the slots.
 
 A popped head stays in the first register until the clock after its pop, so
 the bank selects only the low half of the granted stop's time in the clock of

@@ -46,9 +46,10 @@ module hl_hst_fifo #(
   wire [POINTER_WIDTH-1:0] write_pointer_popped;
   reg  [        DEPTH-1:0] valid_held;
   reg  [        DEPTH-1:0] valid_popped;
-  wire [        WIDTH-1:0] fourth_data;
+  reg  [        WIDTH-1:0] fourth_data;
   wire                     shift;
   integer                  index;
+  integer                  slot;
 
   // Pop takes the head off, and a push fills the first free place after the
   // pop. A push into a full buffer is refused unless the same clock pops.
@@ -107,7 +108,15 @@ module hl_hst_fifo #(
     end
   end
 
-  assign fourth_data = slot_reg[read_pointer_reg];
+  // Read the slot at the read pointer by comparing it with each slot number,
+  // so a pointer value past the last slot reads zeros and never an entry
+  // outside the array
+  always @(*) begin
+    fourth_data = {WIDTH{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      fourth_data = fourth_data | ({WIDTH{read_pointer_reg == slot[POINTER_WIDTH-1:0]}} & slot_reg[slot]);
+    end
+  end
 
   // Move the first entries by the pending pop, and place a push behind them
   always @(posedge clk) begin
