@@ -894,6 +894,11 @@ buffer is refused unless the same clock pops. The slot at the read pointer is
 read by comparing the pointer with every slot number, so no value of the
 pointer can read outside the slots.
 
+The coincidence unit registers the drops of its step buffers before it adds
+them to ``CO_LOST``, so the late pop of a step buffer ends at a register and
+not in the counter's adder. A drop is counted one clock after it happens, and
+the unit stays busy until it has been counted.
+
 A popped head stays in the first register until the clock after its pop, so
 the bank selects only the low half of the granted stop's time in the clock of
 the grant. The high half, which the bin only registers in its first clock, is

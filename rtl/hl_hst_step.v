@@ -38,6 +38,7 @@ module hl_hst_step #(
   reg  [             CHANNELS-1:0] step_falling_reg;
   reg  [CHANNELS*NEAR_WIDTH-1:0]   step_time_reg;
   reg  [CHANNELS*NEAR_WIDTH-1:0]   step_floor_reg;
+  reg  [             CHANNELS-1:0] drop_reg;
   reg  [                      4:0] lost_count;
   integer                          lane;
 
@@ -117,10 +118,21 @@ module hl_hst_step #(
     step_time_reg    <= head_time;
   end
 
+  // Register the drops ahead of their count, because a drop follows the
+  // late pop of its own clock
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      drop_reg <= {CHANNELS{1'b0}};
+    end else begin
+      drop_reg <= drop;
+    end
+  end
+
+  // Count the drops of the clock before
   always @(*) begin
     lost_count = 5'd0;
     for (lane = 0; lane < CHANNELS; lane = lane + 1) begin
-      lost_count = lost_count + {4'd0, drop[lane]};
+      lost_count = lost_count + {4'd0, drop_reg[lane]};
     end
   end
 
@@ -129,7 +141,7 @@ module hl_hst_step #(
   assign step_time    = step_time_reg;
   assign step_floor   = step_floor_reg;
   assign lost_step    = lost_count;
-  assign empty        = (&lane_empty) && !(|step_valid_reg);
+  assign empty        = (&lane_empty) && !(|step_valid_reg) && !(|drop_reg);
 
   wire unused_step = ^{horizon[TIME_WIDTH-1:NEAR_WIDTH], event_time};
 
