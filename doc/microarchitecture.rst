@@ -894,6 +894,15 @@ buffer is refused unless the same clock pops. The slot at the read pointer is
 read by comparing the pointer with every slot number, so no value of the
 pointer can read outside the slots.
 
+The start buffer of a bank and the step buffers of the coincidence unit are
+built with ``REGISTERED_HEAD`` set. They load a head and a next register in
+the clock of the pop with the entries that the pending flag will select in the
+next clock, so the compares that read them start at a register and not at the
+pending flag's multiplexer. Their pop selects the inputs of these registers as
+well. The stop buffers keep the multiplexer, because their pop is the grant of
+the round robin, which is known last. The outputs are the same in every clock
+either way.
+
 The coincidence unit registers the drops of its step buffers before it adds
 them to ``CO_LOST``, so the late pop of a step buffer ends at a register and
 not in the counter's adder. A drop is counted one clock after it happens, and

@@ -2,7 +2,8 @@
 
 module hl_hst_fifo #(
     parameter integer DEPTH = 8,
-    parameter integer WIDTH = 59
+    parameter integer WIDTH = 59,
+    parameter integer REGISTERED_HEAD = 0
 ) (
     input              clk,
     input              rst_n,
@@ -27,6 +28,9 @@ module hl_hst_fifo #(
   // DEPTH + 1 entries, those the outputs show and a popped head that has not
   // moved out yet. Every push is written at the write pointer whether it is
   // taken or not, because that slot is free or moves out in the same clock.
+  // With REGISTERED_HEAD set, the head and next outputs come from registers
+  // loaded with what the pending flag would select in the next clock, so the
+  // pop picks their inputs and the pending flag is off the reader's paths.
   localparam integer SLOTS = DEPTH - 2;
   localparam integer POINTER_WIDTH = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam integer LAST_INDEX = SLOTS - 1;
@@ -47,6 +51,10 @@ module hl_hst_fifo #(
   reg  [        DEPTH-1:0] valid_held;
   reg  [        DEPTH-1:0] valid_popped;
   reg  [        WIDTH-1:0] fourth_data;
+  reg  [        WIDTH-1:0] first_next;
+  reg  [        WIDTH-1:0] second_next;
+  reg  [        WIDTH-1:0] third_next;
+  wire                     pending_next;
   wire                     shift;
   integer                  index;
   integer                  slot;
@@ -73,13 +81,15 @@ module hl_hst_fifo #(
     end
   end
 
+  assign pending_next = rst_n && !flush && shift;
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       valid_reg   <= {DEPTH{1'b0}};
       pending_reg <= 1'b0;
     end else begin
       valid_reg   <= shift ? valid_popped : valid_held;
-      pending_reg <= shift;
+      pending_reg <= pending_next;
     end
   end
 
@@ -119,34 +129,63 @@ module hl_hst_fifo #(
   end
 
   // Move the first entries by the pending pop, and place a push behind them
-  always @(posedge clk) begin
+  always @(*) begin
     if (!valid_reg[0]) begin
-      first_reg <= push_data;
+      first_next = push_data;
     end else if (pending_reg) begin
-      first_reg <= second_reg;
+      first_next = second_reg;
+    end else begin
+      first_next = first_reg;
     end
 
     if (!valid_reg[1]) begin
-      second_reg <= push_data;
+      second_next = push_data;
     end else if (pending_reg) begin
-      second_reg <= third_reg;
+      second_next = third_reg;
+    end else begin
+      second_next = second_reg;
     end
 
     if (!valid_reg[2]) begin
-      third_reg <= push_data;
+      third_next = push_data;
     end else if (pending_reg) begin
-      third_reg <= fourth_data;
+      third_next = fourth_data;
+    end else begin
+      third_next = third_reg;
     end
   end
 
+  always @(posedge clk) begin
+    first_reg  <= first_next;
+    second_reg <= second_next;
+    third_reg  <= third_next;
+  end
+
+  // Show the head and the next entry
+  generate
+    if (REGISTERED_HEAD != 0) begin : g_head_register
+      reg [WIDTH-1:0] head_reg;
+      reg [WIDTH-1:0] next_reg;
+
+      always @(posedge clk) begin
+        head_reg <= pending_next ? second_next : first_next;
+        next_reg <= pending_next ? third_next : second_next;
+      end
+
+      assign head_data = head_reg;
+      assign next_data = next_reg;
+    end else begin : g_head_select
+      assign head_data = pending_reg ? second_reg : first_reg;
+      assign next_data = pending_reg ? third_reg : second_reg;
+    end
+  endgenerate
+
   assign head_valid = valid_reg[0];
-  assign head_data  = pending_reg ? second_reg : first_reg;
   assign next_valid = valid_reg[1];
-  assign next_data  = pending_reg ? third_reg : second_reg;
 
   // The head of the clock before, popped or not, is still in first_reg
   assign last_head_data = first_reg;
-  assign full       = valid_reg[DEPTH-1];
-  assign empty      = !valid_reg[0];
+  assign full           = valid_reg[DEPTH-1];
+  assign empty          = !valid_reg[0];
 
 endmodule

@@ -138,8 +138,9 @@ module hl_hst_pair #(
   assign start_push_data = {drop_pending_reg, start_lane_start, start_lane_stop, start_time};
 
   hl_hst_fifo #(
-      .DEPTH(START_DEPTH),
-      .WIDTH(START_ENTRY_WIDTH)
+      .DEPTH          (START_DEPTH),
+      .WIDTH          (START_ENTRY_WIDTH),
+      .REGISTERED_HEAD(1)
   ) u_start_fifo (
       .clk       (clk),
       .rst_n     (rst_n),

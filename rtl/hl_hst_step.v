@@ -56,8 +56,9 @@ module hl_hst_step #(
 
       // Keep only the low time bits, which order every buffered event
       hl_hst_fifo #(
-          .DEPTH(`HL_HST_LANE_DEPTH),
-          .WIDTH(ENTRY_WIDTH)
+          .DEPTH          (`HL_HST_LANE_DEPTH),
+          .WIDTH          (ENTRY_WIDTH),
+          .REGISTERED_HEAD(1)
       ) u_fifo (
           .clk       (clk),
           .rst_n     (rst_n),
