@@ -877,7 +877,10 @@ buffer of 8 entries. A start retires once the horizon has passed it and no
 waiting stop lies before it, and a round robin takes one stop a clock from
 those that lie before the first waiting start. A clock that retires a start
 also takes a stop that lies before the second start, so a start costs no clock
-of its own. Times in the buffers are compared on their low 24 bits.
+of its own. The stops before the second start have a round robin of their own,
+and the retire picks its grant and stop time at the end, because the retire
+waits for every stop request. Times in the buffers are compared on their low
+24 bits.
 
 The buffers (``hl_hst_fifo``, also used for the step buffers of the
 coincidence unit) are built for a pop that is decided late in its clock by

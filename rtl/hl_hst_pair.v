@@ -88,9 +88,15 @@ module hl_hst_pair #(
   wire [         CHANNELS-1:0] stop_drop;
   wire [         CHANNELS-1:0] stop_empty;
   reg  [         CHANNELS-1:0] above_reg;
-  wire [         CHANNELS-1:0] masked_request;
-  wire [         CHANNELS-1:0] first_masked;
-  wire [         CHANNELS-1:0] first_request;
+  wire [         CHANNELS-1:0] request_now;
+  wire [         CHANNELS-1:0] masked_now;
+  wire [         CHANNELS-1:0] masked_later;
+  wire [         CHANNELS-1:0] first_masked_now;
+  wire [         CHANNELS-1:0] first_masked_later;
+  wire [         CHANNELS-1:0] first_now;
+  wire [         CHANNELS-1:0] first_later;
+  wire [         CHANNELS-1:0] grant_now;
+  wire [         CHANNELS-1:0] grant_later;
   wire [         CHANNELS-1:0] grant;
   wire [         CHANNELS-1:0] above_next;
   wire                         any_grant;
@@ -98,7 +104,9 @@ module hl_hst_pair #(
   wire [         CHANNELS-1:0] below_start;
   wire                         start_wins;
   wire                         start_granted;
-  reg  [   STOP_LOW_WIDTH-1:0] grant_time;
+  reg  [   STOP_LOW_WIDTH-1:0] grant_time_now;
+  reg  [   STOP_LOW_WIDTH-1:0] grant_time_later;
+  wire [   STOP_LOW_WIDTH-1:0] grant_time;
   reg  [         CHANNELS-1:0] stop_grant_reg;
   reg                          start_grant_reg;
   reg  [TIME_WIDTH-STOP_LOW_WIDTH-1:0] granted_high;
@@ -211,8 +219,8 @@ module hl_hst_pair #(
       assign later_request[channel] = head_valid && before_later_limit && !start_lane[channel];
 
       // A clock that retires has no stop request, so the two terms never meet
-      assign request[channel] = start_lane[channel] ? (start_head_valid && head_stop) :
-                                (stop_request[channel] || (retire && later_request[channel]));
+      assign request_now[channel] = start_lane[channel] ? (start_head_valid && head_stop) : stop_request[channel];
+      assign request[channel] = request_now[channel] || (retire && later_request[channel]);
     end
   endgenerate
 
@@ -223,21 +231,29 @@ module hl_hst_pair #(
   assign other_request = |stop_request;
 
   // Round robin over the requests, starting above the last grant. The first
-  // request of each set is found with OR trees rather than a carry chain.
-  assign masked_request = request & above_reg;
+  // request of each set is found with OR trees rather than a carry chain. The
+  // stops of a retiring clock are arbitrated apart and picked by the retire
+  // at the end, so the retire, which waits for every stop request, is off the
+  // path through the round robin.
+  assign masked_now   = request_now & above_reg;
+  assign masked_later = later_request & above_reg;
 
   generate
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_first
       localparam [CHANNELS-1:0] BELOW = (LANE_ONE << channel) - LANE_ONE;
 
-      assign first_masked[channel] = masked_request[channel] && !(|(masked_request & BELOW));
-      assign first_request[channel] = request[channel] && !(|(request & BELOW));
+      assign first_masked_now[channel] = masked_now[channel] && !(|(masked_now & BELOW));
+      assign first_now[channel] = request_now[channel] && !(|(request_now & BELOW));
+      assign first_masked_later[channel] = masked_later[channel] && !(|(masked_later & BELOW));
+      assign first_later[channel] = later_request[channel] && !(|(later_request & BELOW));
       assign above_next[channel] = |(grant & BELOW);
     end
   endgenerate
 
-  assign grant = (|masked_request) ? first_masked : first_request;
-  assign any_grant = |request;
+  assign grant_now   = (|masked_now) ? first_masked_now : first_now;
+  assign grant_later = (|masked_later) ? first_masked_later : first_later;
+  assign grant       = grant_now | ({CHANNELS{retire}} & grant_later);
+  assign any_grant   = |request;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -252,14 +268,20 @@ module hl_hst_pair #(
   // the granted stop is still the last head of its buffer, because the bin
   // only registers that half in its first clock.
   always @(*) begin
-    grant_time = {STOP_LOW_WIDTH{1'b0}};
+    grant_time_now   = {STOP_LOW_WIDTH{1'b0}};
+    grant_time_later = {STOP_LOW_WIDTH{1'b0}};
     for (lane = 0; lane < CHANNELS; lane = lane + 1) begin
-      if (grant[lane]) begin
-        grant_time = grant_time | (start_lane[lane] ? head_time[STOP_LOW_WIDTH-1:0] :
-                                                      stop_head_time[lane*TIME_WIDTH+:STOP_LOW_WIDTH]);
+      if (grant_now[lane]) begin
+        grant_time_now = grant_time_now | (start_lane[lane] ? head_time[STOP_LOW_WIDTH-1:0] :
+                                                              stop_head_time[lane*TIME_WIDTH+:STOP_LOW_WIDTH]);
+      end
+      if (grant_later[lane]) begin
+        grant_time_later = grant_time_later | stop_head_time[lane*TIME_WIDTH+:STOP_LOW_WIDTH];
       end
     end
   end
+
+  assign grant_time = grant_time_now | ({STOP_LOW_WIDTH{retire}} & grant_time_later);
 
   always @(posedge clk) begin
     stop_grant_reg  <= grant & ~start_lane;
