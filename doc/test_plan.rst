@@ -576,10 +576,12 @@ bounded proof holds from reset up to the depth given, and its covers show that
 the case it is written for falls within that depth.
 
 ``make formal-msr-near`` and ``make formal-split`` (``formal-split-reg``,
-``formal-split-cdt`` and ``formal-split-dma``) are outside ``make formal``.
-They are equivalence proofs in Yosys, which read the earlier versions of the
-modules from the git history and so need a full clone, and they have no bound
-checker.
+``formal-split-cdt``, ``formal-split-dma`` and ``formal-split-pair``) are
+outside ``make formal``. They are equivalence proofs in Yosys, which read the
+earlier versions of the modules from the git history and so need a full clone,
+and they have no bound checker. ``make formal-head`` is also outside it. It
+compares the two forms of the histogram event buffer with each other, and has
+no bound checker either.
 
 ===============  ==========================================  ==============  ========================================
 Proof            Property                                    Depth           Size
@@ -620,6 +622,13 @@ formal-msr-near  hl_msr_order equals its version before      Complete        Ful
                  the window-near clears were removed         (equivalence)
 formal-split     hl_reg, hl_cdt and hl_dma each equal their  Complete        Full size, hl_reg also at 2 channels
                  version before their split into files       (equivalence)   and without hl_hst and hl_wnd
+formal-split     hl_hst_pair equals its version before the   Complete        Full size
+                 stops of a retiring clock got a round       (equivalence)
+                 robin of their own
+formal-head      An event buffer with registered head and    Unbounded       Depths 3, 8 and 16, 4-bit entries,
+                 next outputs shows the same entries, flags                  pushes, pops and flushes free
+                 and drops as one with the pending flag's
+                 multiplexer
 ===============  ==========================================  ==============  ========================================
 
 ``make formal-cmp-track`` proves the properties of ``formal-cmp`` without

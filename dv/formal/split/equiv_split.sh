@@ -5,7 +5,9 @@
 # rtl/UNIT*.v at GATE_COMMIT, or in the working tree if GATE_COMMIT is "-". A setting is "default" or a comma-separated
 # list of parameters such as CHANNELS=2,HAS_HST=0. With RAM=model the RAM
 # wrapper and its macro models are elaborated on both sides instead of being
-# cut out, for a unit whose RAM pins have other names after the split.
+# cut out, for a unit whose RAM pins have other names after the split. WITH
+# names further files, such as the modules that the unit instantiates, which
+# each side reads from its own commit.
 set -euo pipefail
 unit=${1:?unit}
 gold_commit=${2:?gold commit}
@@ -27,14 +29,14 @@ take() {
     return 1
   fi
   mkdir -p "$folder"
-  for file in $(git ls-tree --name-only "$commit" rtl/ | grep "^rtl/${unit}\(_[a-z_]*\)\?\.v$"); do
+  for file in $(git ls-tree --name-only "$commit" rtl/ | grep "^rtl/${unit}\(_[a-z_]*\)\?\.v$") ${WITH:-}; do
     git show "$commit:$file" > "$folder/$(basename "$file")"
     printf '%s ' "$folder/$(basename "$file")"
   done
 }
 gold_files=$(take "$gold_commit" "$out/gold")
 if [ "$gate_commit" = - ]; then
-  gate_files=$(ls rtl/${unit}.v rtl/${unit}_*.v 2>/dev/null | tr '\n' ' ')
+  gate_files="$(ls rtl/${unit}.v rtl/${unit}_*.v 2>/dev/null | tr '\n' ' ')${WITH:-}"
 else
   gate_files=$(take "$gate_commit" "$out/gate")
 fi

@@ -1,10 +1,10 @@
-# Proofs that splitting a unit into files changed no logic
+# Proofs that splitting a unit into files, or restructuring its logic, changed no logic
 
 SPLIT_WORK := $(BUILD)/formal/split
 
-.PHONY: formal-split formal-split-reg formal-split-cdt formal-split-dma
+.PHONY: formal-split formal-split-reg formal-split-cdt formal-split-dma formal-split-pair
 
-formal-split: formal-split-reg formal-split-cdt formal-split-dma
+formal-split: formal-split-reg formal-split-cdt formal-split-dma formal-split-pair
 
 # Register block: before and after the split into write, global, table and interrupt files
 formal-split-reg:
@@ -19,3 +19,8 @@ formal-split-cdt:
 # RAM models are elaborated, because the RAM pins take new names inside the buffer.
 formal-split-dma:
 	RAM=model dv/formal/split/equiv_split.sh hl_dma ae96537 a9066a8 $(SPLIT_WORK)/hl_dma default
+
+# Bank pairing: before and after the stops of a retiring clock got a round
+# robin of their own, with the event buffer of the same commit on each side
+formal-split-pair:
+	WITH=rtl/hl_hst_fifo.v dv/formal/split/equiv_split.sh hl_hst_pair f920d97 1486c90 $(SPLIT_WORK)/hl_hst_pair default
