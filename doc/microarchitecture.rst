@@ -907,7 +907,10 @@ buffer of 8 entries. A start retires once the horizon has passed it and no
 waiting stop lies before it, and a round robin takes one stop a clock from
 those that lie before the first waiting start. A clock that retires a start
 also takes a stop that lies before the second start, so a start costs no clock
-of its own. Times in the buffers are compared on their low 24 bits.
+of its own. The stops before the second start have a round robin of their own,
+and the retire picks its grant and stop time at the end, because the retire
+waits for every stop request. Times in the buffers are compared on their low
+24 bits.
 
 The buffers (``hl_hst_fifo``, also used for the step buffers of the
 coincidence unit) are built for a pop that is decided late in its clock by
@@ -920,7 +923,23 @@ registers and slots hold one entry more than the buffer's depth, for the
 popped head that has not moved out yet, so every push is written at the write
 pointer before the pop of its clock is known. The slot there is free, or it is
 the one that moves into the registers in the same clock. A push into a full
-buffer is refused unless the same clock pops.
+buffer is refused unless the same clock pops. The slot at the read pointer is
+read by comparing the pointer with every slot number, so no value of the
+pointer can read outside the slots.
+
+The start buffer of a bank and the step buffers of the coincidence unit are
+built with ``REGISTERED_HEAD`` set. They load a head and a next register in
+the clock of the pop with the entries that the pending flag will select in the
+next clock, so the compares that read them start at a register and not at the
+pending flag's multiplexer. Their pop selects the inputs of these registers as
+well. The stop buffers keep the multiplexer, because their pop is the grant of
+the round robin, which is known last. The outputs are the same in every clock
+either way.
+
+The coincidence unit registers the drops of its step buffers before it adds
+them to ``CO_LOST``, so the late pop of a step buffer ends at a register and
+not in the counter's adder. A drop is counted one clock after it happens, and
+the unit stays busy until it has been counted.
 
 A popped head stays in the first register until the clock after its pop, so
 the bank selects only the low half of the granted stop's time in the clock of

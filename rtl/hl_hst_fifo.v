@@ -2,7 +2,8 @@
 
 module hl_hst_fifo #(
     parameter integer DEPTH = 8,
-    parameter integer WIDTH = 59
+    parameter integer WIDTH = 59,
+    parameter integer REGISTERED_HEAD = 0
 ) (
     input              clk,
     input              rst_n,
@@ -27,6 +28,9 @@ module hl_hst_fifo #(
   // DEPTH + 1 entries, those the outputs show and a popped head that has not
   // moved out yet. Every push is written at the write pointer whether it is
   // taken or not, because that slot is free or moves out in the same clock.
+  // With REGISTERED_HEAD set, the head and next outputs come from registers
+  // loaded with what the pending flag would select in the next clock, so the
+  // pop picks their inputs and the pending flag is off the reader's paths.
   localparam integer SLOTS = DEPTH - 2;
   localparam integer POINTER_WIDTH = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam integer LAST_INDEX = SLOTS - 1;
@@ -46,9 +50,14 @@ module hl_hst_fifo #(
   wire [POINTER_WIDTH-1:0] write_pointer_popped;
   reg  [        DEPTH-1:0] valid_held;
   reg  [        DEPTH-1:0] valid_popped;
-  wire [        WIDTH-1:0] fourth_data;
+  reg  [        WIDTH-1:0] fourth_data;
+  reg  [        WIDTH-1:0] first_next;
+  reg  [        WIDTH-1:0] second_next;
+  reg  [        WIDTH-1:0] third_next;
+  wire                     pending_next;
   wire                     shift;
   integer                  index;
+  integer                  slot;
 
   // Pop takes the head off, and a push fills the first free place after the
   // pop. A push into a full buffer is refused unless the same clock pops.
@@ -72,13 +81,15 @@ module hl_hst_fifo #(
     end
   end
 
+  assign pending_next = rst_n && !flush && shift;
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       valid_reg   <= {DEPTH{1'b0}};
       pending_reg <= 1'b0;
     end else begin
       valid_reg   <= shift ? valid_popped : valid_held;
-      pending_reg <= shift;
+      pending_reg <= pending_next;
     end
   end
 
@@ -107,37 +118,74 @@ module hl_hst_fifo #(
     end
   end
 
-  assign fourth_data = slot_reg[read_pointer_reg];
-
-  // Move the first entries by the pending pop, and place a push behind them
-  always @(posedge clk) begin
-    if (!valid_reg[0]) begin
-      first_reg <= push_data;
-    end else if (pending_reg) begin
-      first_reg <= second_reg;
-    end
-
-    if (!valid_reg[1]) begin
-      second_reg <= push_data;
-    end else if (pending_reg) begin
-      second_reg <= third_reg;
-    end
-
-    if (!valid_reg[2]) begin
-      third_reg <= push_data;
-    end else if (pending_reg) begin
-      third_reg <= fourth_data;
+  // Read the slot at the read pointer by comparing it with each slot number,
+  // so a pointer value past the last slot reads zeros and never an entry
+  // outside the array
+  always @(*) begin
+    fourth_data = {WIDTH{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      fourth_data = fourth_data | ({WIDTH{read_pointer_reg == slot[POINTER_WIDTH-1:0]}} & slot_reg[slot]);
     end
   end
 
+  // Move the first entries by the pending pop, and place a push behind them
+  always @(*) begin
+    if (!valid_reg[0]) begin
+      first_next = push_data;
+    end else if (pending_reg) begin
+      first_next = second_reg;
+    end else begin
+      first_next = first_reg;
+    end
+
+    if (!valid_reg[1]) begin
+      second_next = push_data;
+    end else if (pending_reg) begin
+      second_next = third_reg;
+    end else begin
+      second_next = second_reg;
+    end
+
+    if (!valid_reg[2]) begin
+      third_next = push_data;
+    end else if (pending_reg) begin
+      third_next = fourth_data;
+    end else begin
+      third_next = third_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    first_reg  <= first_next;
+    second_reg <= second_next;
+    third_reg  <= third_next;
+  end
+
+  // Show the head and the next entry
+  generate
+    if (REGISTERED_HEAD != 0) begin : g_head_register
+      reg [WIDTH-1:0] head_reg;
+      reg [WIDTH-1:0] next_reg;
+
+      always @(posedge clk) begin
+        head_reg <= pending_next ? second_next : first_next;
+        next_reg <= pending_next ? third_next : second_next;
+      end
+
+      assign head_data = head_reg;
+      assign next_data = next_reg;
+    end else begin : g_head_select
+      assign head_data = pending_reg ? second_reg : first_reg;
+      assign next_data = pending_reg ? third_reg : second_reg;
+    end
+  endgenerate
+
   assign head_valid = valid_reg[0];
-  assign head_data  = pending_reg ? second_reg : first_reg;
   assign next_valid = valid_reg[1];
-  assign next_data  = pending_reg ? third_reg : second_reg;
 
   // The head of the clock before, popped or not, is still in first_reg
   assign last_head_data = first_reg;
-  assign full       = valid_reg[DEPTH-1];
-  assign empty      = !valid_reg[0];
+  assign full           = valid_reg[DEPTH-1];
+  assign empty          = !valid_reg[0];
 
 endmodule
