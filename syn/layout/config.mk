@@ -23,11 +23,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION ?= 45
+export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
-export MACRO_PLACE_HALO = 2 2
-export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 4 4
+export PLACE_DENSITY    = 0.42
 
 # The reset port is left out of timing until the floorplan's repair is done,
 # because its net reaches every register and gets buffers only in placement.
