@@ -23,11 +23,12 @@ Parameter               Shipped value      Meaning
 ``HAS_WND``             1 or 0             Wander unit present
 ``HST_BANKS``           4                  Histogram banks (1 for layout)
 ``QUEUE_DEPTH``         1024               Channel queue entries (4 for proofs)
+``HFL_FILTERS``         4                  Heralded filters (0 for none)
 ======================  =================  ===========================================
 
 The shipped builds are the full build and the builds with ``HAS_HST = 0`` or
-``HAS_WND = 0``. Smaller values of ``CHANNELS``, ``QUEUE_DEPTH`` and
-``HST_BANKS`` exist for proofs and layout only.
+``HAS_WND = 0``. Smaller values of ``CHANNELS``, ``QUEUE_DEPTH``,
+``HST_BANKS`` and ``HFL_FILTERS`` exist for proofs and layout only.
 
 Ports
 -----
@@ -405,9 +406,12 @@ tag that ends the run carries no flag. The loss is then reported earlier in the
 stream than it happened, but the count stays exact. Counts saturate at
 2^48 - 1.
 
-The loss flag travels with its entry through the merge. The stream writer puts
-an overflow record with the count just ahead of a flagged tag, and writes only
-the overflow record for a tagless entry.
+The loss flag travels with its entry through the merge. The count leaves the
+count FIFO when its entry leaves the queue, and from then on it travels with the
+entry through the merge and the heralded filters, so a reset that discards the
+entry discards its count with it. The stream writer puts an overflow record with
+the count just ahead of a flagged tag, and writes only the overflow record for a
+tagless entry.
 
 Stream
 ------
@@ -457,10 +461,10 @@ A partial burst is written when the flush timeout expires (``FLUSH_TIMEOUT``
 clocks, not 0, after the oldest record waiting for its burst arrived) or when the
 host writes ``DMA_CTRL.FLUSH``. It covers the waiting records, and later bursts
 continue from the next record. With compression on, the tags that the encoder
-holds are waiting records, see `Held tags in the stream writer`_. A beat that
-holds only one record of the burst has ``wstrb`` set for that record's eight
-bytes only. In a full burst every byte
-strobe is set.
+holds are waiting records, see `Held tags in the stream writer`_. A record
+still inside the heralded filters is not waiting yet, see `Latency and
+flushes`_. A beat that holds only one record of the burst has ``wstrb`` set for
+that record's eight bytes only. In a full burst every byte strobe is set.
 
 Interrupt moderation
 ~~~~~~~~~~~~~~~~~~~~
@@ -481,6 +485,298 @@ responses. ``RING_HEAD`` does not advance over the failed burst or any later one
 failed burst's address, and ``IRQ_STATUS.DMA_ERROR`` is set. Records then back up
 into the queues, where they are dropped and counted as usual. The stream writer
 restarts only after a DMA soft reset.
+
+Heralded filters
+~~~~~~~~~~~~~~~~
+
+The heralded filters keep the tags of a busy channel group only near the tags
+of another group, the heralds, so that the ring receives a small part of a high
+rate. A typical use keeps the laser sync tags that follow a detector click and
+drops the rest. The filters sit between the merge and the stream writer and see
+every record in stream order, which is the key order of `Merge order`_, so
+their decisions are exact whatever the channels' rates. With every filter
+disabled, as after reset, every record passes unchanged and the stream is the
+one described in the other sections.
+
+The filters act on the stream only. The analysis bus and the channel counters
+see every tag that passed the channel filters, and a tag dropped by a heralded
+filter is not counted in ``CH_FILTERED``. The build has ``HFL_FILTERS`` filters,
+four in the shipped builds, and each has these settings (see `Filter
+registers`_):
+
+===============  ==============================================================
+Setting          Meaning
+===============  ==============================================================
+ENABLE           The filter takes part in the decisions
+Herald mask      Channels whose tags are the filter's heralds
+Filtered mask    Channels whose tags the filter decides on
+``W``            Window width in LSB, 32 bits (up to about 2.18 ms)
+WINDOW           A filtered tag must lie in the window of the latest herald
+FIRST            A filtered tag must be the first one passed since a herald
+===============  ==============================================================
+
+For one filter, a channel in its herald mask is a herald channel, and a channel
+in its filtered mask but not in its herald mask is a filtered channel. A channel
+in both masks is therefore a herald channel of that filter. Both edges of a
+channel count. The filters see only streamed tags, so a herald channel needs
+``CH_CTRL.STREAM``, and you choose the edges that herald with ``CH_CTRL.RISING``
+and ``CH_CTRL.FALLING``.
+
+Pass rule
+^^^^^^^^^
+
+Each enabled filter keeps this state:
+
+===========  ====================================================================
+State        Content
+===========  ====================================================================
+Open         Set by a herald, cleared when the window closes
+``t_h``      Time of the filter's latest herald
+Crossed      Set when a rollover marker leaves the window open
+Armed        Set by a herald, cleared when the filter passes a filtered tag
+===========  ====================================================================
+
+The filters take the records from the merge one at a time in stream order. For
+each record, every enabled filter applies these steps on its own:
+
+1. Close. If Open is set, let ``d = (t - t_h) mod 2^58``, read as an unsigned
+   number, where ``t`` is the record's time, or 0 for a rollover marker. Open is
+   cleared when ``d >= W``. A rollover marker with ``d < W`` clears Open if
+   Crossed is set, and otherwise sets Crossed.
+2. Decide. A tag on a filtered channel passes the filter when Open is set or
+   WINDOW is clear, and Armed is set or FIRST is clear. Otherwise the filter
+   drops it.
+3. Update. A filtered tag that passes the filter clears Armed. A tag on a
+   herald channel sets ``t_h`` to its time, sets Open and Armed, and clears
+   Crossed.
+
+A tag is dropped when an enabled filter for which it is on a filtered channel
+drops it and its channel is a herald channel of no enabled filter. Every other
+record is written. A tag on a herald channel of an enabled filter is therefore
+written whatever the filters that have its channel in their filtered masks
+decide, so every herald that opens a window is in the stream, and rollover
+markers and tagless loss entries are always written. A filter applies the steps
+to every record whatever the other filters decide and whether or not the record
+is written, so the result does not depend on the order of the filters. A filter
+with neither WINDOW nor FIRST set drops nothing, but it still counts its heralds
+and keeps their tags in the stream.
+
+Windows and heralds
+^^^^^^^^^^^^^^^^^^^
+
+With WINDOW set, a filtered tag passes only when its time lies in
+``[t_h, t_h + W)`` for the latest herald before it in the stream, the difference
+taken modulo 2^58. Every window starts at its herald, so the window of the
+latest herald covers all that an earlier one still covers, and one herald time
+per filter is enough. A ``W`` of 0 gives an empty window.
+
+The window opens at the herald's own time. A filtered tag with the same time as
+the herald is decided after it when its channel number is higher, because
+equal times are in channel order, so it lies in the window. With a lower channel
+number it is decided before the herald and sees only the earlier heralds. A
+filtered tag that is earlier in time than its herald comes before the herald in
+the stream, so that herald cannot keep it. To keep tags that come shortly
+before the herald, give the herald channel a negative offset (see `Offset
+rule`_), which moves the herald and its window earlier. A positive offset on
+the herald channel delays the window. Note that the offset also moves the
+herald's time in the stream and is limited to the 16-bit range of about
+16.7 ns.
+
+A window closes for good at the first record at or past ``t_h + W``, whatever
+its channel or kind, and only the next herald opens a window again. A rollover
+marker counts as time 0, so it closes every window whose herald lies ``W`` or
+more before the counter wrap. A window that spans the wrap stays open across
+that marker and closes at the first later record at or past ``t_h + W``, or at
+the next rollover marker at the latest. A herald from before a wrap therefore
+never opens a window after the following one, and a counter load clears the
+state (see `Filter settings and resets`_).
+
+With FIRST set, a filtered tag passes only if a herald of the filter has come
+since the last filtered tag that the filter passed, or, when it has passed
+none, since it started with no herald seen. Several heralds before a filtered
+tag arm the filter once. With both bits set, the filter passes at most one
+filtered tag per herald, the first one that lies in the window of the latest
+herald.
+
+Loss reports in a filtered stream
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The filters take a flagged entry together with its count (see `Loss
+reporting`_). A flagged tag that is written keeps its flag, and the stream
+writer puts its overflow record just ahead of it as usual. When the filters
+drop a flagged tag, they replace it with a tagless loss entry of the same
+channel, edge, time and count, so the stream writer writes the overflow record
+alone in the place of the tag and every loss stays reported. A tagless loss
+entry from a queue passes unchanged.
+
+A herald dropped at a full queue never reaches the filters. Its loss shows in
+the stream as an overflow record, and the filtered tags after it are decided
+without that herald. A herald removed by the channel filters is likewise never
+seen.
+
+Filter counters
+^^^^^^^^^^^^^^^
+
+Each filter has two 48-bit counters, which count while the filter is enabled and
+wrap at 2^48:
+
+===========  ====================================================================
+Counter      Counts
+===========  ====================================================================
+HERALDS      Tags on the filter's herald channels
+DROPPED      Tags that the filter drops and that are not written
+===========  ====================================================================
+
+A tag dropped by two filters counts in the DROPPED counter of each. A tag that
+the filter drops but that is written, because its channel is a herald channel of
+another enabled filter, is not counted. A dropped flagged tag counts as dropped.
+A record is counted at most four clocks after the filters take it. Both
+counters are cleared by ``rst_n`` and by the DMA soft reset, and they read 0
+after a DMA soft reset has finished until the filters take a record. Drops by
+the filters are deliberate, and apart from these counters they leave no trace
+in the stream or the interrupts.
+
+Filter settings and resets
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The filter registers are shadowed. The filters take the settings of every
+filter from the pending set in the clock after the ``APPLY`` write is accepted,
+as the stream writer takes ``STREAM_CTRL``, and the settings never travel with
+the apply token. The change falls between two records. Every record that the
+filters take before that clock is decided under the old settings, and every
+record from that clock on under the new ones. Tags that are already in the
+queues and the merge when you apply passed the channel filters under the
+settings before the token, but the heralded filters decide them under the new
+settings. The ``APPLY`` write response does not wait for the filters or the
+stream writer, so an apply is answered while the ring is full or the stream
+writer is stopped on an error, and a ``RING_TAIL`` write or a DMA soft reset
+after it is not held up.
+
+A filter starts with no herald seen, with Open, Crossed and Armed clear. A
+disabled filter keeps no state, decides nothing and counts nothing. The events
+below set the state of a filter back to no herald seen, at the point where they
+fall between two records.
+
+===================================  =========================================================
+Event                                Effect on the filters
+===================================  =========================================================
+``rst_n``                            Every setting, state and counter is reset
+Apply that turns ENABLE on           That filter starts with no herald seen
+Apply that changes a setting of an   That filter starts again with no herald seen. Any change
+enabled filter                       of ``HF_CTRL``, a mask or ``W`` counts
+Apply that leaves a filter's         Its state is kept
+settings unchanged
+Accepted counter load                Every filter starts again with no herald seen, in the
+                                     clock in which the load is accepted
+DMA soft reset                       The records inside the filters are discarded with the
+                                     counts they carry, every filter starts again with no
+                                     herald seen, and the counters are cleared
+Channel soft reset                   The records inside the filters, the filter state and the
+                                     counters are kept
+Table, calibration and analysis      No effect
+soft resets
+===================================  =========================================================
+
+A DMA soft reset stops the filters together with the stream writer. The filters
+discard every record inside them, those taken in the clock in which the reset
+starts included, and take no record from the merge until the reset has
+finished, while the merge holds its records. A flagged tag discarded this way
+takes its count with it, so the channel's later overflow records report only
+their own runs. A channel soft reset empties the merge, but like the records in
+the stream writer, the records that have reached the filters stay and go out as
+decided. An accepted counter load finds the filters empty, because a load is
+refused while they hold a record.
+
+Latency and flushes
+^^^^^^^^^^^^^^^^^^^
+
+The filters can take a record from the merge in every clock, and they add a
+fixed latency of at most four clocks. While the stream writer takes every record that
+it is offered, each record reaches it the same number of clocks, four or fewer,
+after the filters took the record. When the stream writer stops taking records,
+the filters hold theirs and the merge holds the rest, so backpressure still
+stops at the channel queues and no record is lost or repeated.
+
+A record inside the filters is not a waiting record in the sense of `Bursts`_.
+It becomes one in the clock in which it leaves the filters and enters the stream
+writer, and the flush timeout counts from that clock. A host flush or an expired
+timeout covers only the records that have entered the stream writer, and with
+compression on it releases only the tags that the encoder holds at that time. A
+record that is inside the filters at a flush goes out with a later flush, the
+flush timeout or a full burst, like a record that arrives after the flush. The
+filters hold a record for longer than their latency only while the stream
+writer takes no record. With the flush timeout set, every kept record therefore
+reaches the ring without a host flush, as in a stream without filters.
+
+The filters count as part of the stream wherever the stream must be empty. A
+counter load is refused while a record is inside the filters, as while one is
+in the merge or the stream writer (see `Coarse counter`_). ``STATUS.ALL_IDLE``
+(bit 3) and ``CH_STATUS.IDLE`` describe the channels only and keep their
+meaning, so a record inside the filters, which has left its queue, holds
+neither of them low. ``STATUS`` bit 2 stays set until the DMA soft reset has
+discarded the records inside the filters. No status bit shows the records
+inside the filters, because they reach the stream writer within four clocks
+while it takes records.
+
+In a build with ``HFL_FILTERS = 0`` no filter is built. Every record passes
+unchanged, the filter registers answer SLVERR and ``BUILD_ID`` bits 2:0 read 0.
+
+Filter examples
+^^^^^^^^^^^^^^^
+
+In the cases below ``cN @ t`` is a tag of channel ``N`` at time ``t`` in LSB,
+the records are listed in stream order, and only filters 0 and 1 are enabled.
+Every herald and filtered channel streams.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Settings
+     - Records taken by the filters
+     - Written and counted
+   * - Filter 0: herald mask channel 1, filtered mask channel 0, WINDOW,
+       ``W = 1,000``
+     - ``c1 @ 5,000``, ``c0 @ 5,400``, ``c0 @ 5,999``, ``c0 @ 6,000``,
+       ``c1 @ 6,500``, ``c0 @ 6,600``
+     - Every record but ``c0 @ 6,000``, whose ``d`` of 1,000 closes the window.
+       HERALDS 2, DROPPED 1
+   * - Filter 0 as above
+     - ``c1 @ 5,000``, no record until the counter wraps, rollover marker,
+       ``c0 @ 5,400``
+     - ``c1 @ 5,000`` and the marker. The marker's ``d`` is
+       ``2^58 - 5,000``, so it closes the window. HERALDS 1, DROPPED 1
+   * - Filter 0 as above
+     - ``c1 @ 2^58 - 300``, rollover marker, ``c0 @ 500``, no record for one
+       counter period, rollover marker, ``c0 @ 600``
+     - Every record but ``c0 @ 600``. The first marker's ``d`` of 300 sets
+       Crossed, ``c0 @ 500`` has a ``d`` of 800 and passes, and the second
+       marker closes the window. HERALDS 1, DROPPED 1
+   * - Filter 0: herald mask channel 1, filtered mask channel 0, FIRST
+     - ``c1 @ 100``, ``c1 @ 200``, ``c0 @ 300``, ``c0 @ 400``, ``c1 @ 500``,
+       ``c0 @ 600``
+     - Every record but ``c0 @ 400``. The two heralds arm the filter once, and
+       ``c0 @ 300`` uses it up. HERALDS 3, DROPPED 1
+   * - Filter 0: herald mask channel 2, filtered mask channels 0 and 5,
+       WINDOW, ``W = 1,000``, no earlier herald
+     - ``c0 @ 800``, ``c2 @ 800``, ``c5 @ 800``
+     - ``c2 @ 800`` and ``c5 @ 800``. ``c0 @ 800`` is decided before the herald
+       of equal time. HERALDS 1, DROPPED 1
+   * - Filter 0: herald mask channel 1, filtered mask channel 3, WINDOW,
+       ``W = 1,000``. Channel 3 lost 7 tags before ``c3 @ 9,000`` and 2 before
+       ``c3 @ 9,300``
+     - ``c3 @ 9,000`` flagged with 7, ``c1 @ 9,100``, ``c3 @ 9,300`` flagged
+       with 2
+     - Overflow record (channel 3, 7 lost), ``c1 @ 9,100``, overflow record
+       (channel 3, 2 lost), ``c3 @ 9,300``. HERALDS 1, DROPPED 1
+   * - Filter 0: herald mask channel 0, filtered mask channel 2, WINDOW,
+       ``W = 1,000``. Filter 1: herald mask channel 2, filtered mask channel 3,
+       WINDOW, ``W = 1,000``
+     - ``c2 @ 100``, ``c3 @ 300``, ``c3 @ 1,200``
+     - ``c2 @ 100`` and ``c3 @ 300``. Filter 0 drops ``c2 @ 100``, but channel 2
+       heralds for filter 1, so the tag is written and opens filter 1's window.
+       ``c3 @ 1,200`` has a ``d`` of 1,100 in filter 1 and is dropped. Filter 0
+       HERALDS 0, DROPPED 0. Filter 1 HERALDS 1, DROPPED 1
 
 Compression
 ~~~~~~~~~~~
@@ -766,10 +1062,10 @@ Registers
 ---------
 
 The register space is 20 bits of byte address with 32-bit registers. Reads and
-writes of unmapped addresses, of channel registers above ``CHANNELS - 1``, and of
-the ranges of units not present in the build return SLVERR, and such writes have
-no effect. Writes to read-only registers are ignored with OKAY. ``wstrb`` is
-honoured byte by byte. The subordinate takes one write and one read at a time,
+writes of unmapped addresses, of channel registers above ``CHANNELS - 1``, of
+filter registers above ``HFL_FILTERS - 1``, and of the ranges of units not
+present in the build return SLVERR, and such writes have no effect. Writes to
+read-only registers are ignored with OKAY. ``wstrb`` is honoured byte by byte. The subordinate takes one write and one read at a time,
 and ``awvalid`` and ``wvalid`` may come in either order.
 
 Shadowed registers (marked S) are read back as written, and take effect only
@@ -818,8 +1114,9 @@ Offset      Name                  Access  Reset         Fields
 
 ``BUILD_ID`` holds 0x48 in bits 31:24, the release's major number in bits 23:20
 and its minor number in bits 19:16 (0x11 for release 1.1),
-``CHANNELS`` in bits 15:11, ``HAS_HST`` in bit 10, ``HAS_WND`` in bit 9 and
-``HST_BANKS`` in bits 8:6.
+``CHANNELS`` in bits 15:11, ``HAS_HST`` in bit 10, ``HAS_WND`` in bit 9,
+``HST_BANKS`` in bits 8:6 and ``HFL_FILTERS`` in bits 2:0. Bits 5:3 read as 0.
+A build without the heralded filters reads 0 in bits 2:0.
 
 A write to ``TABLE_DATA`` writes the entry of the selected channel, line and code
 in the channel's inactive version, then advances the code field of
@@ -829,8 +1126,8 @@ of 0 or above 192 is written as 192.
 
 ``RING_BASE``, ``RING_SIZE`` and the DMA enable may be changed only while the DMA
 is disabled and no burst is outstanding. ``STREAM_CTRL`` is the only shadowed
-global register. A read returns the value last written, which is in force only
-from the next apply, and bits 31:1 read as 0 and ignore writes. With
+register in the table above. A read returns the value last written, which is in
+force only from the next apply, and bits 31:1 read as 0 and ignore writes. With
 ``COMPRESS`` at its reset value of 0 the stream is the plain stream. Writing ``RING_TAIL`` with a value that
 puts the tail ahead of the head is the host's error and is not checked.
 
@@ -860,6 +1157,29 @@ Offset      Name                Access  Reset   Fields
 ``CH_STATUS.IDLE`` is set when the channel is disabled, no edge of it is in the
 pipeline, its queue and count FIFO are empty and no loss run is pending.
 
+Filter registers
+~~~~~~~~~~~~~~~~
+
+Filter ``f`` of the heralded filters has a block of 0x20 bytes at
+``0x00C00 + 0x20 * f``.
+
+==========  ==================  ======  ======  ==========================================================
+Offset      Name                Access  Reset   Fields
+==========  ==================  ======  ======  ==========================================================
+0x00        HF_CTRL             RW S    0       0 ENABLE, 1 WINDOW, 2 FIRST
+0x04        HF_HERALD_MASK      RW S    0       CHANNELS-1:0 herald channels
+0x08        HF_FILTERED_MASK    RW S    0       CHANNELS-1:0 filtered channels
+0x0C        HF_WIDTH            RW S    0       31:0 window width ``W`` in LSB
+0x10        HF_HERALDS_LO       RO      0       Counter bits 31:0, snapshot of the high word
+0x14        HF_HERALDS_HI       RO      0       Counter bits 47:32 from the snapshot
+0x18        HF_DROPPED_LO/HI    RO      0       As above
+==========  ==================  ======  ======  ==========================================================
+
+Bits that the table does not list, and mask bits above ``CHANNELS - 1``, read
+as 0 and ignore writes. The masks have room for 32 channels. The counters are
+described in `Filter counters`_, and they share the snapshot register of
+`Wide counters`_ with the global and channel counters.
+
 Apply token
 ~~~~~~~~~~~
 
@@ -872,7 +1192,9 @@ stage, so a shadow write after it can never reach a stage before the token.
 
 ``STREAM_CTRL`` does not travel with the token. The stream writer takes it from
 the pending set in the clock after the ``APPLY`` write is accepted, between two
-records, as described in `Mode change`_.
+records, as described in `Mode change`_. The filter registers do not travel
+with the token either, and the heralded filters take them in the same clock, as
+described in `Filter settings and resets`_.
 
 Wide counters
 ~~~~~~~~~~~~~
@@ -916,8 +1238,9 @@ Coarse counter
 A write of 1 to ``LOAD`` loads ``{LOAD_HI, LOAD_LO}`` into the coarse counter.
 If the write is accepted at edge ``n``, sample ``n + 4`` has count ``LOAD`` and the
 count goes on from there. A load is accepted only when every channel is idle,
-the merge and stream writer hold no record, and no analysis unit has a run in
-progress or an event waiting for the horizon. A run is in progress while a
+the merge, the heralded filters and the stream writer hold no record, and no
+analysis unit has a run in progress or an event waiting for the horizon. A run
+is in progress while a
 histogram bank or the coincidence counters have ``RUN`` or ``BUSY`` set, while a
 measurement context has ``CTX_STATUS.RUNNING`` set, and while ``WND_STATUS``
 is not 0. An event is waiting while a tag is still in an analysis lane, which
@@ -928,7 +1251,8 @@ behind the new watermarks of idle channels, and no run or buffered event ever
 meets a horizon or tick from the new count. Otherwise the counter is unchanged, ``ERROR.LOAD`` is set and the
 ``LOAD_ERROR`` interrupt is raised. A load does not change ``EPOCH`` and emits
 no rollover marker. Results and snapshots taken before the load are kept, and
-the analysis units need no soft reset after it.
+the analysis units need no soft reset after it. An accepted load clears the
+state of every heralded filter, so no window from the old count stays open.
 
 The write response of an accepted load returns at least eight clocks after the
 write is accepted, once the loaded count has reached every stage that reads it.
@@ -952,15 +1276,19 @@ Bit            Effect
 =============  ==============================================================
 CHANNELS       Empties every channel pipeline, queue and count FIFO, the merge
                and the loss runs, and clears the filter state, gate levels and
-               channel counters. Records that have reached the stream writer are
-               kept. Settings, offsets and tables are kept.
+               channel counters. Records that have reached the heralded filters
+               or the stream writer are kept, and so are the state and counters
+               of the heralded filters. Settings, offsets and tables are kept.
 DMA            Stops taking records, lets the bursts already issued finish and
                takes their responses, then discards the records waiting for a
                burst, the tags held by the encoder and the records taken in
                the clock in which the reset starts included, and clears the
                head, the record numbering, the reported head and the error
                status. The ring base and size are kept,
-               and ``RING_TAIL`` is cleared to 0 with the head.
+               and ``RING_TAIL`` is cleared to 0 with the head. The heralded
+               filters discard their records and start with no herald seen,
+               and their counters are cleared, see `Filter settings and
+               resets`_.
 TABLES         Rewrites both versions of every table with the linear table,
                sets the version of every channel to 0 and the windows to
                ``W = 192``, ``G = 8``, once the edges already accepted have
@@ -1043,6 +1371,24 @@ Block start and a special record       A rollover marker or overflow record in a
                                        block's first tag is full, see `Anchors`_.
 Counter load and held tags             The load is refused while a tag is held. A flush
                                        releases it.
+Filter apply and records in flight     Records that the heralded filters take before the
+                                       clock after the ``APPLY`` write is accepted are
+                                       decided under the old settings, later ones under
+                                       the new, see `Filter settings and resets`_.
+Filter apply and a full ring           The ``APPLY`` response does not wait for the
+                                       stream, so a ``RING_TAIL`` write after it drains
+                                       the ring.
+Herald and filtered tag at one time    Channel order decides, see `Windows and heralds`_.
+Flush and a record in the filters      The flush does not cover it. It goes out with a
+                                       later flush, the timeout or a full burst.
+DMA soft reset and the filters         The records inside the filters are discarded with
+                                       their counts, and every filter starts with no
+                                       herald seen.
+Channel soft reset and the filters     The records inside the filters and the filter
+                                       state are kept.
+Counter load and the filters           The load is refused while the filters hold a
+                                       record. An accepted load clears every filter's
+                                       state.
 =====================================  ===================================================
 
 Analysis units
