@@ -62,6 +62,21 @@
 #define HL_TDC_CH_MISSING_LO               0x38u
 #define HL_TDC_CH_MISSING_HI               0x3Cu
 
+/* Heralded filter registers, at HL_TDC_HF(filter, offset) */
+#define HL_TDC_HF_BASE                     0x00C00u
+#define HL_TDC_HF_STRIDE                   0x00020u
+#define HL_TDC_HF_FILTERS                  4u
+#define HL_TDC_HF(filter, offset)  (HL_TDC_HF_BASE + HL_TDC_HF_STRIDE * (uint32_t)(filter) + (uint32_t)(offset))
+
+#define HL_TDC_HF_CTRL                     0x00u
+#define HL_TDC_HF_HERALD_MASK              0x04u
+#define HL_TDC_HF_FILTERED_MASK            0x08u
+#define HL_TDC_HF_WIDTH                    0x0Cu
+#define HL_TDC_HF_HERALDS_LO               0x10u
+#define HL_TDC_HF_HERALDS_HI               0x14u
+#define HL_TDC_HF_DROPPED_LO               0x18u
+#define HL_TDC_HF_DROPPED_HI               0x1Cu
+
 /* Analysis units, reserved and answered with SLVERR until built */
 #define HL_TDC_CAL_BASE                    0x00800u
 #define HL_TDC_MSR_BASE                    0x01000u
@@ -91,6 +106,10 @@
 #define HL_TDC_CH_OFFSET_RESET             0x00000000u
 #define HL_TDC_CH_DEAD_TIME_RESET          0x00000000u
 #define HL_TDC_CH_DIVIDER_RESET            0x00000000u
+#define HL_TDC_HF_CTRL_RESET               0x00000000u
+#define HL_TDC_HF_HERALD_MASK_RESET        0x00000000u
+#define HL_TDC_HF_FILTERED_MASK_RESET      0x00000000u
+#define HL_TDC_HF_WIDTH_RESET              0x00000000u
 
 /* BUILD_ID */
 #define HL_TDC_BUILD_MAGIC                 0x48u
@@ -111,6 +130,8 @@
 #define HL_TDC_BUILD_HAS_WND               (1u << 9)
 #define HL_TDC_BUILD_HST_BANKS_SHIFT       6
 #define HL_TDC_BUILD_HST_BANKS_MASK        0x000001C0u
+#define HL_TDC_BUILD_HFL_FILTERS_SHIFT     0
+#define HL_TDC_BUILD_HFL_FILTERS_MASK      0x00000007u
 
 /* APPLY, LOAD and DMA_CTRL commands */
 #define HL_TDC_APPLY_TOKEN                 (1u << 0)
@@ -217,6 +238,14 @@
 #define HL_TDC_CH_STATUS_LOSS              (1u << 4)
 #define HL_TDC_CH_QUEUE_LEVEL_MASK         0x000007FFu
 #define HL_TDC_CH_COUNTER_HI_MASK          0x0000FFFFu
+
+/* HF_CTRL and HF_WIDTH, shadowed, and the filter counters */
+#define HL_TDC_HF_CTRL_ENABLE              (1u << 0)
+#define HL_TDC_HF_CTRL_WINDOW              (1u << 1)
+#define HL_TDC_HF_CTRL_FIRST               (1u << 2)
+#define HL_TDC_HF_CTRL_MASK                0x00000007u
+#define HL_TDC_HF_WIDTH_MASK               0xFFFFFFFFu
+#define HL_TDC_HF_COUNTER_HI_MASK          0x0000FFFFu
 
 /* Stream records, 64 bits each */
 #define HL_TDC_REC_SPECIAL                 (1ull << 63)
