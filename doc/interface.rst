@@ -540,9 +540,9 @@ The filters take the records from the merge one at a time in stream order. For
 each record, every enabled filter applies these steps on its own:
 
 1. Close. If Open is set, let ``d = (t - t_h) mod 2^58``, read as an unsigned
-   number, where ``t`` is the record's time, or 0 for a rollover marker. Open is
-   cleared when ``d >= W``. A rollover marker with ``d < W`` clears Open if
-   Crossed is set, and otherwise sets Crossed.
+   number, where ``t`` is the time of the tag or tagless loss entry, or 0 for a
+   rollover marker. Open is cleared when ``d >= W``. A rollover marker with
+   ``d < W`` clears Open if Crossed is set, and otherwise sets Crossed.
 2. Decide. A tag on a filtered channel passes the filter when Open is set or
    WINDOW is clear, and Armed is set or FIRST is clear. Otherwise the filter
    drops it.
@@ -554,12 +554,12 @@ A tag is dropped when an enabled filter for which it is on a filtered channel
 drops it and its channel is a herald channel of no enabled filter. Every other
 record is written. A tag on a herald channel of an enabled filter is therefore
 written whatever the filters that have its channel in their filtered masks
-decide, so every herald that opens a window is in the stream, and rollover
-markers and tagless loss entries are always written. A filter applies the steps
-to every record whatever the other filters decide and whether or not the record
-is written, so the result does not depend on the order of the filters. A filter
-with neither WINDOW nor FIRST set drops nothing, but it still counts its heralds
-and keeps their tags in the stream.
+decide, and every herald that opens a window is in the stream. Rollover markers
+and tagless loss entries are always written. The result does not depend on the
+order of the filters, because a filter applies the steps to every record
+whatever the other filters decide and whether or not the record is written. A
+filter with neither WINDOW nor FIRST set drops nothing, but it still counts its
+heralds and keeps their tags in the stream.
 
 Windows and heralds
 ^^^^^^^^^^^^^^^^^^^
@@ -583,9 +583,9 @@ herald's time in the stream and is limited to the 16-bit range of about
 16.7 ns.
 
 A window closes for good at the first record at or past ``t_h + W``, whatever
-its channel or kind, and only the next herald opens a window again. A rollover
-marker counts as time 0, so it closes every window whose herald lies ``W`` or
-more before the counter wrap. A window that spans the wrap stays open across
+its channel or kind, and only the next herald opens a window again. Because a
+rollover marker counts as time 0, it closes every window whose herald lies
+``W`` or more before the counter wrap. A window that spans the wrap stays open across
 that marker and closes at the first later record at or past ``t_h + W``, or at
 the next rollover marker at the latest. A herald from before a wrap therefore
 never opens a window after the following one, and a counter load clears the
@@ -605,9 +605,9 @@ The filters take a flagged entry together with its count (see `Loss
 reporting`_). A flagged tag that is written keeps its flag, and the stream
 writer puts its overflow record just ahead of it as usual. When the filters
 drop a flagged tag, they replace it with a tagless loss entry of the same
-channel, edge, time and count, so the stream writer writes the overflow record
-alone in the place of the tag and every loss stays reported. A tagless loss
-entry from a queue passes unchanged.
+channel, edge, time and count, and the stream writer writes the overflow record
+alone in the place of the tag. Every loss therefore stays reported. A tagless
+loss entry from a queue passes unchanged.
 
 A herald dropped at a full queue never reaches the filters. Its loss shows in
 the stream as an overflow record, and the filtered tags after it are decided
@@ -653,9 +653,8 @@ writer is stopped on an error, and a ``RING_TAIL`` write or a DMA soft reset
 after it is not held up.
 
 A filter starts with no herald seen, with Open, Crossed and Armed clear. A
-disabled filter keeps no state, decides nothing and counts nothing. The events
-below set the state of a filter back to no herald seen, at the point where they
-fall between two records.
+disabled filter keeps no state, decides nothing and counts nothing. The table
+gives the effect of each event on the filters.
 
 ===================================  =========================================================
 Event                                Effect on the filters
@@ -681,19 +680,19 @@ A DMA soft reset stops the filters together with the stream writer. The filters
 discard every record inside them, those taken in the clock in which the reset
 starts included, and take no record from the merge until the reset has
 finished, while the merge holds its records. A flagged tag discarded this way
-takes its count with it, so the channel's later overflow records report only
-their own runs. A channel soft reset empties the merge, but like the records in
-the stream writer, the records that have reached the filters stay and go out as
-decided. An accepted counter load finds the filters empty, because a load is
+takes its count with it, and the channel's later overflow records report only
+their own runs. A channel soft reset empties the merge but keeps the records
+that have reached the filters, as it keeps those in the stream writer, and they
+go out as decided. An accepted counter load finds the filters empty, because a load is
 refused while they hold a record.
 
 Latency and flushes
 ^^^^^^^^^^^^^^^^^^^
 
 The filters can take a record from the merge in every clock, and they add a
-fixed latency of at most four clocks. While the stream writer takes every record that
-it is offered, each record reaches it the same number of clocks, four or fewer,
-after the filters took the record. When the stream writer stops taking records,
+fixed latency of at most four clocks. While the stream writer takes every
+record that it is offered, each record reaches it the same number of clocks,
+four or fewer, after the filters took the record. When the stream writer stops taking records,
 the filters hold theirs and the merge holds the rest, so backpressure still
 stops at the channel queues and no record is lost or repeated.
 
@@ -710,11 +709,11 @@ reaches the ring without a host flush, as in a stream without filters.
 
 The filters count as part of the stream wherever the stream must be empty. A
 counter load is refused while a record is inside the filters, as while one is
-in the merge or the stream writer (see `Coarse counter`_). ``STATUS.ALL_IDLE``
-(bit 3) and ``CH_STATUS.IDLE`` describe the channels only and keep their
-meaning, so a record inside the filters, which has left its queue, holds
-neither of them low. ``STATUS`` bit 2 stays set until the DMA soft reset has
-discarded the records inside the filters. No status bit shows the records
+in the merge or the stream writer (see `Coarse counter`_). ``STATUS`` bit 3
+(every channel idle) and ``CH_STATUS.IDLE`` describe the channels only and keep
+their meaning, so a record inside the filters, which has left its queue, holds
+neither of them low. ``STATUS`` bit 2 (DMA reset busy) stays set until the DMA
+soft reset has discarded the records inside the filters. No status bit shows the records
 inside the filters, because they reach the stream writer within four clocks
 while it takes records.
 
