@@ -724,7 +724,7 @@ Filter examples
 ^^^^^^^^^^^^^^^
 
 In the cases below ``cN @ t`` is a tag of channel ``N`` at time ``t`` in LSB,
-the records are listed in stream order, and only filters 0 and 1 are enabled.
+the records are listed in stream order, and only the filters named are enabled.
 Every herald and filtered channel streams.
 
 .. list-table::
