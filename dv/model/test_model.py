@@ -11,6 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from hl_model import (calibration, capfile, capture, channel, compress, guard, histogram, measure,  # noqa: E402
                       records, stream, timing, wander)
+from hl_model import herald as herald_model  # noqa: E402
 
 LINES = capture.LINES
 TAPS = capture.TAPS
@@ -654,6 +655,288 @@ def test_unwritten_positions():
     assert stream.unwritten_across_reset(range(10), [1, 2], [6, 8]) == {3, 4, 5}
     assert stream.unwritten_across_reset(range(6), [], []) == set(range(6))
     assert stream.unwritten_across_reset(range(6), [3], []) == {4, 5}
+
+
+# Heralded filters
+
+TOP = 1 << 58
+WINDOW = "window"
+FIRST = "first"
+
+
+def hf(herald, filtered, *modes, width=1000):
+    """Enabled filter settings from channel lists."""
+    return herald_model.FilterSettings(enable=1, window=int(WINDOW in modes), first=int(FIRST in modes),
+                                       herald_mask=sum(1 << number for number in herald),
+                                       filtered_mask=sum(1 << number for number in filtered), width=width)
+
+
+def c(number, time, count=0, tagless=0):
+    """Merged entry of channel number; a count flags it with that loss."""
+    return {"record": records.tag(0, number, time), "channel": number, "loss": int(bool(count)), "count": count,
+            "tagless": tagless}
+
+
+def marker(epoch=1):
+    return {"record": records.rollover(epoch)}
+
+
+def overflow(number, count):
+    return records.overflow(number, count)
+
+
+def written(entries):
+    return stream.stream_records(entries)
+
+
+def herald_run(settings, entries, filters=4):
+    """The stream writer's records and each filter's (HERALDS, DROPPED) for entries in stream order."""
+    bank = herald_model.HeraldFilters(filters)
+    bank.apply(list(settings) + [herald_model.FilterSettings()] * (filters - len(settings)))
+    out = written(bank.run(entries))
+    return out, [(counter.heralds, counter.dropped) for counter in bank.counters]
+
+
+def test_herald_examples():
+    # The specification's table of filter examples, row by row
+    window = hf([1], [0], WINDOW)
+    rows = [
+        ([window], [c(1, 5000), c(0, 5400), c(0, 5999), c(0, 6000), c(1, 6500), c(0, 6600)],
+         [c(1, 5000), c(0, 5400), c(0, 5999), c(1, 6500), c(0, 6600)], [(2, 1)]),
+        ([window], [c(1, 5000), marker(), c(0, 5400)], [c(1, 5000), marker()], [(1, 1)]),
+        ([window], [c(1, TOP - 300), marker(1), c(0, 500), marker(2), c(0, 600)],
+         [c(1, TOP - 300), marker(1), c(0, 500), marker(2)], [(1, 1)]),
+        ([hf([1], [0], FIRST)], [c(1, 100), c(1, 200), c(0, 300), c(0, 400), c(1, 500), c(0, 600)],
+         [c(1, 100), c(1, 200), c(0, 300), c(1, 500), c(0, 600)], [(3, 1)]),
+        ([hf([2], [0, 5], WINDOW)], [c(0, 800), c(2, 800), c(5, 800)], [c(2, 800), c(5, 800)], [(1, 1)]),
+        ([hf([1], [3], WINDOW)], [c(3, 9000, count=7), c(1, 9100), c(3, 9300, count=2)],
+         [c(3, 9000, count=7, tagless=1), c(1, 9100), c(3, 9300, count=2)], [(1, 1)]),
+        ([hf([0], [2], WINDOW), hf([2], [3], WINDOW)], [c(2, 100), c(3, 300), c(3, 1200)],
+         [c(2, 100), c(3, 300)], [(0, 0), (1, 1)]),
+    ]
+    for settings, taken, kept, counts in rows:
+        out, counters = herald_run(settings, taken)
+        assert out == written(kept), (taken, out)
+        assert counters[:len(counts)] == counts and all(pair == (0, 0) for pair in counters[len(counts):])
+
+    # The loss row writes its overflow records by themselves and ahead of the passing tag
+    out, _ = herald_run(rows[5][0], rows[5][1])
+    assert out == [overflow(3, 7), records.tag(0, 1, 9100), overflow(3, 2), records.tag(0, 3, 9300)]
+
+
+def test_herald_window_edges():
+    # W of 0 is an empty window, even at the herald's own time
+    taken = [c(0, 1000), c(1, 1000), c(1, 1001)]
+    assert herald_run([hf([0], [1], WINDOW, width=0)], taken) == (written(taken[:1]), [(1, 2), (0, 0), (0, 0), (0, 0)])
+
+    # W of 1 keeps only the herald's own time
+    assert herald_run([hf([0], [1], WINDOW, width=1)], taken)[0] == written(taken[:2])
+
+    # The widest window, at t_h + W - 1 and t_h + W
+    top = (1 << 32) - 1
+    taken = [c(0, 1000), c(1, 1000 + top - 1), c(1, 1000 + top)]
+    out, counters = herald_run([hf([0], [1], WINDOW, width=top)], taken)
+    assert out == written(taken[:2]) and counters[0] == (1, 1)
+
+    # The same at W = 1000 on other channels
+    taken = [c(4, 20000), c(6, 20999), c(6, 21000)]
+    out, counters = herald_run([hf([4], [6], WINDOW)], taken)
+    assert out == written(taken[:2]) and counters[0] == (1, 1)
+
+
+def test_herald_across_the_wrap():
+    # The marker's d of 400 sets Crossed and the window runs on to t_h + W after the wrap
+    taken = [c(1, TOP - 400), c(0, TOP - 100), marker(), c(0, 599), c(0, 600), c(0, 700)]
+    out, counters = herald_run([hf([1], [0], WINDOW)], taken)
+    assert out == written(taken[:4]) and counters[0] == (1, 2)
+
+    # A herald just before the next wrap clears Crossed, so that marker does not close its window
+    taken = [c(1, TOP - 300), marker(1), c(0, 100), c(1, TOP - 200), marker(2), c(0, 100), c(0, 799), c(0, 800)]
+    out, counters = herald_run([hf([1], [0], WINDOW)], taken)
+    assert out == written(taken[:7]) and counters[0] == (2, 1)
+
+    # Without that herald the second marker closes the window
+    taken = [c(1, TOP - 300), marker(1), c(0, 100), marker(2), c(0, 100)]
+    out, counters = herald_run([hf([1], [0], WINDOW)], taken)
+    assert out == written(taken[:4]) and counters[0] == (1, 1)
+
+
+def test_herald_first_and_window():
+    # FIRST alone drops a filtered tag before any herald
+    taken = [c(0, 10), c(1, 20), c(0, 30), c(0, 40)]
+    out, counters = herald_run([hf([1], [0], FIRST)], taken)
+    assert out == written(taken[1:3]) and counters[0] == (1, 2)
+
+    # Both bits: at most one filtered tag per herald, the first in the latest window
+    taken = [c(0, 50), c(1, 100), c(0, 200), c(0, 300), c(1, 400), c(1, 500), c(0, 1600), c(1, 2000), c(0, 2999),
+             c(0, 3000)]
+    kept = [c(1, 100), c(0, 200), c(1, 400), c(1, 500), c(1, 2000), c(0, 2999)]
+    out, counters = herald_run([hf([1], [0], WINDOW, FIRST)], taken)
+    assert out == written(kept) and counters[0] == (4, 4)
+
+    # Neither bit drops nothing but counts the heralds
+    taken = [c(0, 50), c(1, 100), c(0, 5000)]
+    assert herald_run([hf([1], [0])], taken) == (written(taken), [(1, 0), (0, 0), (0, 0), (0, 0)])
+
+
+def test_herald_channel_in_both_masks():
+    # Channel 2 heralds, so it is never dropped and never counted as dropped
+    taken = [c(2, 1000), c(0, 1050), c(0, 1200), c(2, 1300), c(0, 1350), c(2, 9000)]
+    out, counters = herald_run([hf([1, 2], [0, 2], WINDOW, width=100)], taken)
+    assert out == written([taken[0], taken[1], taken[3], taken[4], taken[5]]) and counters[0] == (3, 1)
+
+
+def test_herald_shared_channels():
+    first = hf([0], [2], WINDOW, width=100)
+    second = hf([1], [2], WINDOW, width=100)
+    taken = [c(0, 1000), c(2, 1050), c(1, 1100), c(2, 1120), c(0, 1130), c(2, 1140), c(2, 1300)]
+    kept = [c(0, 1000), c(1, 1100), c(0, 1130), c(2, 1140)]
+    out, counters = herald_run([first, second], taken)
+    assert out == written(kept) and counters[:2] == [(2, 2), (1, 2)]
+
+    # The filters' order does not matter
+    out, counters = herald_run([second, first], taken)
+    assert out == written(kept) and counters[:2] == [(1, 2), (2, 2)]
+
+
+def test_herald_loss_entries():
+    # A dropped flagged tag leaves its overflow record, next to flagged tags that are written
+    settings = [hf([1], [0, 3], WINDOW)]
+    taken = [c(0, 4000, count=5), c(1, 4000, count=3), c(3, 4000, count=2), c(3, 5000, count=6), c(3, 5001),
+             c(3, 5002, count=9, tagless=1)]
+    out, counters = herald_run(settings, taken)
+    assert out == [overflow(0, 5), overflow(1, 3), records.tag(0, 1, 4000), overflow(3, 2), records.tag(0, 3, 4000),
+                   overflow(3, 6), overflow(3, 9)]
+    assert counters[0] == (1, 3)
+
+    # A tagless entry on a herald channel neither heralds nor counts, and it closes an open window
+    taken = [c(1, 100, count=4, tagless=1), c(0, 200)]
+    assert herald_run(settings, taken) == ([overflow(1, 4)], [(0, 1), (0, 0), (0, 0), (0, 0)])
+    bank = herald_model.HeraldFilters(1)
+    bank.apply(settings)
+    bank.step(herald_model.TAG, 1, 100)
+    bank.step(herald_model.TAGLESS, 5, 1100)
+    assert not bank.state[0].open
+    # A tagless entry inside the window leaves it open
+    bank.step(herald_model.TAG, 1, 2000)
+    bank.step(herald_model.TAGLESS, 5, 2999)
+    assert bank.state[0].open
+
+
+def test_herald_settings_and_resets():
+    settings = hf([1], [0], WINDOW, FIRST)
+    others = [herald_model.FilterSettings()] * 3
+    bank = herald_model.HeraldFilters(4)
+    bank.apply([settings] + others)
+
+    def take(*entries):
+        return written(bank.run(list(entries)))
+
+    # An accepted counter load between a herald and its filtered tags restarts the filter
+    assert take(c(1, 5000)) == written([c(1, 5000)])
+    bank.load()
+    assert take(c(0, 5100)) == []
+    assert (bank.counters[0].heralds, bank.counters[0].dropped) == (1, 1)
+
+    # An apply that leaves the settings unchanged keeps the state, one that changes W starts again
+    take(c(1, 6000))
+    bank.apply([settings] + others)
+    assert take(c(0, 6100)) == written([c(0, 6100)])
+    take(c(1, 7000))
+    bank.apply([herald_model.FilterSettings(**{**settings.__dict__, "width": 2000})] + others)
+    assert take(c(0, 7100)) == []
+
+    # A change to another filter keeps this one's state
+    take(c(1, 8000))
+    bank.apply([bank.settings[0], hf([3], [4])] + others[1:])
+    assert take(c(0, 8100)) == written([c(0, 8100)])
+
+    # A channel soft reset keeps everything
+    take(c(1, 9000))
+    bank.channel_reset()
+    assert take(c(0, 9100)) == written([c(0, 9100)])
+    assert (bank.counters[0].heralds, bank.counters[0].dropped) == (5, 2)
+
+    # A DMA soft reset starts again and clears the counters
+    take(c(1, 10000))
+    bank.dma_reset()
+    assert take(c(0, 10100)) == [] and (bank.counters[0].heralds, bank.counters[0].dropped) == (0, 1)
+
+    # A disabled filter passes everything and counts nothing; enabling it again starts with no herald seen
+    take(c(1, 11000))
+    bank.apply([herald_model.FilterSettings(**{**bank.settings[0].__dict__, "enable": 0})] + bank.settings[1:])
+    assert take(c(0, 11100), c(1, 11200)) == written([c(0, 11100), c(1, 11200)])
+    assert (bank.counters[0].heralds, bank.counters[0].dropped) == (1, 1)
+    bank.apply([settings] + bank.settings[1:])
+    assert take(c(0, 11300)) == []
+
+    # rst_n resets settings, state and counters
+    bank.reset()
+    assert not bank.active and take(c(0, 12000)) == written([c(0, 12000)])
+    assert all((counter.heralds, counter.dropped) == (0, 0) for counter in bank.counters)
+
+    # The counters wrap at 2^48
+    bank.apply([settings] + others)
+    bank.counters[0].heralds = bank.counters[0].dropped = herald_model.COUNTER_MASK
+    take(c(1, 13000), c(0, 14000))
+    assert (bank.counters[0].heralds, bank.counters[0].dropped) == (0, 0)
+
+
+def test_herald_disabled_stream_unchanged():
+    rng = np.random.default_rng(11)
+    entries = []
+    time = TOP - 50000
+    for _ in range(3000):
+        time += int(rng.integers(0, 200))
+        if time >= TOP:
+            time -= TOP
+            entries.append(marker())
+        entries.append(c(int(rng.integers(0, 16)), time, count=int(rng.integers(1, 9)) * int(rng.random() < 0.05),
+                         tagless=int(rng.random() < 0.02)))
+    for entry in entries:
+        if "tagless" in entry:
+            entry["tagless"] &= entry["loss"]
+    plain = written(entries)
+    assert herald_run([], entries)[0] == plain
+
+    # Enabled filters with neither bit set leave the stream as it is
+    out, counters = herald_run([hf([1, 2], [0, 3, 4]), hf([5], [5, 6])], entries)
+    assert out == plain and all(dropped == 0 for _, dropped in counters)
+
+    # A build without filters passes everything and takes no settings
+    bank = herald_model.HeraldFilters(0)
+    bank.apply([])
+    assert written(bank.run(entries)) == plain
+
+
+def test_herald_registers():
+    # A build without filters answers SLVERR on the whole block
+    assert herald_model.build_filters(0x4811_8000) == 0 and herald_model.build_filters(0x4811_8004) == 4
+    registers = herald_model.FilterRegisters(0)
+    assert registers.write(0x00C00, 7) == herald_model.RESPONSE_SLVERR
+    assert registers.read(0x00C00, [])[0] == herald_model.RESPONSE_SLVERR and registers.pending() == []
+    assert herald_model.in_filter_range(0x00C00) and not herald_model.in_filter_range(0x00BFC)
+
+    # Filters above the build's count answer SLVERR
+    registers = herald_model.FilterRegisters(2, channels=4)
+    assert registers.write(0x00C40, 1) == herald_model.RESPONSE_SLVERR
+    assert registers.write(0x00C3C, 1) == herald_model.RESPONSE_OKAY
+
+    # Unlisted bits and mask bits above CHANNELS - 1 read as 0, and wstrb is honoured byte by byte
+    registers.write(0x00C20, 0xFF)
+    registers.write(0x00C24, 0xFFFF_FFF2)
+    registers.write(0x00C2C, 0x1234_5678)
+    registers.write(0x00C2C, 0xAABB_CCDD, strobe=0b0101)
+    counters = [herald_model.FilterCounters(), herald_model.FilterCounters(heralds=(5 << 32) | 9, dropped=3)]
+    assert registers.read(0x00C20, counters)[:2] == (0, 7)
+    assert registers.read(0x00C24, counters)[:2] == (0, 0x2)
+    assert registers.read(0x00C2C, counters)[:2] == (0, 0x12BB_56DD)
+    assert registers.read(0x00C30, counters) == (0, 9, 5) and registers.read(0x00C38, counters) == (0, 3, 0)
+    pending = registers.pending()
+    assert pending[1] == herald_model.FilterSettings(enable=1, window=1, first=1, herald_mask=2, width=0x12BB_56DD)
+
+    # Counter registers ignore writes
+    assert registers.write(0x00C30, 1) == herald_model.RESPONSE_OKAY and registers.read(0x00C30, counters)[1] == 9
 
 
 # Wander statistics
