@@ -35,7 +35,7 @@ class Report:
 
 def arguments(description, target, target_help=None, top=False, more=(), argv=None):
     """Parse the command line: the log or run folder, further (name, help) arguments, and for the top level the
-    channel count and the simulator's name."""
+    channel count, the simulator's name and the build's filter count."""
     parser = argparse.ArgumentParser(description=description)
     parser.add_argument(target, help=target_help)
     for name, text in more:
@@ -43,6 +43,8 @@ def arguments(description, target, target_help=None, top=False, more=(), argv=No
     if top:
         parser.add_argument("--channels", type=int, default=16)
         parser.add_argument("--simulator", default="the simulator", help="name used in the clock rate line")
+        parser.add_argument("--filters", type=int, default=None,
+                            help="HFL_FILTERS of the build, when the run reads no BUILD_ID")
     return parser.parse_args(argv)
 
 

@@ -15,6 +15,7 @@ import check_cmp  # noqa: E402
 import hl_check  # noqa: E402
 from hl_check import Report  # noqa: E402
 from hl_model import capture, guard, records, stream, timing  # noqa: E402
+from hl_model import herald  # noqa: E402
 
 LINES = capture.LINES
 TAPS = capture.TAPS
@@ -23,6 +24,7 @@ COARSE_TOP = 1 << 46
 TIME_MASK = records.TIME_MASK
 COUNTER_MASK = (1 << 48) - 1
 
+REG_BUILD_ID = 0x00000
 REG_APPLY = 0x00008
 REG_SOFT_RESET = 0x0000C
 REG_IRQ_STATUS = 0x00014
@@ -32,6 +34,7 @@ REG_LOAD = 0x00030
 REG_ERROR = 0x0003C
 ERROR_LOAD = 1 << 1
 IRQ_LOAD_ERROR = 1 << 5
+RESET_DMA = 1 << 1
 REG_CHANNEL_BASE = 0x00100
 REG_CHANNEL_STRIDE = 0x40
 CH_CTRL = 0x00
@@ -209,12 +212,30 @@ class EventLog:
 
 # Settings over time
 
+def build_filters(events, given, report):
+    """HFL_FILTERS from the BUILD_ID reads in the log, else from the command line, else None."""
+    read = {herald.build_filters(item["data"]) for item in events.accesses
+            if item["kind"] == "R" and item["address"] == REG_BUILD_ID and item["response"] == 0}
+    if len(read) > 1:
+        report.error("settings", f"BUILD_ID reads give filter counts {sorted(read)}")
+    if read and given is not None and given not in read:
+        report.error("settings", f"BUILD_ID gives {min(read)} filters, the command line {given}")
+    return min(read) if read else given
+
+
 class Settings:
     """Channel settings, coarse count and reset windows, rebuilt from the register writes."""
 
-    def __init__(self, events, channels, report):
+    def __init__(self, events, channels, report, filters=None):
         self.channels = channels
         self.report = report
+        self.filters = build_filters(events, filters, report)
+        self.filter_events = []
+        registers = herald.FilterRegisters(self.filters or 0, channels)
+        filter_writes = [edge for edge, address, _, _ in events.writes if herald.in_filter_range(address)]
+        if filter_writes and self.filters is None:
+            report.error("settings", f"filter register write at edge {filter_writes[0]}, and neither BUILD_ID nor "
+                         "--filters gives the build's filter count")
         self.origins = sorted(events.edges_of("ORIGIN"))
         self.resets = sorted(events.edges_of("RESET"))
         self.clears = sorted(events.edges_of("CLEAR"))
@@ -277,6 +298,8 @@ class Settings:
                 for channel in range(channels):
                     self.control[channel].append((start, CTRL_RESET))
                     self.offset[channel].append((start, 0))
+                registers.reset()
+                self.filter_events.append((start, "reset", None))
             if strobe != 0xF and (address in (REG_APPLY, REG_SOFT_RESET, REG_LOAD_LO, REG_LOAD_HI, REG_LOAD)
                                   or REG_CHANNEL_BASE <= address < REG_CHANNEL_BASE + REG_CHANNEL_STRIDE * channels):
                 report.error("settings", f"partial strobe write at edge {edge} is not modelled")
@@ -291,7 +314,12 @@ class Settings:
                     shadow_offset[channel] = timing.signed_offset(data)
                 elif register in (CH_DEAD_TIME, CH_DIVIDER) and data & 0xFFFF > 1:
                     report.error("settings", "dead time and divider are not used by these tests")
+            elif herald.in_filter_range(address):
+                registers.write(address, data, strobe)
+            elif address == REG_SOFT_RESET and data & RESET_DMA:
+                self.filter_events.append((edge, "dma", None))
             elif address == REG_APPLY and data & 1:
+                self.filter_events.append((edge, "apply", registers.pending()))
                 for channel in range(channels):
                     if shadow_offset[channel] != offset[channel]:
                         if control[channel] & CTRL_ENABLE:
@@ -321,6 +349,10 @@ class Settings:
                     error_set = True
                 else:
                     self.loads.append((edge + 4, (load_value[1] << 32) | load_value[0]))
+                    self.filter_events.append((edge, "load", None))
+
+        for start in origins:
+            self.filter_events.append((start, "reset", None))
 
         # Coarse count pieces: (first sample, count at that sample, epoch at that sample)
         self.pieces = []
@@ -617,11 +649,110 @@ def segment_of(segments, sample):
     return None
 
 
+# Records closer than this to a filter event, in samples, may reach the heralded filters on either side of it
+FILTER_MARGIN = SETTLE
+
+
+def merge_chunk(items, report):
+    """Stream order of (sample, held, source, unwrapped time, item) tuples of one count piece."""
+    reference = min(item[3] for item in items)
+    if (max(item[3] for item in items) - reference) >> (records.TIME_BITS - 1):
+        report.error("order", "records between two filter events span more than the time order covers")
+    sources = defaultdict(list)
+    for _, _, source, unwrapped, item in sorted(items, key=lambda item: item[:2]):
+        sources[source].append((unwrapped & TIME_MASK, item))
+    return stream.merge(sources, reference & TIME_MASK)
+
+
+def heralded_filters(events, settings, streamed, report):
+    """Run the heralded filters over every predicted record; give the ids of the entries they drop and the
+    segments in which a filter was enabled.
+
+    The filters take a record some clocks after its sample. Each record is placed on the side of a filter
+    event that its sample is on, which holds while the stream writer takes every record, so a record within
+    FILTER_MARGIN samples of an event that changes the filters is reported as not decided.
+    """
+    dropped = set()
+    acted = set()
+    enabled = any(kind == "apply" and any(item.enable for item in payload)
+                  for _, kind, payload in settings.filter_events)
+    if not settings.filters or not enabled:
+        return dropped, acted
+    segments = events.segments
+    bank = herald.HeraldFilters(settings.filters, settings.channels)
+    items = [(entry.sample, entry.held, stream.source_of(entry.channel), entry.unwrapped, entry) for entry in streamed]
+    for sample, boundary, _ in settings.wraps(events.end[0]):
+        items.append((sample, 0, stream.ROLLOVER_SOURCE, boundary * PERIOD_LSB, {"sample": sample}))
+    items.sort(key=lambda item: item[:2])
+    samples = [item[0] for item in items]
+    filter_events = sorted(settings.filter_events, key=lambda event: event[0])
+    position = 0
+    for index in range(len(filter_events) + 1):
+        end = bisect.bisect_left(samples, filter_events[index][0]) if index < len(filter_events) else len(items)
+        chunk = items[position:end]
+        position = end
+
+        # Records between two events, in stream order
+        if chunk and bank.active:
+            for item in merge_chunk(chunk, report):
+                if isinstance(item, dict):
+                    bank.step(herald.MARKER)
+                    sample = item["sample"]
+                else:
+                    if not bank.step(herald.TAG, item.channel, item.time).written:
+                        dropped.add(id(item))
+                    sample = item.sample
+                segment = segment_of(segments, sample)
+                if segment is not None:
+                    acted.add(segment)
+        if index == len(filter_events):
+            break
+
+        # The event, and the records too close to it to place
+        edge, kind, payload = filter_events[index]
+        before = bank.active
+        if kind == "reset":
+            bank.reset()
+        elif kind == "apply":
+            bank.apply(payload)
+        elif kind == "load":
+            bank.load()
+        elif kind == "dma":
+            bank.dma_reset()
+        if before or bank.active:
+            low = bisect.bisect_left(samples, edge - FILTER_MARGIN)
+            near = samples[low:bisect.bisect_left(samples, edge + FILTER_MARGIN)]
+            if near:
+                report.error("filters", f"{len(near)} records from samples {near[0]} to {near[-1]} lie near the "
+                             f"filter {kind} at edge {edge}, which the model does not place")
+    report.note(f"heralded filters: {len(dropped)} tags dropped, {settings.filters} filters, "
+                f"{sum(1 for _, kind, _ in filter_events if kind == 'apply')} applies")
+    return dropped, acted
+
+
+def compare_filter_responses(events, settings, report):
+    """Responses of the filter register accesses: OKAY in the build's blocks, SLVERR elsewhere in the range."""
+    accesses = [item for item in events.accesses if herald.in_filter_range(item["address"])
+                and item["response"] is not None]
+    if not accesses or settings.filters is None:
+        return
+    registers = herald.FilterRegisters(settings.filters, settings.channels)
+    for item in accesses:
+        expected = herald.RESPONSE_OKAY if registers.locate(item["address"]) else herald.RESPONSE_SLVERR
+        if item["response"] != expected:
+            report.error("filters", f"{'write' if item['kind'] == 'W' else 'read'} of 0x{item['address']:05x} at "
+                         f"edge {item['edge']} answered {item['response']}, the model gives {expected}")
+    report.note(f"{len(accesses)} filter register responses compared, {settings.filters} filters in the build")
+
+
 def compare_stream(events, settings, expected, alternatives, ring, memory, report):
     segments = events.segments
     streamed = [entry for entry in expected if entry.streamed]
     for entry in streamed:
         entry.segment = segment_of(segments, entry.sample)
+    dropped, acted = heralded_filters(events, settings, streamed, report)
+    if dropped:
+        streamed = [entry for entry in streamed if id(entry) not in dropped]
     for entry in alternatives:
         if segment_of(segments, entry.sample) is not None:
             report.error("settings", f"channel {entry.channel} sample {entry.sample}: a soft reset reaches into "
@@ -732,6 +863,12 @@ def compare_stream(events, settings, expected, alternatives, ring, memory, repor
     for index, segment in enumerate(segments):
         summary[index] = check_segment(index, segment, per_segment[index], observed[index],
                                        overflow_by_segment[index], ring_order, events, memory, report)
+
+    # A loss or a stopped stream writer changes what the filters see, which the model does not follow
+    for index in sorted(acted):
+        if summary[index]["mode"] != "exact" or any(summary[index]["lost"].values()):
+            report.error("filters", f"{segments[index]['name']}: the heralded filters acted where tags were lost "
+                         "or the stream writer stopped, which the model does not decide")
     return summary
 
 
@@ -1034,7 +1171,7 @@ def main(argv=None):
         return 1
     ring = read_ring(run / "ring.txt")
     memory = read_memory(run / "memory.txt")
-    settings = Settings(events, args.channels, report)
+    settings = Settings(events, args.channels, report, args.filters)
     print(f"check: test {events.test}, {len(ring)} ring records, {sum(len(v) for v in line_log.taps.values())} "
           f"tap samples, {len(events.segments)} segments")
 
@@ -1061,6 +1198,7 @@ def main(argv=None):
     summary = compare_stream(events, settings, expected, alternatives, ring, memory, report)
     compare_counters(events, settings, expected, accepted, window_misses, summary, report)
     compare_errors(events, settings, report)
+    compare_filter_responses(events, settings, report)
     compare_load_errors(events, settings, report)
     check_load_clearance(settings, expected, report)
     accuracy(line_log, settings, expected, report)
