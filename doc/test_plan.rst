@@ -32,7 +32,9 @@ Test       What it covers                                                  Expec
 =========  ==============================================================  ==================
 model      Self-tests of the reference model: the time equation and        Values worked out
            period choice, capture rules, filters, loss runs and their      from the
-           counts, merge order, ring layout, calibration tables, hits      specification
+           counts, merge order, ring layout, the heralded filters on       specification
+           the specification's examples and on hand-worked windows,
+           wraps, resets and loss entries, calibration tables, hits
            and offsets, close tags, histogram and coincidence rules,
            measurement modes and the wander statistics against a direct
            computation, and the compression encoder on the
