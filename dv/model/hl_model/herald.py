@@ -122,9 +122,8 @@ class HeraldFilters:
         if len(pending) != self.count:
             raise ValueError(f"{len(pending)} pending filter settings for {self.count} filters")
         for number, new in enumerate(pending):
-            if new.enable and new != self.settings[number]:
-                self.restart(number)
-            elif not new.enable:
+            # A disabled filter keeps no state, and any change starts an enabled one again
+            if not new.enable or new != self.settings[number]:
                 self.restart(number)
             self.settings[number] = new
 
