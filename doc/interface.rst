@@ -539,10 +539,12 @@ Armed        Set by a herald, cleared when the filter passes a filtered tag
 The filters take the records from the merge one at a time in stream order. For
 each record, every enabled filter applies these steps on its own:
 
-1. Close. If Open is set, let ``d = (t - t_h) mod 2^58``, read as an unsigned
-   number, where ``t`` is the time of the tag or tagless loss entry, or 0 for a
-   rollover marker. Open is cleared when ``d >= W``. A rollover marker with
-   ``d < W`` clears Open if Crossed is set, and otherwise sets Crossed.
+1. Close. If Open is set, let ``d = (t - t_h) mod 2^58`` while Crossed is
+   clear and ``d = t + 2^58 - t_h`` while Crossed is set, read as unsigned
+   numbers, where ``t`` is the time of the tag or tagless loss entry, or 0 for
+   a rollover marker. A rollover marker clears Open if Crossed is set.
+   Otherwise Open is cleared when ``d >= W``, and a rollover marker with
+   ``d < W`` sets Crossed.
 2. Decide. A tag on a filtered channel passes the filter when Open is set or
    WINDOW is clear, and Armed is set or FIRST is clear. Otherwise the filter
    drops it.

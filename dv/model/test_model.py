@@ -760,6 +760,12 @@ def test_herald_across_the_wrap():
     out, counters = herald_run([hf([1], [0], WINDOW)], taken)
     assert out == written(taken[:4]) and counters[0] == (1, 1)
 
+    # After the marker d runs on past 2^58, so a tag near the herald's time one
+    # counter period later closes the window although its time differs by 50
+    taken = [c(1, TOP - 300), marker(1), c(0, TOP - 250), c(0, 100)]
+    out, counters = herald_run([hf([1], [0], WINDOW)], taken)
+    assert out == written(taken[:2]) and counters[0] == (1, 2)
+
 
 def test_herald_first_and_window():
     # FIRST alone drops a filtered tag before any herald

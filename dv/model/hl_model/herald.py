@@ -164,10 +164,13 @@ class HeraldFilters:
 
             # Close
             if state.open:
-                distance = (time - state.herald_time) & TIME_MASK
-                if distance >= settings.width:
+                if state.crossed:
+                    distance = time + TIME_MASK + 1 - state.herald_time
+                else:
+                    distance = (time - state.herald_time) & TIME_MASK
+                if kind == MARKER and state.crossed:
                     state.open = False
-                elif kind == MARKER and state.crossed:
+                elif distance >= settings.width:
                     state.open = False
                 elif kind == MARKER:
                     state.crossed = True
