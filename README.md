@@ -408,36 +408,31 @@ simulator tests.
 ## Known issues
 
 Release 1.1 has every feature of release 1.0 and stream compression, and no
-data corruption or hang is known. The layout of the two-channel build routes
-clean but misses the clock at the slow corner on one path, as the first item
-says, and it was made before the stream encoder was added.
+data corruption or hang is known. The layout of the two-channel build with the
+stream encoder routes clean with positive slack at both corners and is proved
+equal to its RTL (see Measured results).
 
-- The layout of the two-channel, one-bank build (`make pnr`) routes every net
-  with no router violation and meets hold at both corners and setup at the
-  fast corner, but its worst setup slack at the slow corner is -308.1 ps, on
-  the path from a tap register of channel 1's capture line to the channel's
-  idle flag, which takes the capture unit's busy term in the clock the taps
-  set it. The synthesis estimate did not list this path. It was the first
-  layout on the one-port storage; a second attempt with a lower utilization
-  and wider macro halos was stopped before routing for lack of time. The
-  routed netlist is proved equal to its RTL (`make equiv`).
-- The layout and its equivalence (`make pnr`, `make equiv`) were not run
-  again with the stream encoder. The synthesized two-channel netlist with the
-  encoder passes the gate-level tests with compression off (`make test-gate`),
-  and the sixteen-channel and two-channel builds meet the estimate's 60 ps
-  mark in the stream writer and the encoder.
-- The top-level compression test that places an overflow record in a block's
-  first slot behind a pair (`top-cmp-anchors`) needs the flagged tag to reach
-  its queue while the queue is more than half full, with a margin of about 100
-  to 200 entries at seed 1. The test checks that the case occurred and fails
-  otherwise, so a change of traffic timing can make it fail without a design
-  fault.
-- A record still in the encoder's queue when a burst issues can be timed up to
-  two clocks late for the flush timeout. The held tags and coded records keep
-  the arrival of their oldest tag.
-- The Verilator half of the compressed stream target (`make
-  test-top-cmp-stream-long`) was run on the encoder before its last timing
-  changes, not on the final RTL; its simulator half passed on the final RTL.
+- The first layout of this release (`make pnr` at 45% utilization, a
+  placement density of 0.60 and 2 um macro halos) stopped in global routing on
+  congestion: the hold repair after global routing added 21,574 buffers to the
+  52,773 of clock tree synthesis, and the overflow in the corner that holds the
+  input pins grew past the router's limit. The second and final attempt, at 40%
+  utilization, a density of 0.42 and 4 um halos, routed clean. No clock, port
+  delay or rule was changed.
+- Heralded filtering, the next feature, is specified (`doc/interface.rst`,
+  section "Stream", subsection "Heralded filters", with its register block
+  and the `BUILD_ID` field of the filter count), and the reference model and
+  the top-level checker have the filters (`make test-model` checks every
+  worked example of the specification). The filters are not built yet: every
+  shipped build reads 0 filters in `BUILD_ID`, the filter registers answer
+  SLVERR, and the stream passes the merge's records unchanged, as the
+  specification says of a build without filters.
+- The synthesis figures cannot show every path that layout breaks. The
+  capture-to-idle path that failed the earlier layout by 308.1 ps had about a
+  nanosecond to spare by every figure up to clock tree synthesis and lost it
+  in global routing, where nets near the input pins were detoured (see
+  `syn/README.rst`, "Reading the slack"). The idle flag now takes a registered
+  transition flag per line, so no tap register reaches it in one clock.
 - In `make check` the compression cover points are hit by the Verilator
   halves of the encoder unit test and of `top-cmp-held`. The other top-level
   tests of the check leave compression off, and the Verilator halves of the
@@ -445,13 +440,13 @@ says, and it was made before the stream encoder was added.
   encoder's ports. `cmp-flush-two-held` counts a flush only when two tags were
   held at the start of its clock, and `cmp-anchor-mode-on` only when the block
   already holds a tag.
-- Four lines of `hl_cmp.v` (one branch) are reached by no run of `make
-  check`: the queue's tail entry kept in place while the head's flagged tag
-  waits a clock. By reading of the RTL, not by a run, reaching them needs two
-  overflow records with their tags within three clocks and a tag held between
-  them, which no directed case drives. The proof without bound
-  (`make formal-cmp-track`), whose intake is free apart from the rule that two
-  records of a clock are an overflow record and its tag, includes that state.
+- The encoder branch that kept the queue's tail in place while the head's
+  flagged tag waited a clock could not be reached: the entry left at the head
+  for a second clock is never a pair. `make formal-cmp-track` proves this
+  without bound, and the branch was removed. The directed case that was to
+  reach it (two overflow records with wide tags around a held tag) is in the
+  encoder unit test, and the cover point `cmp-queued-behind-tag` counts the
+  nearest reachable state, an entry taken while the head's flagged tag waits.
 - The storage sits in one-port `fakeram7` macros, because the register-file
   macros did not route (see `syn/README.rst`). The histogram banks pay for it:
   two copies of every bin and a live-value table of 16,384 flip-flops per bank,
@@ -480,10 +475,14 @@ says, and it was made before the stream encoder was added.
   Not tried: the calibration unit check (`check_cdt.py`, 62 to 93 CPU-s per
   log), the coincidence unit's loop that Verilator unrolls into about 24 MB of
   C++, and ccache.
-- The stream target and the accuracy target were measured on the release RTL
-  before the storage moved to one-port macros, and were not run again. On the
-  final RTL the 2^16-tag stream test (`top-stream`), `top-corners` (the ring
-  held full) and `top-accuracy-short` pass.
+- The stream target and the accuracy target were run again on the one-port
+  storage, on release 1.1 as it first landed, before the timing changes of
+  this release (registered transition flags in capture, the wander unit's
+  sums in parts, the encoder's registered selects and the histogram event
+  buffers' registered heads). They were not run on the final RTL, where their
+  2^16-tag and short versions pass in `make check`. Only the simulator half of
+  the stream target was run again; its Verilator half was last run before the
+  storage change.
 - A table entry reaches the table only in a clock without a lookup on its
   channel. Capture never hands a channel edges in three clocks in a row, and a
   bound assertion checks this at the time computation's input in every test
@@ -586,8 +585,5 @@ says, and it was made before the stream encoder was added.
   K = 24 runs only in `make test-cdt-long` and the calibration unit test's
   Verilator half; measurement accumulators reach 2^24 results only in
   `make test-msr-acc`.
-- Synthesis elaboration (`make elab`) warns that a read of `slot_reg` in
-  `hl_hst_fifo` can pass the end of the array. The read pointer wraps at the
-  last slot, so the read never does.
 - `make formal-split` reads the files before and after each split from the git
   history, so it needs a full clone. It is not in `make check`.
