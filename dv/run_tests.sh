@@ -55,10 +55,14 @@ run_test() {
   echo "$outcome" > "$result_dir/$name"
 }
 
+# Read the whole list first, so that an edit to it during the run cannot change the tests
+mapfile -t entries < "$list"
+
 # Start every test of the list, at most $jobs at a time
 names=()
 malformed=()
-while read -r name kind target expect extra; do
+for entry in "${entries[@]}"; do
+  read -r name kind target expect extra <<< "$entry"
   # Skip comments and blank lines
   [[ -z ${name:-} || $name == \#* ]] && continue
 
@@ -76,7 +80,7 @@ while read -r name kind target expect extra; do
   done
   names+=("$name")
   run_test "$name" "$kind" "$target" "$expect" &
-done < "$list"
+done
 wait
 
 # Summarize in list order
