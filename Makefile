@@ -28,7 +28,7 @@ REQUIRED_TOOLS := verilator slang sby yosys-abc python3 gcc shuf
 include tools/tools.mk
 include $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk)
 
-.PHONY: all check check-top check-top-verilator check-top-verilator-long check-unit check-static lint lint-full lint-no-hst lint-no-wnd test elab synth check-tools versions clean
+.PHONY: all check check-full check-top check-top-long check-top-verilator check-top-verilator-long check-unit check-static lint lint-full lint-no-hst lint-no-wnd test elab synth check-tools versions clean
 
 all: lint test elab
 
@@ -78,6 +78,17 @@ check-top-verilator:
 	MAKEFLAGS= /usr/bin/time -f 'top-level Verilator builds: %e s, %U s user, %S s system' \
 		$(MAKE) --no-print-directory -j 2 $(TOP_VERILATOR_BUILDS)
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator
+
+# Every half of every test on the list: make check, then the halves it leaves out
+check-full:
+	status=0; \
+	$(MAKE) --no-print-directory check || status=1; \
+	$(MAKE) --no-print-directory -k -j 2 check-top-long check-top-verilator-long || status=1; \
+	exit $$status
+
+# The simulator halves that make check leaves out
+check-top-long:
+	MAKEFLAGS= TEST_JOBS=$(CHECK_TOP_JOBS) dv/run_tests.sh dv/testlist.txt top-long
 
 # The Verilator halves that make check leaves out, with the build they share
 check-top-verilator-long:

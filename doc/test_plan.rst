@@ -355,6 +355,17 @@ stream writer's held-tag release and the arrival stamps of held tags at a
 burst (four lines and two branches of ``hl_dma``) are reached in no other
 Verilator run of the check.
 
+Ten tests run only their Verilator half in ``make check``: top-main,
+top-filters, top-wander-absent, top-hst-bounds, top-cmp-held and the five
+error tests (top-errors-reg, top-errors-dma, top-errors-cal,
+top-errors-analysis and top-errors-wander). Their simulator halves are listed
+apart (kind ``top-long``), and ``make test`` and ``make check-top-long`` run
+them. Each Verilator half runs the same test, seed, plusargs and model check
+as its simulator half, from a random start state of its own simulator, and
+checks the same bound assertions. None of the bound checkers uses a sequence
+operator that Verilator accepts without checking. ``make check-full`` runs
+``make check`` and then both lists of halves that it leaves out.
+
 A saturated histogram bin is not reached in simulation. It needs 2^32 hits on
 one bin, about nine seconds of traffic at one hit per clock, and the
 specification gives no way to preset a bin, because every write to the bin
@@ -401,6 +412,9 @@ test-cdt-long             The K = 24 run of the calibration unit test under the
                           simulator
 check-top-verilator-long  The Verilator halves of kind ``top-verilator-long``
                           with both shared builds
+check-top-long            The simulator halves of kind ``top-long``
+check-full                ``make check``, then ``check-top-long`` and
+                          ``check-top-verilator-long`` side by side
 ========================  ========================================================
 
 The targets ``test-top``, ``test-top-cal``, ``test-top-analysis-all``,
