@@ -51,9 +51,9 @@ def run_one(row, args):
     text[number - 1] = text[number - 1].replace(row["old"], row["new"], 1)
     mutated.write_text("\n".join(text) + "\n")
 
-    # Check that the mutant builds
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Irtl/include",
-                           "--top-module", row["top"]] + row["files"].split(","),
+    # Check that the mutant builds. slang reads a unit in well under a second, where a
+    # Verilator lint took seconds for each row; warnings are not errors in either.
+    lint = subprocess.run(["slang", "-q", "-Irtl/include", "--top", row["top"]] + row["files"].split(","),
                           cwd=work, capture_output=True, text=True)
     if lint.returncode != 0:
         return identifier, "error", f"ERROR {identifier}: the mutant does not build"
