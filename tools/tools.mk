@@ -12,7 +12,13 @@ REQUIRED_TOOLS += $(SIM) $(SYN)
 # that fails on every clock stops early (the mutant runs set it).
 # $(call SIM_RUN,file list,top,seed[,more options])
 SIM_RUN = $(SIM) sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) \
+	--threads $(SIM_THREADS) --build-threads $(SIM_THREADS) \
 	$(if $(SIM_ERROR_LIMIT),--stop-after-errors $(SIM_ERROR_LIMIT)) $(4)
+
+# Each run simulates and builds on one thread. The check runs several runs side
+# by side, and the simulator's own build threads took about a third more CPU
+# time on the calibration smoke test (18 against 13 CPU-s) for no shorter run.
+SIM_THREADS ?= 1
 
 # Start one module from random two-state values, for SIM_RUN's fourth argument
 # $(call SIM_TWO_STATE,seed,module)
