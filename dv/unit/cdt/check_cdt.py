@@ -293,7 +293,7 @@ def code_density_runs(log, registers, report):
         samples = np.arange(cycle, fall, dtype=np.int64)
         codes = hit_codes(log, channel, samples, None)
         selects = log.select.array(cycle - config.settle, fall - 1)
-        bits = np.array([(int(value) >> channel) & 1 for value in selects], dtype=np.int64)
+        bits = (selects.astype(np.int64) >> channel) & 1
         wrong = np.where(bits != config.source, np.arange(cycle - config.settle, fall), -(1 << 62))
         last_wrong = np.maximum.accumulate(wrong)[config.settle:]
         select_ok = last_wrong < samples - config.settle
@@ -618,9 +618,29 @@ def expect_load(loads, after, mask, proposals, report, what):
 
 # Register reads
 
+class StartWrites:
+    """Cycles of the START and OFFSET_START writes, found once for every status read"""
+
+    def __init__(self, log):
+        writes = [(cycle, strobe) for cycle, write, address, value, strobe in log.requests
+                  if write and address == CAL_CTRL and value & (START | OFFSET_START)]
+        self.cycles = sorted(cycle for cycle, _ in writes)
+        self.strobed = sorted(cycle for cycle, strobe in writes if strobe & 1)
+        self.aborts = set(registers_aborts(log))
+
+    def before(self, cycle):
+        return bool(self.strobed) and self.strobed[0] < cycle
+
+    def after(self, first, last):
+        """A write in the cycles after first, up to and including last"""
+        index = bisect.bisect_right(self.cycles, first)
+        return index < len(self.cycles) and self.cycles[index] <= last
+
+
 def check_reads(runs, offsets, log, registers, report):
     density = sorted(runs, key=lambda run: run.begin)
     soft = sorted(log.soft)
+    starts = StartWrites(log)
     compared = 0
     for cycle, write, address, data, error, clocks in log.responses:
         if write or error:
@@ -655,7 +675,7 @@ def check_reads(runs, offsets, log, registers, report):
             if not low <= data <= high:
                 report.error("read", f"CAL_RUN_COUNT read {data} at cycle {request}, model {low} to {high}")
         elif address == CAL_STATUS:
-            compared += check_status(data, request, last, density, offsets, cleared, log, report)
+            compared += check_status(data, request, last, density, offsets, cleared, starts, log, report)
         elif address in (CAL_DONE_MASK, CAL_TIMEOUT_MASK, CAL_OFFSET_MASK, CAL_CLOSE_COUNT, CAL_CLOSE_MASK) \
                 or address >= CAL_PROPOSED:
             compared += check_mask_read(address, data, request, density, offsets, log, registers, report)
@@ -680,7 +700,7 @@ def count_bounds(run, request, line, log):
     return counts[0], counts[1]
 
 
-def check_status(data, request, last, density, offsets, cleared, log, report):
+def check_status(data, request, last, density, offsets, cleared, starts, log, report):
     busy = data & 1
     timeout = data >> 3 & 1
     clearing = data >> 4 & 1
@@ -690,16 +710,13 @@ def check_status(data, request, last, density, offsets, cleared, log, report):
 
     # BUSY covers the clear that ends every run, so CLEARING never shows
     # without it once a run has been started
-    started = any(cycle < request for cycle, write, address, value, strobe in log.requests
-                  if write and address == CAL_CTRL and strobe & 1 and value & (START | OFFSET_START))
+    started = starts.before(request)
     if started and clearing and not busy:
         report.error("status", f"CAL_STATUS 0x{data:08x} at cycle {request}: CLEARING without BUSY")
 
     # Quiet: no run within reach of the read, and no start written since the last run began
     active_offsets = [run for run in offsets if run.begin - 8 <= request <= (run.end or run.begin) + 2000]
-    starting = last is not None and any(
-        last.begin < cycle <= request for cycle, write, address, value, strobe in log.requests
-        if write and address == CAL_CTRL and value & (START | OFFSET_START))
+    starting = last is not None and starts.after(last.begin, request)
     if last is not None and not cleared and not active_offsets and not starting:
         settled = last.outcome in ("finished", "timeout") and request > last.end + log.cap_latency + STOP_SLACK
         if settled and not last.config.background:
@@ -716,7 +733,7 @@ def check_status(data, request, last, density, offsets, cleared, log, report):
                 report.error("status", f"CAL_STATUS 0x{data:08x} at cycle {request}: after the timed-out run of "
                              f"channel {last.channel} (lines done {last.counter.lines_done:x})")
         elif last.outcome in ("stopped", "abandoned") and last.stop is not None and request > last.stop + STOP_SLACK:
-            if not last.config.background or any(last.stop == cycle for cycle in registers_aborts(log)):
+            if not last.config.background or last.stop in starts.aborts:
                 checked = 1
                 if busy:
                     report.error("status", f"CAL_STATUS 0x{data:08x} at cycle {request}: BUSY after the run of "
@@ -729,8 +746,7 @@ def check_status(data, request, last, density, offsets, cleared, log, report):
                                  f"{last.channel}")
     elif cleared and not active_offsets:
         last_soft = max(value for value in log.soft if value <= request)
-        restarted = any(last_soft < cycle <= request for cycle, write, address, value, strobe in log.requests
-                        if write and address == CAL_CTRL and value & (START | OFFSET_START))
+        restarted = starts.after(last_soft, request)
         if restarted:
             pass
         elif data & 0xF0F != 0 and (last is None or not last.config.background or last.begin < max(log.soft)):
