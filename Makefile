@@ -43,8 +43,7 @@ check:
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
-# Each group starts its own makes without the job server of this one, so the
-# Verilator builds inside the tests keep their own parallel jobs. The job
+# Each group starts its own makes without the job server of this one. The job
 # counts follow the cores: on eight, the top-level simulator group, which has
 # the most test time, runs four tests at a time, the unit and Verilator groups
 # three and the proofs four. On two cores every group runs one at a time.
@@ -59,8 +58,16 @@ CHECK_FORMAL_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) / 2 ))))
 # other groups run at a lower priority and leave them the cores they need.
 CHECK_NICE ?= nice -n 10
 
+# Tests run side by side, so the Verilator build inside a test compiles on one
+# job. More jobs than cores cost CPU time: the build of the measurement bus
+# test took 20 CPU-s on one job and 29 CPU-s on eight, both on one core. The
+# two top-level builds made side by side take half the cores each.
+CHECK_TEST_BUILD_JOBS ?= 1
+CHECK_TOP_BUILD_JOBS ?= $(call at_least_one,$(shell echo $$(( $(NPROC) / 2 ))))
+
 check-top:
-	MAKEFLAGS= TEST_JOBS=$(CHECK_TOP_JOBS) $(CHECK_NICE) dv/run_tests.sh dv/testlist.txt top
+	MAKEFLAGS= TEST_JOBS=$(CHECK_TOP_JOBS) VERILATOR_JOBS=$(CHECK_TEST_BUILD_JOBS) $(CHECK_NICE) \
+		dv/run_tests.sh dv/testlist.txt top
 
 # The Verilator builds of the top level are made before the tests: the
 # sixteen-channel one beside the two-channel ones without the histogram or the
@@ -75,7 +82,8 @@ build-top-verilator-without-units:
 	$(MAKE) --no-print-directory build-top-verilator-no-wnd
 
 check-top-verilator:
-	MAKEFLAGS= /usr/bin/time -f 'top-level Verilator builds: %e s, %U s user, %S s system' \
+	MAKEFLAGS= VERILATOR_JOBS=$(CHECK_TOP_BUILD_JOBS) \
+		/usr/bin/time -f 'top-level Verilator builds: %e s, %U s user, %S s system' \
 		$(MAKE) --no-print-directory -j 2 $(TOP_VERILATOR_BUILDS)
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator
 
@@ -88,15 +96,16 @@ check-full:
 
 # The simulator halves that make check leaves out
 check-top-long:
-	MAKEFLAGS= TEST_JOBS=$(CHECK_TOP_JOBS) dv/run_tests.sh dv/testlist.txt top-long
+	MAKEFLAGS= TEST_JOBS=$(CHECK_TOP_JOBS) VERILATOR_JOBS=$(CHECK_TEST_BUILD_JOBS) dv/run_tests.sh dv/testlist.txt top-long
 
 # The Verilator halves that make check leaves out, with the build they share
 check-top-verilator-long:
-	MAKEFLAGS= $(MAKE) --no-print-directory -j 2 build-top-verilator build-top-verilator-two
+	MAKEFLAGS= VERILATOR_JOBS=$(CHECK_TOP_BUILD_JOBS) $(MAKE) --no-print-directory -j 2 build-top-verilator build-top-verilator-two
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator-long
 
 check-unit:
-	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) $(CHECK_NICE) dv/run_tests.sh dv/testlist.txt unit
+	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) VERILATOR_JOBS=$(CHECK_TEST_BUILD_JOBS) $(CHECK_NICE) \
+		dv/run_tests.sh dv/testlist.txt unit
 
 check-static:
 	MAKEFLAGS= $(CHECK_NICE) $(MAKE) --no-print-directory -j 4 lint-full lint-no-hst lint-no-wnd elab
