@@ -28,7 +28,8 @@ REQUIRED_TOOLS := verilator slang sby yosys-abc python3 gcc shuf
 include tools/tools.mk
 include $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk)
 
-.PHONY: all check check-full check-top check-top-long check-top-verilator check-top-verilator-long check-unit check-static lint lint-full lint-no-hst lint-no-wnd test elab synth check-tools versions clean
+.PHONY: all check check-full check-top check-top-long check-top-verilator check-top-verilator-long check-unit check-unit-long \
+	check-static lint lint-full lint-no-hst lint-no-wnd test elab synth check-tools versions clean
 
 all: lint test elab
 
@@ -91,7 +92,7 @@ check-top-verilator:
 check-full:
 	status=0; \
 	$(MAKE) --no-print-directory check || status=1; \
-	$(MAKE) --no-print-directory -k -j 2 check-top-long check-top-verilator-long || status=1; \
+	$(MAKE) --no-print-directory -k -j 3 check-top-long check-top-verilator-long check-unit-long || status=1; \
 	exit $$status
 
 # The simulator halves that make check leaves out
@@ -106,6 +107,10 @@ check-top-verilator-long:
 check-unit:
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) VERILATOR_JOBS=$(CHECK_TEST_BUILD_JOBS) $(CHECK_NICE) \
 		dv/run_tests.sh dv/testlist.txt unit
+
+# The unit test halves that make check leaves out
+check-unit-long:
+	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) VERILATOR_JOBS=$(CHECK_TEST_BUILD_JOBS) dv/run_tests.sh dv/testlist.txt unit-long
 
 check-static:
 	MAKEFLAGS= $(CHECK_NICE) $(MAKE) --no-print-directory -j 4 lint-full lint-no-hst lint-no-wnd elab

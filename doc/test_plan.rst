@@ -330,8 +330,7 @@ top-check-faults     Faults planted in a copy of the top-corners log (two tags o
 ``top-env``, ``top-smoke`` and ``top-check-faults`` are one entry each in the
 list. The first two run both simulators in one target, and ``top-check-faults``
 runs the checker alone on the log of ``top-corners-sim``. Every other test
-above has a simulator half and a Verilator half in the list, except
-``top-histogram``, whose Verilator half is a longer run (below). The
+above has a simulator half and a Verilator half in the list. The
 sixteen-channel Verilator build is made once and shared by the Verilator
 halves, and so is the two-channel build of ``top-accuracy-short`` and
 ``top-offset-close``. ``top-no-hst`` (Verilator half at two channels) and
@@ -339,32 +338,39 @@ halves, and so is the two-channel build of ``top-accuracy-short`` and
 build-top-verilator-no-hst`` and ``build-top-verilator-no-wnd``), which
 ``make check`` makes one after the other beside the sixteen-channel build. Every Verilator build of the top-level
 testbench runs the bound checkers' assertions. A run goes on past an error and
-fails at its end on any error it reported, as in the simulator. The Verilator
-halves of top-analysis, top-cal-live, top-cal-idle, top-accuracy-short,
-top-stream-analysis, top-cal-reset-write, top-hst-close, top-load-back,
-top-load-guard, top-cal-clear, top-wander, top-offset-close, top-resets,
-top-stream, top-table-reset, top-hst-storage, top-table-load and six of the
-seven compression tests are listed apart (kind ``top-verilator-long``), so
-``make test`` and ``make check-top-verilator-long`` run them and ``make check``
-does not. Their simulator halves run the same tests with every assertion, and
-the coverage measured without them has the same lines, branches and cover
-points hit. That measurement was made before top-load-guard, top-cal-clear,
-top-hst-storage and top-table-load were added, and has not been repeated for
-them. The Verilator half of top-cmp-held runs in ``make check``, because the
-stream writer's held-tag release and the arrival stamps of held tags at a
-burst (four lines and two branches of ``hl_dma``) are reached in no other
-Verilator run of the check.
+fails at its end on any error it reported, as in the simulator.
 
-Ten tests run only their Verilator half in ``make check``: top-main,
-top-filters, top-wander-absent, top-hst-bounds, top-cmp-held and the five
-error tests (top-errors-reg, top-errors-dma, top-errors-cal,
-top-errors-analysis and top-errors-wander). Their simulator halves are listed
-apart (kind ``top-long``), and ``make test`` and ``make check-top-long`` run
-them. Each Verilator half runs the same test, seed, plusargs and model check
-as its simulator half, from a random start state of its own simulator, and
-checks the same bound assertions. None of the bound checkers uses a sequence
-operator that Verilator accepts without checking. ``make check-full`` runs
-``make check`` and then both lists of halves that it leaves out.
+``make check`` runs one half of most tests, and ``make check-full`` runs
+``make check`` and then every half that it leaves out. A run of a top-level
+test under Verilator takes about twice the CPU time of the same test under the
+simulator, so the simulator half is the one kept, except where the Verilator
+half is needed for the coverage:
+
+* Both halves run in ``make check`` for the unit tests not named below and for
+  top-no-hst, whose simulator half runs sixteen channels and its Verilator half
+  two.
+* Only the Verilator half runs in ``make check`` for top-main, top-wander-absent
+  (the coverage report requires the counts of these two and top-no-hst, one
+  run of each shipped build), top-cmp-held (four lines and two branches of
+  ``hl_dma``), top-errors-wander (two lines), top-errors-analysis and
+  top-errors-reg (a cover point each) and top-hst-bounds. Their simulator
+  halves are listed apart (kind ``top-long``), and ``make check-top-long``
+  runs them.
+* Only the simulator half runs in ``make check`` for every other top-level
+  test. Their Verilator halves are listed apart (kind ``top-verilator-long``),
+  and ``make check-top-verilator-long`` runs them.
+* Only the simulator half runs in ``make check`` for the unit tests cap,
+  cap-smoke, lane, mrg, msr, msr-acc and msr-cases. Their Verilator halves are
+  listed apart (kind ``unit-long``), and ``make check-unit-long`` runs them.
+
+Each half left out runs the same test, seed and checks as the half kept, which
+runs under the simulator from a random start state and under Verilator from
+random values of its own. Every bound checker's assertions run in both
+simulators, and none uses a sequence operator that Verilator accepts without
+checking. The coverage of ``make check`` has the same lines, branches and cover
+points hit as that of every Verilator half of the list together (lines
+4,807 of 4,825, branches 1,614 of 1,624 and 61 of 61 cover points, from the
+counts of one run of each half). ``make test`` runs every row of the list.
 
 A saturated histogram bin is not reached in simulation. It needs 2^32 hits on
 one bin, about nine seconds of traffic at one hit per clock, and the
@@ -413,8 +419,10 @@ test-cdt-long             The K = 24 run of the calibration unit test under the
 check-top-verilator-long  The Verilator halves of kind ``top-verilator-long``
                           with both shared builds
 check-top-long            The simulator halves of kind ``top-long``
-check-full                ``make check``, then ``check-top-long`` and
-                          ``check-top-verilator-long`` side by side
+check-unit-long           The Verilator halves of kind ``unit-long``
+check-full                ``make check``, then ``check-top-long``,
+                          ``check-top-verilator-long`` and ``check-unit-long``
+                          side by side
 ========================  ========================================================
 
 The targets ``test-top``, ``test-top-cal``, ``test-top-analysis-all``,

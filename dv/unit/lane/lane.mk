@@ -5,9 +5,12 @@ LANE_TB := dv/unit/lane/tb_hl_lane.f
 LANE_BUILD := $(BUILD)/test/lane
 LANE_SEEDS := 1 2 3
 
-.PHONY: test-lane lint-lane test-lane-sim test-lane-random-start test-lane-verilator
+.PHONY: test-lane test-lane-simulator lint-lane test-lane-sim test-lane-random-start test-lane-verilator
 
-test-lane: lint-lane test-lane-sim test-lane-random-start test-lane-verilator
+test-lane: test-lane-simulator test-lane-verilator
+
+# The lint and the simulator half, a row of their own in the test list
+test-lane-simulator: lint-lane test-lane-sim test-lane-random-start
 
 lint-lane:
 	@echo "test-lane: lint of hl_lane"

@@ -4,9 +4,12 @@ MSR_TB := dv/unit/msr/tb_hl_msr.f
 MSR_BUILD := $(BUILD)/test/msr
 MSR_SEEDS := 1 2
 
-.PHONY: test-msr lint-msr test-msr-sim test-msr-verilator
+.PHONY: test-msr test-msr-simulator lint-msr test-msr-sim test-msr-verilator
 
-test-msr: lint-msr test-msr-sim test-msr-verilator
+test-msr: test-msr-simulator test-msr-verilator
+
+# The lint and the simulator half, a row of their own in the test list
+test-msr-simulator: lint-msr test-msr-sim
 
 lint-msr:
 	@echo "test-msr: lint of hl_msr"

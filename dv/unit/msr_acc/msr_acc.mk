@@ -8,9 +8,12 @@ MSR_ACC_TB := dv/unit/msr_acc/tb_hl_msr_acc.f
 MSR_ACC_BUILD := $(BUILD)/test/msr_acc
 MSR_ACC_SEEDS := 1 2
 
-.PHONY: test-msr-acc lint-msr-acc test-msr-acc-sim test-msr-acc-verilator
+.PHONY: test-msr-acc test-msr-acc-simulator lint-msr-acc test-msr-acc-sim test-msr-acc-verilator
 
-test-msr-acc: lint-msr-acc test-msr-acc-sim test-msr-acc-verilator
+test-msr-acc: test-msr-acc-simulator test-msr-acc-verilator
+
+# The lint and the simulator half, a row of their own in the test list
+test-msr-acc-simulator: lint-msr-acc test-msr-acc-sim
 
 lint-msr-acc:
 	@echo "test-msr-acc: lint of hl_msr_acc"
