@@ -353,9 +353,10 @@ half is needed for the coverage:
   (the coverage report requires the counts of these two and top-no-hst, one
   run of each shipped build), top-cmp-held (four lines and two branches of
   ``hl_dma``), top-errors-wander (two lines), top-errors-analysis and
-  top-errors-reg (a cover point each) and top-hst-bounds. Their simulator
-  halves are listed apart (kind ``top-long``), and ``make check-top-long``
-  runs them.
+  top-errors-reg (a cover point each), and for top-hst-bounds, whose
+  Verilator half takes less CPU time than its simulator half. Their
+  simulator halves are listed apart (kind ``top-long``), and
+  ``make check-top-long`` runs them.
 * Only the simulator half runs in ``make check`` for every other top-level
   test. Their Verilator halves are listed apart (kind ``top-verilator-long``),
   and ``make check-top-verilator-long`` runs them.
@@ -368,9 +369,10 @@ runs under the simulator from a random start state and under Verilator from
 random values of its own. Every bound checker's assertions run in both
 simulators, and none uses a sequence operator that Verilator accepts without
 checking. The coverage of ``make check`` has the same lines, branches and cover
-points hit as that of every Verilator half of the list together (lines
-4,807 of 4,825, branches 1,614 of 1,624 and 61 of 61 cover points, from the
-counts of one run of each half). ``make test`` runs every row of the list.
+points hit as that of every Verilator half of the list together but
+top-histogram's, which was not run for this (lines 4,807 of 4,825, branches
+1,614 of 1,624 and 61 of 61 cover points, from the counts of one run of each
+half). ``make test`` runs every row of the list.
 
 A saturated histogram bin is not reached in simulation. It needs 2^32 hits on
 one bin, about nine seconds of traffic at one hit per clock, and the
