@@ -327,10 +327,12 @@ top-check-faults     Faults planted in a copy of the top-corners log (two tags o
                      checker must fail with the right kind of error
 ===================  ============================================================
 
-``top-env``, ``top-smoke`` and ``top-check-faults`` are one entry each in the
-list. The first two run both simulators in one target, and ``top-check-faults``
-runs the checker alone on the log of ``top-corners-sim``. Every other test
-above has a simulator half and a Verilator half in the list. The
+``top-env`` and ``top-check-faults`` are one entry each in the list.
+``top-env`` runs both simulators in one target, and ``top-check-faults`` runs
+the checker alone on the log of ``top-corners-sim``. Every other test above
+has a simulator half and a Verilator half in the list. The simulator half of
+``top-smoke`` runs sixteen channels, two channels and a random start state,
+and its Verilator half two channels. The
 sixteen-channel Verilator build is made once and shared by the Verilator
 halves, and so is the two-channel build of ``top-accuracy-short`` and
 ``top-offset-close``. ``top-no-hst`` (Verilator half at two channels) and
@@ -358,7 +360,7 @@ half is needed for the coverage:
   simulator halves are listed apart (kind ``top-long``), and
   ``make check-top-long`` runs them.
 * Only the simulator half runs in ``make check`` for every other top-level
-  test. Their Verilator halves are listed apart (kind ``top-verilator-long``),
+  test, top-smoke among them. Their Verilator halves are listed apart (kind ``top-verilator-long``),
   and ``make check-top-verilator-long`` runs them.
 * Only the simulator half runs in ``make check`` for the unit tests cap,
   cap-smoke, lane, mrg, msr, msr-acc and msr-cases. Their Verilator halves are

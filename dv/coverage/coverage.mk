@@ -8,15 +8,13 @@ COVERAGE_BUILDS := test-top-main-verilator test-top-no-hst-verilator test-top-wa
 
 .PHONY: coverage coverage-clean coverage-report
 
-# Run the Verilator halves that make check runs, then report. The smoke test's
-# Verilator half is the only one in the simulator group.
+# Run the Verilator halves that make check runs, then report
 coverage: coverage-clean
 	MAKEFLAGS= /usr/bin/time -f 'top-level Verilator builds: %e s, %U s user, %S s system' \
 		$(MAKE) --no-print-directory -j 2 $(TOP_VERILATOR_BUILDS)
 	status=0; \
 	MAKEFLAGS= TEST_JOBS=$(CHECK_VERILATOR_JOBS) dv/run_tests.sh dv/testlist.txt top-verilator || status=1; \
 	MAKEFLAGS= TEST_JOBS=$(CHECK_TEST_JOBS) dv/run_tests.sh dv/testlist.txt unit || status=1; \
-	MAKEFLAGS= $(MAKE) --no-print-directory test-top-smoke-verilator || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
