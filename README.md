@@ -155,33 +155,88 @@ make check
 ```
 
 It runs four groups side by side: the top-level tests under the simulator, the
-top-level tests under Verilator, the unit tests, and the lints and `make elab`
-side by side, followed by the proofs (`make formal`) and the mutants (`make mutants`). It then runs
-the coverage report (`make coverage-report`) on the counts that the Verilator
-runs left, so coverage costs no second run of any test. The job counts follow
-`nproc` (see Check time below). Every group runs to its end even when another
-has failed. `lint` runs Verilator `-Wall` and slang on each shipped build, with
-the waivers and their reasons in `rtl/lint_waivers.vlt`. `make check-test-plan`, which runs with the static
-checks, fails if the test plan misses a test of the list or a cover point, or
-names one that does not exist. The tests are listed in `dv/testlist.txt`, and every
-unit and top-level test runs under the simulator and under Verilator, though
-not every Verilator half runs in `make check` (see below). The sixteen-channel
-Verilator build of the top-level testbench (`make build-top-verilator`) is made
-once and shared by the top-level tests, and so is the two-channel one
-(`make build-top-verilator-two`) outside `make check`. The two-channel builds
-without the histogram unit and without the wander unit
-(`make build-top-verilator-no-hst` and `build-top-verilator-no-wnd`) serve
-`top-no-hst` and `top-wander-absent`. Before the Verilator tests start,
+top-level tests under Verilator, the unit tests, and the static checks (the
+lints and `make elab` side by side, then the proofs of `make formal` and the
+mutants of `make mutants`). It then runs the coverage report
+(`make coverage-report`) on the counts that the Verilator runs left, so
+coverage costs no second run of any test. Every group runs to its end even
+when another has failed. `lint` runs Verilator `-Wall` and slang on each
+shipped build, with the waivers and their reasons in `rtl/lint_waivers.vlt`.
+`elab` reads each shipped build in synthesis and refuses latches,
+combinational loops and undriven or multiply driven nets. `make
+check-test-plan`, which runs with the static checks, fails if the test plan
+misses a test of the list or a cover point, or names one that does not exist.
+Each test prints its wall and CPU time, and each group its total.
+
+The tests are listed in `dv/testlist.txt`. Every unit and top-level test has a
+simulator half and a Verilator half, and `make check` runs one or both of them.
+
+```
+make check-full
+```
+
+runs `make check` and then every half that it leaves out, through
+`make check-top-long`, `make check-top-verilator-long` and
+`make check-unit-long`. A half is left out only where the other half runs the
+same test, seed and checks, and the coverage of `make check` is the same
+without it. A top-level test takes about twice the CPU time under Verilator
+that it takes under the simulator, so most top-level tests keep their
+simulator half:
+
+| Tests | Half in `make check` | Half added by `make check-full` |
+|---|---|---|
+| Unit tests ram, chq, fin, reg, dma, cmp, msr-bus, cdt, cdt-smoke, hst and wnd | Both | |
+| Unit tests cap, cap-smoke, lane, mrg, msr, msr-acc and msr-cases | Simulator | Verilator (`make check-unit-long`) |
+| top-env | Both, in one target | |
+| top-no-hst | Both (sixteen channels under the simulator, two under Verilator) | |
+| top-main, top-wander-absent, top-hst-bounds, top-cmp-held, top-errors-reg, top-errors-analysis and top-errors-wander | Verilator | Simulator (`make check-top-long`) |
+| Every other top-level test, top-smoke and top-histogram among them | Simulator (for top-smoke at sixteen and two channels) | Verilator (`make check-top-verilator-long`) |
+
+The model self-test (`model`) has no halves, and `top-check-faults` runs the
+top-level checker on the simulator run of top-corners. The test plan
+(`doc/test_plan.rst`) gives the lines, branches and cover points for which each
+top-level Verilator half in `make check` is kept.
+
+The proofs' properties are also written as concurrent assertions in the bound
+checkers (`dv/bind/*checker*.sv`), and every checker runs under the simulator
+in `make check`. The top-level testbench binds every checker but
+`hl_channel_checker`, so each runs in top-corners, top-stream, top-resets and
+the other top-level simulator halves of `make check`. The unit tests and
+top-smoke bind them as follows, each in its simulator half:
+
+| Checkers | Unit and smoke tests in `make check` |
+|---|---|
+| `hl_cap_checker` | cap, cap-smoke, cdt-smoke, top-smoke |
+| `hl_crs_checker`, `hl_swap_checker` | fin |
+| `hl_fin_checker`, `hl_fin_table_checker`, `hl_fin_lookup_checker` | fin, cdt-smoke, top-smoke |
+| `hl_lane_checker` | lane |
+| `hl_chq_checker` | chq, cdt-smoke, top-smoke |
+| `hl_ram_fifo_checker` | chq, dma, cdt-smoke |
+| `hl_mrg_checker` | mrg |
+| `hl_dma_checker`, `hl_cmp_checker` | dma, top-smoke |
+| `hl_cmp_internal_checker` | cmp, dma, top-smoke |
+| `hl_reg_checker` | reg, top-smoke |
+| `hl_cdt_checker` | cdt, cdt-smoke |
+| `hl_ram_count_checker` | cdt, cdt-smoke, hst |
+| `hl_unit_port_checker` | cdt, cdt-smoke, hst, msr, msr-bus, msr-cases |
+| `hl_hst_checker`, `hl_hst_fifo_checker`, `hl_hst_bin_checker`, `hl_hst_pair_checker`, `hl_hst_step_checker`, `hl_hst_near_checker` | hst |
+| `hl_msr_checker`, `hl_msr_context_checker` | msr, msr-bus, msr-cases |
+| `hl_wnd_checker` | wnd |
+| `hl_channel_checker` | top-smoke |
+
+The sixteen-channel Verilator build of the top-level testbench
+(`make build-top-verilator`) is made once and shared by the top-level tests,
+and so is the two-channel one (`make build-top-verilator-two`) outside
+`make check`. The two-channel builds without the histogram unit and without the
+wander unit (`make build-top-verilator-no-hst` and `build-top-verilator-no-wnd`)
+serve `top-no-hst` and `top-wander-absent`. Before the Verilator tests start,
 `make check` makes the sixteen-channel build beside the other two, which follow
 each other, because each compiles a testbench of about 30 MB of C++ in up to
-4 GB. The builds keep the capture line
-as a block of their own and the modules apart, and count coverage in `rtl/`
-and the checkers only (`dv/coverage/testbench.vlt`). Every Verilator run of the top-level
-testbench checks the bound checkers' assertions, goes on past an error, and
-then fails on any error in its output, which it keeps as `output.txt` in the
-run folder. `elab` reads each shipped build in synthesis and refuses latches,
-combinational loops and undriven or multiply driven nets. Each test prints its
-wall and CPU time, and each group its total.
+4 GB. The builds keep the capture line as a block of their own and the modules
+apart, and count coverage in `rtl/` and the checkers only
+(`dv/coverage/testbench.vlt`). Every Verilator run of the top-level testbench
+checks the bound checkers' assertions, goes on past an error, and then fails on
+any error in its output, which it keeps as `output.txt` in the run folder.
 
 `make coverage` runs the Verilator halves that `make check` runs and then the
 same report. It measures line and branch coverage of `rtl/` with Verilator,
@@ -199,8 +254,11 @@ follow `nproc` (`CHECK_TOP_JOBS`, `CHECK_TEST_JOBS`, `CHECK_VERILATOR_JOBS` and
 `CHECK_FORMAL_JOBS` in the Makefile). On eight cores the top-level simulator
 group runs four tests at a time, the unit and top-level Verilator groups three
 each and the proofs four. On two cores every group runs one test at a time.
-`dv/run_tests.sh` keeps the wall and CPU time of every test in
-`build/tests/results-<kind>/<name>.time`.
+The Verilator build inside a test compiles on one job
+(`CHECK_TEST_BUILD_JOBS`), the two top-level builds made side by side take half
+the cores each (`CHECK_TOP_BUILD_JOBS`), and every simulator run simulates and
+builds on one thread (see `tools/README.rst`). `dv/run_tests.sh` keeps the wall
+and CPU time of every test in `build/tests/results-<kind>/<name>.time`.
 
 In the last full run (see Measured results) the tests took 223 of the 321
 CPU-minutes: 88 in the unit tests, 83 in the top-level simulator tests and 52
@@ -267,8 +325,8 @@ selections, and `make test-model` passes. The capture unit test passes
 (`make test-cap-sim`), and the calibration unit test's check
 (`dv/unit/cdt/check_cdt.py`) printed the same lines on the four logs of the
 last full run (both seeds, the random start and the Verilator run). That check
-took 62 to 93 CPU-s on each log before and after, about 5 CPU-minutes of the
-check in all, and was not profiled. The top-level tests whose folders
+took 62 to 93 CPU-s on each log before and after (since cut, see below). The
+top-level tests whose folders
 were not in that run, the compression tests among them, were not timed. The
 top-level check took about 10 of the 135 CPU-minutes of the top-level tests in
 the last full run, so the change saves about 5 CPU-minutes.
@@ -302,7 +360,100 @@ took 2,056 s of wall and 244 CPU-minutes: 70.8 CPU-minutes in the top-level
 simulator tests, 65.6 in the unit tests, 14.2 in the top-level Verilator
 tests, 34 in the three top-level Verilator builds, 13 in the mutants, and the
 rest in the lints, the elaboration check, the proofs and the coverage report.
-Both aims are missed (see the known issues).
+Both aims were missed.
+
+#### Changes since the last full run
+
+Since that run, the following changes were made. Every case, check, proof and
+mutant still runs in `make check` in at least one simulator, and no threshold
+changed.
+
+* Each test keeps its cheaper half in `make check` where the coverage allows,
+  and `make check-full` runs the other halves (see the table of halves above).
+  The simulator halves of seven top-level tests, the Verilator halves of five
+  top-level tests (top-corners, top-errors-cal, top-errors-dma, top-filters and
+  top-smoke) and of seven unit tests moved to `make check-full`, and the
+  simulator halves of top-errors-cal, top-errors-dma and top-filters came back
+  to `make check`. The simulator half of top-smoke also runs the two-channel
+  build that its Verilator half runs.
+* The calibration unit check finds the start and abort writes once for all
+  status reads, where it searched every host request for each of about 34,000
+  status reads.
+* Every simulator run simulates and builds on one thread, every Verilator build
+  inside a test compiles on one job, and each top-level build made beside
+  another takes half the cores. More threads and jobs than cores cost CPU time
+  in every case measured.
+* A mutant is checked to build with slang instead of a Verilator lint.
+* `dv/run_tests.sh` reads the whole list before it starts the first test. It
+  read the list line by line while the tests ran, so an edit to the list
+  during a run changed the tests that ran.
+
+The parts were measured one at a time on the shared eight-core machine, with
+other work running on it (a load of 12 to 25):
+
+| Part | Before | After | Measured by |
+|---|---|---|---|
+| Calibration unit check on the Verilator log, with the K = 24 run | 36.6 CPU-s | 7.2 CPU-s, the same lines printed | `python3 dv/unit/cdt/check_cdt.py <log>` under `/usr/bin/time` |
+| The same check on the three simulator logs (two seeds and the random start) | 28.0, 28.5 and 28.6 CPU-s | 0.8, 0.9 and 1.1 CPU-s, the same lines printed | as above |
+| The same check on a simulator log with the BUSY bit flipped in every 40th status read | | the same 839 errors as before the change | as above |
+| Simulator run of the calibration smoke test, seed 1 | 20.3, 19.8 and 18.7 CPU-s | 14.0 and 13.4 CPU-s on one thread (14.5 with the build alone on one thread, 18.8 with the simulation alone) | `make test-cdt-smoke-sim`, its first run, under `/usr/bin/time` |
+| Simulator run of top-main | 21.9 CPU-s, 15.8 s | 19.8 CPU-s, 17.8 s, the same event, ring, memory and tap logs | `make test-top-main-sim`, its run alone |
+| Verilator build of the measurement bus testbench, on one core | 29.1 CPU-s on eight jobs | 20.3 CPU-s on one job | `make test-msr-bus-verilator`, its build alone under `taskset` |
+| Mutants M06 and M59 | 13 CPU-s | 9 CPU-s | `python3 dv/mutants/run.py --only M06 M59 --jobs 1` |
+
+Each group was then run alone, two tests at a time, with `VERILATOR_JOBS=1`:
+
+| Group | Tests | CPU-minutes | Measured by |
+|---|---|---|---|
+| Unit tests, the list before the changes | 23 | 25.6 (msr-acc, msr, msr-bus and msr-cases with the simulator on one thread) | `dv/run_tests.sh dv/testlist.txt unit` |
+| Unit tests, the new list | 23 | 16.7 | as above, with the earlier builds removed |
+| Unit test halves outside `make check` | 7 | 6.7 | `make check-unit-long` |
+| Top-level simulator tests, the list before the changes | 39 | 24.6, of which 2.6 for top-smoke with its Verilator half | `dv/run_tests.sh dv/testlist.txt top` |
+| Simulator half of top-smoke, the new row | 1 | 0.1 (5.9 CPU-s) | `make test-top-smoke-simulator` |
+| Top-level Verilator tests, the list before the changes, with the builds without the histogram and wander units | 12 | 13.7 | `dv/run_tests.sh dv/testlist.txt top-verilator` |
+| Sixteen-channel Verilator build | 1 | 6.8 (409 CPU-s, 333 s on two jobs, 3.6 GB at most) | `make build-top-verilator` under `/usr/bin/time -v` |
+| Two-channel Verilator build | 1 | 3.9 (236 CPU-s, 2.2 GB at most) | `make build-top-verilator-two` |
+| Top-level Verilator halves outside `make check` | 23 | 26.2, against 15.0 for their simulator halves | `make check-top-verilator-long` |
+| Proofs | 10 targets | 15.3 (920 CPU-s, 472 s, 0.9 GB at most), every proof passed | `make -j 2 formal` under `/usr/bin/time -v` |
+| Mutants | 69 | 4.6 (274 CPU-s, 114 s), 69 of 69 killed or waived | `make mutants MUTANT_JOBS=2` |
+| The three lints and the elaboration check, one after another | 4 targets | 3.3 (195 CPU-s, 195 s, 1.3 GB at most) | `make -j 1 lint-full lint-no-hst lint-no-wnd elab` under `/usr/bin/time -v` |
+
+From these figures the new `make check` takes about 77 CPU-minutes when its
+groups run one after another: 19.9 in the top-level simulator tests (24.6
+less 4.8 for the seven simulator halves and the top-smoke row that left, plus
+0.1 for the new top-smoke row), 17.0 in the top-level Verilator group (6.8 for
+the sixteen-channel build and 10.2 for the eight tests, the builds without the
+histogram and wander units included), 16.7 in the unit tests and 23.2 in the
+static checks (15.3 for the proofs, 4.6 for the mutants and 3.3 for the lints
+and the elaboration check, which took 5.6 side by side in the earlier
+measurement). The coverage of the new `make check` is the same as in the last
+full run: lines 99.6% (4,807 of 4,825), branches 99.4% (1,614 of 1,624) and 61
+of 61 cover points. It was measured by `python3 dv/coverage/report.py`, as
+`make coverage-report` runs it, on the counts that the runs above left for the
+Verilator halves of the new `make check`.
+
+These figures come from groups run alone, two tests at a time, and are not a
+full run. In the last full run the same work took much more CPU time than the
+groups take alone (65.6 CPU-minutes in the unit tests against 25.6 here), most
+likely because every simulator run and Verilator build there started threads
+and jobs for every core while about fourteen tests ran side by side. The
+changes above take those threads out, but their effect on a full run has not
+been measured, so whether the 150 CPU-minutes and 30 minutes are met is known
+only from the next `.ci/run`. On two cores every group runs one test at a
+time on one thread, so the check should take about half its CPU time in wall
+time, about 40 minutes, and under 80 minutes even if it took twice the CPU
+time measured here.
+
+The largest memory peaks measured were 3.6 GB for the sixteen-channel
+Verilator build on two jobs, 2.2 GB for the two-channel build, 2.1 GB for the
+calibration unit check on the log with the K = 24 run, 0.9 GB for the proofs
+and 0.8 GB for the top-level check, under `/usr/bin/time -v`, and 1.3 GB for
+the lints one after another. On two cores the largest sum of these peaks
+that can meet is about 10 GB: the two top-level builds side by side, the
+calibration unit check, a top-level check and the lints. The peak of the
+sixteen-channel build on four jobs, as an eight-core machine makes it, was not
+measured.
+
 
 `make synth` synthesizes the sixteen-channel build for the ASAP7 slow corner at
 480 MHz, and `make pnr` places and routes the build with two channels and one
@@ -317,7 +468,10 @@ make target:
 | `make test-top-stream-long` | The stream target, 2^20 tags, with every analysis unit loaded |
 | `make test-top-accuracy` | The interval accuracy target on the two-channel build, simulator only |
 | `make test-top-histogram` | The histogram intake target under both simulators (its simulator half is also in `make check`) |
-| `make check-top-verilator-long` | The Verilator halves of top-stream-analysis, top-cal-live, top-accuracy-short, top-analysis, top-cal-idle, top-cal-reset-write, top-hst-close, top-load-back, top-wander, top-offset-close, top-resets, top-stream, top-table-reset, top-load-guard, top-cal-clear, top-hst-storage, top-table-load and six compression tests (all but top-cmp-held), with the two-channel Verilator build. Their simulator halves run in `make check`. The line, branch and cover point figures were the same without the first thirteen; what the next four and the six compression tests add was not measured |
+| `make check-full` | `make check`, then `make check-top-long`, `make check-top-verilator-long` and `make check-unit-long` side by side |
+| `make check-top-long` | The simulator halves of top-main, top-wander-absent, top-hst-bounds, top-cmp-held, top-errors-reg, top-errors-analysis and top-errors-wander, whose Verilator halves run in `make check` |
+| `make check-top-verilator-long` | The Verilator halves of every top-level test whose simulator half runs in `make check` alone (top-smoke and top-histogram among them), with the two-channel Verilator build |
+| `make check-unit-long` | The Verilator halves of the unit tests cap, cap-smoke, lane, mrg, msr, msr-acc and msr-cases, whose simulator halves run in `make check` |
 | `make test-top-cal-reset-075`, `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap` | Further top-level calibration tests |
 | `make test-cdt-long` | The K = 24 calibration unit run under the simulator |
 | `make formal-split` | The proofs that splitting hl_reg, hl_cdt and hl_dma into files changed no logic (read the files before and after each split from the git history) |
