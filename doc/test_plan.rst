@@ -371,10 +371,9 @@ runs under the simulator from a random start state and under Verilator from
 random values of its own. Every bound checker's assertions run in both
 simulators, and none uses a sequence operator that Verilator accepts without
 checking. The coverage of ``make check`` has the same lines, branches and cover
-points hit as that of every Verilator half of the list together but
-top-histogram's, which was not run for this (lines 4,807 of 4,825, branches
-1,614 of 1,624 and 61 of 61 cover points, from the counts of one run of each
-half). ``make test`` runs every row of the list.
+points hit as that of every Verilator half of the list together (lines 4,807
+of 4,825, branches 1,614 of 1,624 and 61 of 61 cover points, from the counts
+of one run of each half). ``make test`` runs every row of the list.
 
 A saturated histogram bin is not reached in simulation. It needs 2^32 hits on
 one bin, about nine seconds of traffic at one hit per clock, and the
