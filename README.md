@@ -413,7 +413,8 @@ Each group was then run alone, two tests at a time, with `VERILATOR_JOBS=1`:
 | Top-level Verilator tests, the list before the changes, with the builds without the histogram and wander units | 12 | 13.7 | `dv/run_tests.sh dv/testlist.txt top-verilator` |
 | Sixteen-channel Verilator build | 1 | 6.8 (409 CPU-s, 333 s on two jobs, 3.6 GB at most) | `make build-top-verilator` under `/usr/bin/time -v` |
 | Two-channel Verilator build | 1 | 3.9 (236 CPU-s, 2.2 GB at most) | `make build-top-verilator-two` |
-| Top-level Verilator halves outside `make check` | 23 | 26.2, against 15.0 for their simulator halves | `make check-top-verilator-long` |
+| Top-level Verilator halves outside `make check`, the list before the changes | 23 | 26.2, against 15.0 for their simulator halves | `make check-top-verilator-long` |
+| Verilator half of top-histogram, new in `make check-full` | 1 | 7.1 (426 CPU-s, 428 s), passed | `make test-top-histogram-verilator` |
 | Proofs | 10 targets | 15.3 (920 CPU-s, 472 s, 0.9 GB at most), every proof passed | `make -j 2 formal` under `/usr/bin/time -v` |
 | Mutants | 69 | 4.6 (274 CPU-s, 114 s), 69 of 69 killed or waived | `make mutants MUTANT_JOBS=2` |
 | The three lints and the elaboration check, one after another | 4 targets | 3.3 (195 CPU-s, 195 s, 1.3 GB at most) | `make -j 1 lint-full lint-no-hst lint-no-wnd elab` under `/usr/bin/time -v` |
@@ -431,6 +432,12 @@ full run: lines 99.6% (4,807 of 4,825), branches 99.4% (1,614 of 1,624) and 61
 of 61 cover points. It was measured by `python3 dv/coverage/report.py`, as
 `make coverage-report` runs it, on the counts that the runs above left for the
 Verilator halves of the new `make check`.
+
+`make check-full` adds about 52 CPU-minutes to these: 2.2 for the seven
+simulator halves, 43.1 for the Verilator halves of `make check-top-verilator-long`
+with the two-channel build (26.2, 3.4 for the four halves that joined them, 2.5
+for top-smoke's, 7.1 for top-histogram's and 3.9 for the build) and 6.7 for
+`make check-unit-long`.
 
 These figures come from groups run alone, two tests at a time, and are not a
 full run. In the last full run the same work took much more CPU time than the
