@@ -27,6 +27,7 @@ COVER_POINTS = [
     "edge dropped by a flush", "window miss rule while disabled", "calibration hit while disabled",
     "guard of the new version after a swap", "calibration hit at code 0", "calibration hit blocked",
     "tap changed by the bubble filter", "transition on the taps while quiet",
+    "live samples without a transition",
 ]
 
 
@@ -189,8 +190,7 @@ def live_rows(stimulus):
     return live
 
 
-def quiet_check(stimulus, changes, counts):
-    """Busy must be low once no live sample and no token has entered for QUIET_SPAN rows."""
+def busy_levels(stimulus, changes):
     level = np.zeros(stimulus.samples + 1, bool)
     value, since = 0, 0
     for text in changes:
@@ -198,10 +198,19 @@ def quiet_check(stimulus, changes, counts):
         level[since:cycle] = bool(value)
         value, since = new_value, cycle
     level[since:] = bool(value)
+    return level
 
-    entering = live_rows(stimulus) | (stimulus.token == 1)
+
+def transition_rows(stimulus):
     filtered = capture.bubble_filter(stimulus.taps)
-    active = (filtered.any(axis=2) & ~filtered.all(axis=2)).any(axis=1)
+    return (filtered.any(axis=2) & ~filtered.all(axis=2)).any(axis=1)
+
+
+def quiet_check(stimulus, changes, counts):
+    """Busy must be low once no live sample and no token has entered for QUIET_SPAN rows."""
+    level = busy_levels(stimulus, changes)
+    entering = live_rows(stimulus) | (stimulus.token == 1)
+    active = transition_rows(stimulus)
 
     # The row on the taps in cycle c is row c - 1
     problems = []
@@ -212,6 +221,29 @@ def quiet_check(stimulus, changes, counts):
             counts["transition on the taps while quiet"] += 1
         if level[cycle]:
             problems.append(f"busy high in cycle {cycle} with no live sample or token in the "
+                            f"{QUIET_SPAN} rows before")
+    return problems[:SHOWN]
+
+
+def live_quiet_check(stimulus, changes, counts):
+    """A live sample without a transition on any line keeps busy high only while it is on the taps."""
+    level = busy_levels(stimulus, changes)
+    live = live_rows(stimulus)
+    active = transition_rows(stimulus)
+    token = stimulus.token == 1
+
+    # Skip cycles with a live row on the taps, or with a token or a live row
+    # with a transition among the rows that can still be inside
+    problems = []
+    for cycle in range(QUIET_SPAN, stimulus.samples + 1):
+        window = slice(cycle - QUIET_SPAN, cycle - 1)
+        if live[cycle - 1] or token[cycle - QUIET_SPAN:cycle].any() or (live[window] & active[window]).any():
+            continue
+        if not live[window].any():
+            continue
+        counts["live samples without a transition"] += 1
+        if level[cycle]:
+            problems.append(f"busy high in cycle {cycle} with only live samples without a transition in the "
                             f"{QUIET_SPAN} rows before")
     return problems[:SHOWN]
 
@@ -238,6 +270,7 @@ def compare_run(name, stimulus_path, events_path, counts):
 
     problems += busy_check(out, [text for text in actual if text.startswith("B")])
     problems += quiet_check(stimulus, [text for text in actual if text.startswith("B")], counts)
+    problems += live_quiet_check(stimulus, [text for text in actual if text.startswith("B")], counts)
     expected_cycles = by_cycle(expected)
     actual_cycles = by_cycle([text for text in actual if text[0] not in "XB"])
     mismatches = [cycle for cycle in sorted(set(expected_cycles) | set(actual_cycles))

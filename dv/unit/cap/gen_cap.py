@@ -382,6 +382,19 @@ def scenario_table_ready(rng, samples=3000):
     return run
 
 
+def scenario_quiet_ready(rng, samples=3000):
+    """Sparse pulses, so most live samples show no transition, with short not-ready gaps between them."""
+    run = Run("quiet_ready", samples, rng)
+    start, stop = usable(samples)
+    edges = pulse_train(rng, start, stop, lambda: rng.uniform(20000, 60000), lambda: rng.uniform(1500, 6000))
+    run.signal(DelayLine(rng), edges, scale=rng.uniform(0.75, 1.5))
+    cycle = READY_AFTER + 20
+    while cycle < samples - 20:
+        cycle += int(rng.integers(2, 12))
+        run.ready[cycle:cycle + int(rng.integers(1, 6))] = 0
+    return run
+
+
 def scenario_version(rng, samples=5000):
     """Version swaps with different windows, with lines that straddle the swap."""
     run = Run("version", samples, rng)
@@ -504,6 +517,7 @@ DIRECTED = {
     "enable": scenario_enable,
     "flush": scenario_flush,
     "table_ready": scenario_table_ready,
+    "quiet_ready": scenario_quiet_ready,
     "version": scenario_version,
     "window_extremes": scenario_window_extremes,
     "raw_random": scenario_raw_random,
