@@ -50,7 +50,8 @@ cap        Capture rules: bubbles, edges at the clock edge, two edges in   Pytho
            one sample, dead time, window and guard, a second edge about
            5 ns after an accepted one, window misses, missing lines,
            calibration hits from live edges every four clocks at PVT
-           scale 1.5 with drifting phase, apply and flush
+           scale 1.5 with drifting phase, apply and flush, and the
+           busy status after live samples without a transition
 fin        Time equation, period choice, held bit, straddling lines,       Equation in the
            offsets at both ends, offset rule, counter wrap, swaps during   testbench
            full-rate traffic, table soft reset with held edges in flight,
