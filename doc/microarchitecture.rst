@@ -912,6 +912,12 @@ and the retire picks its grant and stop time at the end, because the retire
 waits for every stop request. Times in the buffers are compared on their low
 24 bits.
 
+Each stop buffer's head is compared with the first waiting start, the second
+waiting start and the horizon. The valid flags of the start buffer's first two
+entries then pick the results, one bit per stop buffer, and not the limits
+that feed every compare. This keeps the load on the flags small, because their
+next state waits for the run interval compare of the push.
+
 The buffers (``hl_hst_fifo``, also used for the step buffers of the
 coincidence unit) are built for a pop that is decided late in its clock by
 these compares and the round robin. The first three entries are registers, and

@@ -72,8 +72,6 @@ module hl_hst_pair #(
   wire                         base_tainted;
 
   // Order against the first unretired start
-  wire [       NEAR_WIDTH-1:0] limit_near;
-  wire [       NEAR_WIDTH-1:0] later_limit_near;
   wire [         CHANNELS-1:0] later_request;
   wire                         pair_tainted_next;
   wire                         head_settled;
@@ -182,6 +180,9 @@ module hl_hst_pair #(
       wire [TIME_WIDTH-1:0] unused_next_data;
       wire [TIME_WIDTH-1:0] last_head_data;
       wire                  unused_full;
+      wire                  before_head;
+      wire                  before_next;
+      wire                  before_horizon;
       wire                  before_limit;
       wire                  before_later_limit;
 
@@ -209,9 +210,16 @@ module hl_hst_pair #(
       );
 
       // A stop before the first unretired start, or before the horizon when
-      // no start waits, has every start it needs already retired
-      assign before_limit = sign_negative(head_data[NEAR_WIDTH-1:0], limit_near, 1'b0);
-      assign before_later_limit = sign_negative(head_data[NEAR_WIDTH-1:0], later_limit_near, 1'b0);
+      // no start waits, has every start it needs already retired. Compare
+      // with each limit and pick the result, so the start counts select one
+      // bit per lane and not the limits that feed every lane's compares. A
+      // clock that retires the first start also drains a stop that lies
+      // before the second one, so a start costs no drain clock.
+      assign before_head = sign_negative(head_data[NEAR_WIDTH-1:0], head_time[NEAR_WIDTH-1:0], 1'b0);
+      assign before_next = sign_negative(head_data[NEAR_WIDTH-1:0], start_next[NEAR_WIDTH-1:0], 1'b0);
+      assign before_horizon = sign_negative(head_data[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0], 1'b0);
+      assign before_limit = start_head_valid ? before_head : before_horizon;
+      assign before_later_limit = start_next_valid ? before_next : before_horizon;
       assign stop_head_valid[channel] = head_valid;
       assign stop_head_time[channel*TIME_WIDTH+:TIME_WIDTH] = head_data;
       assign stop_last_head[channel*TIME_WIDTH+:TIME_WIDTH] = last_head_data;
@@ -224,10 +232,7 @@ module hl_hst_pair #(
     end
   endgenerate
 
-  // A clock that retires the first start also drains a stop that lies
-  // before the second one, so a start costs no drain clock
-  assign limit_near = start_head_valid ? head_time[NEAR_WIDTH-1:0] : horizon[NEAR_WIDTH-1:0];
-  assign later_limit_near = start_next_valid ? start_next[NEAR_WIDTH-1:0] : horizon[NEAR_WIDTH-1:0];
+  // Flag any waiting stop
   assign other_request = |stop_request;
 
   // Round robin over the requests, starting above the last grant. The first
