@@ -942,6 +942,12 @@ well. The stop buffers keep the multiplexer, because their pop is the grant of
 the round robin, which is known last. The outputs are the same in every clock
 either way.
 
+The step buffers of the coincidence unit order their heads against every
+other lane's second entry and the horizon with the split compare of the
+pairing (two 8-bit parts whose carry picks one of two top differences), in
+place of a 24-bit subtraction, because that compare decides the pop that loads
+the head register.
+
 The coincidence unit registers the drops of its step buffers before it adds
 them to ``CO_LOST``, so the late pop of a step buffer ends at a register and
 not in the counter's adder. A drop is counted one clock after it happens, and

@@ -25,6 +25,11 @@ module hl_hst_step #(
   localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
   localparam integer NEAR_WIDTH = `HL_HST_NEAR_WIDTH;
   localparam integer ENTRY_WIDTH = NEAR_WIDTH + 1;
+  localparam integer SIGN_WIDTH = NEAR_WIDTH;
+  localparam integer SIGN_PART_WIDTH = 8;
+  localparam integer SIGN_LOW_PARTS = 2;
+
+  `include "hl_sign.vh"
 
   wire [             CHANNELS-1:0] head_valid;
   wire [             CHANNELS-1:0] head_falling;
@@ -51,7 +56,7 @@ module hl_hst_step #(
       wire                   unused_full;
       wire [ENTRY_WIDTH-1:0] unused_last_head;
       wire                   unused_next_falling;
-      wire [ NEAR_WIDTH-1:0] from_horizon;
+      wire                   before_horizon;
       wire [   CHANNELS-1:0] before_next;
 
       // Keep only the low time bits, which order every buffered event
@@ -87,16 +92,16 @@ module hl_hst_step #(
         if (other == channel) begin : g_self
           assign before_next[other] = 1'b1;
         end else begin : g_compare
-          wire [NEAR_WIDTH-1:0] difference;
-          assign difference = head_time[channel*NEAR_WIDTH+:NEAR_WIDTH] -
-                              next_time[other*NEAR_WIDTH+:NEAR_WIDTH] -
-                              {{(NEAR_WIDTH - 1) {1'b0}}, (channel < other)};
-          assign before_next[other] = !next_valid[other] || difference[NEAR_WIDTH-1];
+          wire head_first;
+          assign head_first = sign_negative(head_time[channel*NEAR_WIDTH+:NEAR_WIDTH],
+                                            next_time[other*NEAR_WIDTH+:NEAR_WIDTH], (channel < other));
+          assign before_next[other] = !next_valid[other] || head_first;
         end
       end
 
-      assign from_horizon = head_time[channel*NEAR_WIDTH+:NEAR_WIDTH] - horizon[NEAR_WIDTH-1:0];
-      assign chosen[channel] = head_valid[channel] && from_horizon[NEAR_WIDTH-1] && (&before_next);
+      assign before_horizon = sign_negative(head_time[channel*NEAR_WIDTH+:NEAR_WIDTH],
+                                            horizon[NEAR_WIDTH-1:0], 1'b0);
+      assign chosen[channel] = head_valid[channel] && before_horizon && (&before_next);
 
       // Take the window off the head time here, so the coincidence compare
       // of the next clock is a two-operand compare
