@@ -80,6 +80,7 @@ module hl_hst_pair #(
   // Arbitration
   wire [         CHANNELS-1:0] request;
   wire [         CHANNELS-1:0] stop_request;
+  wire [         CHANNELS-1:0] head_request;
   wire [         CHANNELS-1:0] stop_head_valid;
   wire [ CHANNELS*TIME_WIDTH-1:0] stop_head_time;
   wire [ CHANNELS*TIME_WIDTH-1:0] stop_last_head;
@@ -224,6 +225,7 @@ module hl_hst_pair #(
       assign stop_head_time[channel*TIME_WIDTH+:TIME_WIDTH] = head_data;
       assign stop_last_head[channel*TIME_WIDTH+:TIME_WIDTH] = last_head_data;
       assign stop_request[channel] = head_valid && before_limit && !start_lane[channel];
+      assign head_request[channel] = head_valid && before_head && !start_lane[channel];
       assign later_request[channel] = head_valid && before_later_limit && !start_lane[channel];
 
       // A clock that retires has no stop request, so the two terms never meet
@@ -232,8 +234,10 @@ module hl_hst_pair #(
     end
   endgenerate
 
-  // Flag any waiting stop
-  assign other_request = |stop_request;
+  // Flag any stop before the first start. The retire and the start channel's
+  // grant both need a valid first start, so they use the compare with it
+  // directly and the valid flag's select stays off the path to the pop.
+  assign other_request = |head_request;
 
   // Round robin over the requests, starting above the last grant. The first
   // request of each set is found with OR trees rather than a carry chain. The
@@ -311,8 +315,8 @@ module hl_hst_pair #(
   // clock with such a request never retires, and the pop then does not wait
   // for the full arbitration.
   assign below_start = start_lane - LANE_ONE;
-  assign start_wins = (|(above_reg & start_lane)) ? !(|(stop_request & above_reg & below_start)) :
-                      !(|(stop_request & above_reg)) && !(|(stop_request & below_start));
+  assign start_wins = (|(above_reg & start_lane)) ? !(|(head_request & above_reg & below_start)) :
+                      !(|(head_request & above_reg)) && !(|(head_request & below_start));
   assign start_granted = start_head_valid && head_stop && start_wins;
   assign start_pop = retire || (start_granted && !head_start);
 
