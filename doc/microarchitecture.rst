@@ -916,7 +916,10 @@ Each stop buffer's head is compared with the first waiting start, the second
 waiting start and the horizon. The valid flags of the start buffer's first two
 entries then pick the results, one bit per stop buffer, and not the limits
 that feed every compare. This keeps the load on the flags small, because their
-next state waits for the run interval compare of the push.
+next state waits for the run interval compare of the push. The retire and the
+start channel's own grant can only happen with a first start waiting, so they
+use the compares with it directly and the select stays off the path to the
+pop.
 
 The buffers (``hl_hst_fifo``, also used for the step buffers of the
 coincidence unit) are built for a pop that is decided late in its clock by
