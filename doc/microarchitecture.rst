@@ -912,6 +912,15 @@ and the retire picks its grant and stop time at the end, because the retire
 waits for every stop request. Times in the buffers are compared on their low
 24 bits.
 
+Each stop buffer's head is compared with the first waiting start, the second
+waiting start and the horizon. The valid flags of the start buffer's first two
+entries then pick the results, one bit per stop buffer, and not the limits
+that feed every compare. This keeps the load on the flags small, because their
+next state waits for the run interval compare of the push. The retire and the
+start channel's own grant can only happen with a first start waiting, so they
+use the compares with it directly and the select stays off the path to the
+pop.
+
 The buffers (``hl_hst_fifo``, also used for the step buffers of the
 coincidence unit) are built for a pop that is decided late in its clock by
 these compares and the round robin. The first three entries are registers, and
@@ -935,6 +944,12 @@ pending flag's multiplexer. Their pop selects the inputs of these registers as
 well. The stop buffers keep the multiplexer, because their pop is the grant of
 the round robin, which is known last. The outputs are the same in every clock
 either way.
+
+The step buffers of the coincidence unit order their heads against every
+other lane's second entry and the horizon with the split compare of the
+pairing (two 8-bit parts whose carry picks one of two top differences), in
+place of a 24-bit subtraction, because that compare decides the pop that loads
+the head register.
 
 The coincidence unit registers the drops of its step buffers before it adds
 them to ``CO_LOST``, so the late pop of a step buffer ends at a register and

@@ -72,8 +72,6 @@ module hl_hst_pair #(
   wire                         base_tainted;
 
   // Order against the first unretired start
-  wire [       NEAR_WIDTH-1:0] limit_near;
-  wire [       NEAR_WIDTH-1:0] later_limit_near;
   wire [         CHANNELS-1:0] later_request;
   wire                         pair_tainted_next;
   wire                         head_settled;
@@ -82,6 +80,7 @@ module hl_hst_pair #(
   // Arbitration
   wire [         CHANNELS-1:0] request;
   wire [         CHANNELS-1:0] stop_request;
+  wire [         CHANNELS-1:0] head_request;
   wire [         CHANNELS-1:0] stop_head_valid;
   wire [ CHANNELS*TIME_WIDTH-1:0] stop_head_time;
   wire [ CHANNELS*TIME_WIDTH-1:0] stop_last_head;
@@ -182,6 +181,9 @@ module hl_hst_pair #(
       wire [TIME_WIDTH-1:0] unused_next_data;
       wire [TIME_WIDTH-1:0] last_head_data;
       wire                  unused_full;
+      wire                  before_head;
+      wire                  before_next;
+      wire                  before_horizon;
       wire                  before_limit;
       wire                  before_later_limit;
 
@@ -209,13 +211,21 @@ module hl_hst_pair #(
       );
 
       // A stop before the first unretired start, or before the horizon when
-      // no start waits, has every start it needs already retired
-      assign before_limit = sign_negative(head_data[NEAR_WIDTH-1:0], limit_near, 1'b0);
-      assign before_later_limit = sign_negative(head_data[NEAR_WIDTH-1:0], later_limit_near, 1'b0);
+      // no start waits, has every start it needs already retired. Compare
+      // with each limit and pick the result, so the start counts select one
+      // bit per lane and not the limits that feed every lane's compares. A
+      // clock that retires the first start also drains a stop that lies
+      // before the second one, so a start costs no drain clock.
+      assign before_head = sign_negative(head_data[NEAR_WIDTH-1:0], head_time[NEAR_WIDTH-1:0], 1'b0);
+      assign before_next = sign_negative(head_data[NEAR_WIDTH-1:0], start_next[NEAR_WIDTH-1:0], 1'b0);
+      assign before_horizon = sign_negative(head_data[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0], 1'b0);
+      assign before_limit = start_head_valid ? before_head : before_horizon;
+      assign before_later_limit = start_next_valid ? before_next : before_horizon;
       assign stop_head_valid[channel] = head_valid;
       assign stop_head_time[channel*TIME_WIDTH+:TIME_WIDTH] = head_data;
       assign stop_last_head[channel*TIME_WIDTH+:TIME_WIDTH] = last_head_data;
       assign stop_request[channel] = head_valid && before_limit && !start_lane[channel];
+      assign head_request[channel] = head_valid && before_head && !start_lane[channel];
       assign later_request[channel] = head_valid && before_later_limit && !start_lane[channel];
 
       // A clock that retires has no stop request, so the two terms never meet
@@ -224,11 +234,10 @@ module hl_hst_pair #(
     end
   endgenerate
 
-  // A clock that retires the first start also drains a stop that lies
-  // before the second one, so a start costs no drain clock
-  assign limit_near = start_head_valid ? head_time[NEAR_WIDTH-1:0] : horizon[NEAR_WIDTH-1:0];
-  assign later_limit_near = start_next_valid ? start_next[NEAR_WIDTH-1:0] : horizon[NEAR_WIDTH-1:0];
-  assign other_request = |stop_request;
+  // Flag any stop before the first start. The retire and the start channel's
+  // grant both need a valid first start, so they use the compare with it
+  // directly and the valid flag's select stays off the path to the pop.
+  assign other_request = |head_request;
 
   // Round robin over the requests, starting above the last grant. The first
   // request of each set is found with OR trees rather than a carry chain. The
@@ -306,8 +315,8 @@ module hl_hst_pair #(
   // clock with such a request never retires, and the pop then does not wait
   // for the full arbitration.
   assign below_start = start_lane - LANE_ONE;
-  assign start_wins = (|(above_reg & start_lane)) ? !(|(stop_request & above_reg & below_start)) :
-                      !(|(stop_request & above_reg)) && !(|(stop_request & below_start));
+  assign start_wins = (|(above_reg & start_lane)) ? !(|(head_request & above_reg & below_start)) :
+                      !(|(head_request & above_reg)) && !(|(head_request & below_start));
   assign start_granted = start_head_valid && head_stop && start_wins;
   assign start_pop = retire || (start_granted && !head_start);
 
