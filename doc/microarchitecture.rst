@@ -1183,3 +1183,12 @@ left-out counter instead of the sum, the channel fails at its ``2^M``-th left-ou
 pair, and a 32-bit counter adds the left-out pairs of every channel, saturating.
 The delay adds eight clocks to the pairing, and the time-out margin grows from
 56 to 64 clocks.
+
+Each channel's 32-bit sum is kept as two 16-bit halves. A difference is added
+to the low half and its sign bits to the high half. The low half's carry is
+registered and enters the high half in the next clock, whether a difference
+arrives then or not, so a sum is whole one clock after its channel completes. The proposal stages register the scanned channel's sum
+and the rounding constant ``2^(M - 1)`` before the rounding add, then shift by
+``M`` and subtract the mean from the reference offset. A proposal is written
+five clocks after the scan reaches its completed channel, which is within the
+time-out margin.

@@ -712,6 +712,11 @@ their input, so the host decode of the bound checker passes them. They are
 caught by the directed cases of the unit test, which compare the output record
 for record with the coding of the specification.
 
+Two rows, M74 and M75, were written by hand, not drawn, for the offset sums of
+the calibration unit: M74 drops the registered carry between the halves of a
+channel's sum, and M75 leaves the rounding constant out of the mean. Both were
+committed before their first run and must be caught by ``test-cdt-sim``.
+
 A second encoder in the unit test runs directed cases beside the random
 traffic: the example of the specification with its printed words, its six
 block-start cases and a wide tag into a block's first slot, the coding table at

@@ -45,13 +45,15 @@ module hl_cdt_offset #(
   localparam integer SLOTS = 2 * SPAN + 1;
   localparam integer WIDE_WIDTH = SUM_WIDTH + 1;
   localparam integer PROPOSAL_WIDTH = OFFSET_WIDTH + 2;
+  localparam integer LOW_WIDTH = SUM_WIDTH / 2;
+  localparam integer HIGH_WIDTH = SUM_WIDTH - LOW_WIDTH;
   localparam signed [RAW_WIDTH-1:0] PAIR_HIGH = `HL_CDT_PAIR_LIMIT;
   localparam signed [RAW_WIDTH-1:0] PAIR_LOW = -`HL_CDT_PAIR_LIMIT;
   localparam signed [PROPOSAL_WIDTH-1:0] OFFSET_HIGH = 32767;
   localparam signed [PROPOSAL_WIDTH-1:0] OFFSET_LOW = -32768;
 
   // The last pair of capture cycle b + LIMIT - 1 is summed 32 clocks later and
-  // its proposal written within another CHANNELS + 3. Judge the time-out past both.
+  // its proposal written within another CHANNELS + 5. Judge the time-out past both.
   localparam [LIMIT_WIDTH:0] TIMEOUT_MARGIN = 64;
   localparam integer LAST_INDEX = CHANNELS - 1;
   localparam [CHANNEL_WIDTH-1:0] LAST_CHANNEL = LAST_INDEX[CHANNEL_WIDTH-1:0];
@@ -99,6 +101,7 @@ module hl_cdt_offset #(
   reg  [             CHANNELS-1:0] pair_left_reg;
   reg  [  CHANNELS*DIFF_WIDTH-1:0] pair_difference_reg;
   reg  [   CHANNELS*SUM_WIDTH-1:0] sum_reg;
+  reg  [             CHANNELS-1:0] carry_reg;
   reg  [ CHANNELS*COUNT_WIDTH-1:0] count_reg;
   reg  [ CHANNELS*COUNT_WIDTH-1:0] left_count_reg;
   reg  [             CHANNELS-1:0] complete_reg;
@@ -113,6 +116,12 @@ module hl_cdt_offset #(
   // Proposals
   reg  [        CHANNEL_WIDTH-1:0] scan_reg;
   reg  [             CHANNELS-1:0] issued_reg;
+  reg                              select_valid_reg;
+  reg  [        CHANNEL_WIDTH-1:0] select_channel_reg;
+  reg                              round_valid_reg;
+  reg  [        CHANNEL_WIDTH-1:0] round_channel_reg;
+  reg  signed [   WIDE_WIDTH-1:0] selected_sum_reg;
+  reg  [      WIDE_WIDTH-1:0] round_constant_reg;
   reg                              mean_valid_reg;
   reg  [        CHANNEL_WIDTH-1:0] mean_channel_reg;
   reg  signed [   WIDE_WIDTH-1:0] rounded_reg;
@@ -317,6 +326,9 @@ module hl_cdt_offset #(
       wire [COUNT_WIDTH-1:0] left_count;
       wire signed [SUM_WIDTH-1:0] sum;
       wire signed [DIFF_WIDTH-1:0] pair_difference;
+      wire                         accumulate;
+      wire [LOW_WIDTH:0]           low_sum;
+      wire [HIGH_WIDTH-1:0]        high_addend;
 
       assign channel_raw = wait3_raw_reg[channel*RAW_WIDTH+:RAW_WIDTH];
 
@@ -354,15 +366,34 @@ module hl_cdt_offset #(
       assign left_count = left_count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH];
       assign sum = sum_reg[channel*SUM_WIDTH+:SUM_WIDTH];
       assign pair_difference = pair_difference_reg[channel*DIFF_WIDTH+:DIFF_WIDTH];
+      assign accumulate = pair_valid_reg[channel] && run && !complete_reg[channel] && !failed_reg[channel];
+
+      // The low half's carry is registered and enters the high half a clock
+      // later, with or without a new difference, so the sum is whole one clock
+      // after its last difference. The proposal stages read it later than that.
+      assign low_sum = {1'b0, sum[LOW_WIDTH-1:0]}
+                       + {1'b0, {(LOW_WIDTH - DIFF_WIDTH) {pair_difference[DIFF_WIDTH-1]}}, pair_difference};
+      assign high_addend = {HIGH_WIDTH{accumulate && pair_difference[DIFF_WIDTH-1]}};
 
       always @(posedge clk) begin
         if (!rst_n || start) begin
           sum_reg[channel*SUM_WIDTH+:SUM_WIDTH] <= {SUM_WIDTH{1'b0}};
+          carry_reg[channel] <= 1'b0;
+        end else begin
+          sum_reg[channel*SUM_WIDTH+LOW_WIDTH+:HIGH_WIDTH] <= sum[SUM_WIDTH-1:LOW_WIDTH] + high_addend
+                                                             + {{(HIGH_WIDTH - 1) {1'b0}}, carry_reg[channel]};
+          carry_reg[channel] <= accumulate && low_sum[LOW_WIDTH];
+          if (accumulate) begin
+            sum_reg[channel*SUM_WIDTH+:LOW_WIDTH] <= low_sum[LOW_WIDTH-1:0];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || start) begin
           count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH] <= {COUNT_WIDTH{1'b0}};
           complete_reg[channel] <= 1'b0;
-        end else if (pair_valid_reg[channel] && run && !complete_reg[channel] && !failed_reg[channel]) begin
-          sum_reg[channel*SUM_WIDTH+:SUM_WIDTH] <= sum + {{(SUM_WIDTH - DIFF_WIDTH) {pair_difference[DIFF_WIDTH-1]}},
-                                                         pair_difference};
+        end else if (accumulate) begin
           count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH] <= count + COUNT_ONE;
           complete_reg[channel] <= (count == count_last);
         end
@@ -414,7 +445,7 @@ module hl_cdt_offset #(
     scan_sum = {WIDE_WIDTH{1'b0}};
     reference_offset = {OFFSET_WIDTH{1'b0}};
     for (index = 0; index < CHANNELS; index = index + 1) begin
-      if (scan_reg == index[CHANNEL_WIDTH-1:0]) begin
+      if (select_channel_reg == index[CHANNEL_WIDTH-1:0]) begin
         scan_sum = {sum_reg[index*SUM_WIDTH+SUM_WIDTH-1], sum_reg[index*SUM_WIDTH+:SUM_WIDTH]};
       end
       if (reference_channel == index[CHANNEL_WIDTH-1:0]) begin
@@ -427,6 +458,8 @@ module hl_cdt_offset #(
     if (!rst_n) begin
       scan_reg <= {CHANNEL_WIDTH{1'b0}};
       issued_reg <= {CHANNELS{1'b0}};
+      select_valid_reg <= 1'b0;
+      round_valid_reg <= 1'b0;
       mean_valid_reg <= 1'b0;
       shift_valid_reg <= 1'b0;
     end else begin
@@ -436,14 +469,21 @@ module hl_cdt_offset #(
       end else if (scan_issue) begin
         issued_reg <= issued_reg | scan_mask;
       end
-      mean_valid_reg <= scan_issue && !start;
+      select_valid_reg <= scan_issue && !start;
+      round_valid_reg <= select_valid_reg && !start;
+      mean_valid_reg <= round_valid_reg && !start;
       shift_valid_reg <= mean_valid_reg && !start;
     end
   end
 
+  // Register the selected sum and the rounding constant ahead of the rounding add
   always @(posedge clk) begin
-    mean_channel_reg <= scan_reg;
-    rounded_reg <= scan_sum + $signed(round_constant);
+    select_channel_reg <= scan_reg;
+    round_channel_reg <= select_channel_reg;
+    selected_sum_reg <= scan_sum;
+    round_constant_reg <= round_constant;
+    mean_channel_reg <= round_channel_reg;
+    rounded_reg <= selected_sum_reg + $signed(round_constant_reg);
     shift_channel_reg <= mean_channel_reg;
     mean_reg <= mean_wide[PROPOSAL_WIDTH-1:0];
   end
