@@ -1180,7 +1180,8 @@ or more capture cycles after another lies at least 17,409 LSB later, so the
 comparison is exact. The pairing stages then carry the close bit of the channel
 tag and of each reference slot. A pair with either bit set goes to a per-channel
 left-out counter instead of the sum, the channel fails at its ``2^M``-th left-out
-pair, and a 32-bit counter adds the left-out pairs of every channel, saturating.
+pair, and a 32-bit counter adds the left-out pairs of every channel, saturating,
+one clock after they are counted.
 The delay adds eight clocks to the pairing, and the time-out margin grows from
 56 to 64 clocks.
 

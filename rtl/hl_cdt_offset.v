@@ -109,6 +109,7 @@ module hl_cdt_offset #(
   reg                              fail_event_reg;
   reg  [                     31:0] close_count_reg;
   reg  [                      5:0] left_now;
+  reg  [                      5:0] left_now_reg;
   wire [             CHANNELS-1:0] left_counted;
   wire [             CHANNELS-1:0] fail_now;
   wire [          COUNT_WIDTH-1:0] count_last;
@@ -423,13 +424,16 @@ module hl_cdt_offset #(
     end
   end
 
+  // Register the channels' count ahead of the 32-bit add
   always @(posedge clk) begin
     if (!rst_n || start) begin
+      left_now_reg <= 6'd0;
       close_count_reg <= 32'd0;
       fail_event_reg <= 1'b0;
     end else begin
-      close_count_reg <= ({1'b0, close_count_reg} + {27'd0, left_now} > 33'hFFFF_FFFF) ? 32'hFFFF_FFFF
-                         : close_count_reg + {26'd0, left_now};
+      left_now_reg <= left_now;
+      close_count_reg <= ({1'b0, close_count_reg} + {27'd0, left_now_reg} > 33'hFFFF_FFFF) ? 32'hFFFF_FFFF
+                         : close_count_reg + {26'd0, left_now_reg};
       fail_event_reg <= |fail_now;
     end
   end
