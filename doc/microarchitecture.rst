@@ -1188,8 +1188,9 @@ The delay adds eight clocks to the pairing, and the time-out margin grows from
 Each channel's 32-bit sum is kept as two 16-bit halves. A difference is added
 to the low half and its sign bits to the high half. The low half's carry is
 registered and enters the high half in the next clock, whether a difference
-arrives then or not, so a sum is whole one clock after its channel completes. The proposal stages register the scanned channel's sum
-and the rounding constant ``2^(M - 1)`` before the rounding add, then shift by
-``M`` and subtract the mean from the reference offset. A proposal is written
+arrives then or not, so a sum is whole one clock after its channel completes. The proposal stages register the scanned channel's sum,
+shift twice the sum right by ``M``, then add one and drop the lowest bit, which
+gives the rounded mean with a 19-bit add in place of a 33-bit one. The last
+stage subtracts the mean from the reference offset. A proposal is written
 five clocks after the scan reaches its completed channel, which is within the
 time-out margin.

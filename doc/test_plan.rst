@@ -714,7 +714,7 @@ for record with the coding of the specification.
 
 Two rows, M74 and M75, were written by hand, not drawn, for the offset sums of
 the calibration unit: M74 drops the registered carry between the halves of a
-channel's sum, and M75 leaves the rounding constant out of the mean. Both were
+channel's sum, and M75 leaves the rounding increment out of the mean. Both were
 committed before their first run and must be caught by ``test-cdt-sim``.
 
 A second encoder in the unit test runs directed cases beside the random

@@ -51,6 +51,7 @@ module hl_cdt_offset #(
   localparam signed [RAW_WIDTH-1:0] PAIR_LOW = -`HL_CDT_PAIR_LIMIT;
   localparam signed [PROPOSAL_WIDTH-1:0] OFFSET_HIGH = 32767;
   localparam signed [PROPOSAL_WIDTH-1:0] OFFSET_LOW = -32768;
+  localparam [PROPOSAL_WIDTH:0] ROUND_ONE = 1;
 
   // The last pair of capture cycle b + LIMIT - 1 is summed 32 clocks later and
   // its proposal written within another CHANNELS + 5. Judge the time-out past both.
@@ -122,19 +123,18 @@ module hl_cdt_offset #(
   reg                              round_valid_reg;
   reg  [        CHANNEL_WIDTH-1:0] round_channel_reg;
   reg  signed [   WIDE_WIDTH-1:0] selected_sum_reg;
-  reg  [      WIDE_WIDTH-1:0] round_constant_reg;
   reg                              mean_valid_reg;
   reg  [        CHANNEL_WIDTH-1:0] mean_channel_reg;
-  reg  signed [   WIDE_WIDTH-1:0] rounded_reg;
+  wire signed [     WIDE_WIDTH:0] scaled_wide;
+  reg  [       PROPOSAL_WIDTH:0] scaled_reg;
+  wire [       PROPOSAL_WIDTH:0] rounded;
   reg                              shift_valid_reg;
   reg  [        CHANNEL_WIDTH-1:0] shift_channel_reg;
   reg  signed [PROPOSAL_WIDTH-1:0] mean_reg;
-  wire signed [   WIDE_WIDTH-1:0] mean_wide;
   reg  [             CHANNELS-1:0] mask_reg;
   reg  [CHANNELS*OFFSET_WIDTH-1:0] proposal_reg;
   reg  [         OFFSET_WIDTH-1:0] reference_offset;
   reg  signed [   WIDE_WIDTH-1:0] scan_sum;
-  wire [      WIDE_WIDTH-1:0] round_constant;
   wire signed [PROPOSAL_WIDTH-1:0] proposal_wide;
   wire [         OFFSET_WIDTH-1:0] proposal;
   wire                             scan_issue;
@@ -442,8 +442,6 @@ module hl_cdt_offset #(
   assign scan_mask = {{(CHANNELS - 1) {1'b0}}, 1'b1} << scan_reg;
   assign shift_mask = {{(CHANNELS - 1) {1'b0}}, 1'b1} << shift_channel_reg;
   assign scan_issue = |(complete_reg & ~issued_reg & scan_mask);
-  assign round_constant = (m == {`HL_CDT_M_WIDTH{1'b0}}) ? {WIDE_WIDTH{1'b0}}
-                          : ({{(WIDE_WIDTH - 1) {1'b0}}, 1'b1} << (m - 1'b1));
 
   always @* begin
     scan_sum = {WIDE_WIDTH{1'b0}};
@@ -480,22 +478,23 @@ module hl_cdt_offset #(
     end
   end
 
-  // Register the selected sum and the rounding constant ahead of the rounding add
+  // Shift twice the sum by M, then add one and drop the lowest bit. This equals
+  // (D + 2^(M - 1)) >> M, and D for M = 0, and keeps the add as narrow as the mean.
+  assign scaled_wide = $signed({selected_sum_reg, 1'b0}) >>> m;
+  assign rounded = scaled_reg + ROUND_ONE;
+
   always @(posedge clk) begin
     select_channel_reg <= scan_reg;
     round_channel_reg <= select_channel_reg;
     selected_sum_reg <= scan_sum;
-    round_constant_reg <= round_constant;
     mean_channel_reg <= round_channel_reg;
-    rounded_reg <= selected_sum_reg + $signed(round_constant_reg);
+    scaled_reg <= scaled_wide[PROPOSAL_WIDTH:0];
     shift_channel_reg <= mean_channel_reg;
-    mean_reg <= mean_wide[PROPOSAL_WIDTH-1:0];
+    mean_reg <= rounded[PROPOSAL_WIDTH:1];
   end
 
-  assign mean_wide = rounded_reg >>> m;
-
-  // The mean lies within the pair limit, so its top bits only repeat the sign
-  wire unused_mean = ^mean_wide[WIDE_WIDTH-1:PROPOSAL_WIDTH];
+  // The mean lies within the pair limit, so the top bits only repeat the sign
+  wire unused_scaled = ^{scaled_wide[WIDE_WIDTH:PROPOSAL_WIDTH+1], rounded[0]};
 
   // Subtract the mean from the reference offset and saturate
   assign proposal_wide = $signed({{2{reference_offset[OFFSET_WIDTH-1]}}, reference_offset})
