@@ -1181,16 +1181,21 @@ comparison is exact. The pairing stages then carry the close bit of the channel
 tag and of each reference slot. A pair with either bit set goes to a per-channel
 left-out counter instead of the sum, the channel fails at its ``2^M``-th left-out
 pair, and a 32-bit counter adds the left-out pairs of every channel, saturating,
-one clock after they are counted.
-The delay adds eight clocks to the pairing, and the time-out margin grows from
-56 to 64 clocks.
+one clock after they are counted. The delay adds eight clocks to the pairing,
+and the time-out margin grows from 56 to 64 clocks.
+
+Each channel judges the reach of every reference slot a clock ahead, on the
+tag and the reference tags that shift into place in the next clock, and
+registers the five results. The choice of the pair and the decision to sum it
+or leave it out then start from registers, and the pairing takes no extra clock.
 
 Each channel's 32-bit sum is kept as two 16-bit halves. A difference is added
 to the low half and its sign bits to the high half. The low half's carry is
 registered and enters the high half in the next clock, whether a difference
-arrives then or not, so a sum is whole one clock after its channel completes. The proposal stages register the scanned channel's sum,
-shift twice the sum right by ``M``, then add one and drop the lowest bit, which
-gives the rounded mean with a 19-bit add in place of a 33-bit one. The last
-stage subtracts the mean from the reference offset. A proposal is written
-five clocks after the scan reaches its completed channel, which is within the
-time-out margin.
+arrives then or not, so a sum is whole one clock after its channel completes.
+
+The proposal stages register the scanned channel's sum, shift twice the sum
+right by ``M``, then add one and drop the lowest bit. This gives the rounded
+mean with a 19-bit add in place of a 33-bit one. The last stage subtracts the
+mean from the reference offset. A proposal is written five clocks after the
+scan reaches its completed channel, which is within the time-out margin.

@@ -92,6 +92,8 @@ module hl_cdt_offset #(
   reg  [   CHANNELS*RAW_WIDTH-1:0] wait3_raw_reg;
   reg  [                SLOTS-1:0] reference_valid_reg;
   reg  [      SLOTS*RAW_WIDTH-1:0] reference_raw_reg;
+  wire [                SLOTS-1:0] reference_valid_next;
+  wire [      SLOTS*RAW_WIDTH-1:0] reference_raw_next;
   reg  [                SLOTS-1:0] reference_close_reg;
   reg                              reference_used;
   reg                              reference_close;
@@ -276,16 +278,22 @@ module hl_cdt_offset #(
     end
   end
 
+  assign reference_valid_next = {reference_valid_reg[SLOTS-2:0], reference_used};
+  assign reference_raw_next = {reference_raw_reg[(SLOTS-1)*RAW_WIDTH-1:0], reference_raw};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       reference_valid_reg <= {SLOTS{1'b0}};
     end else begin
-      reference_valid_reg <= {reference_valid_reg[SLOTS-2:0], reference_used};
+      reference_valid_reg <= reference_valid_next;
     end
   end
 
+  // The oldest slot's valid bit is read only through the reach of each channel
+  wire unused_valid = reference_valid_reg[SLOTS-1];
+
   always @(posedge clk) begin
-    reference_raw_reg <= {reference_raw_reg[(SLOTS-1)*RAW_WIDTH-1:0], reference_raw};
+    reference_raw_reg <= reference_raw_next;
     reference_close_reg <= {reference_close_reg[SLOTS-2:0], reference_close};
   end
 
@@ -319,8 +327,11 @@ module hl_cdt_offset #(
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_pair
       reg                         found;
       reg                         chosen_close;
-      reg  signed [RAW_WIDTH-1:0] difference;
+      reg  [DIFF_WIDTH-1:0]       difference;
       reg  [DIFF_WIDTH-1:0]       chosen;
+      reg  signed [RAW_WIDTH-1:0] next_difference;
+      reg  [SLOTS-1:0]            reach_next;
+      reg  [SLOTS-1:0]            reach_reg;
       integer                     slot;
       wire [RAW_WIDTH-1:0] channel_raw;
       wire [COUNT_WIDTH-1:0] count;
@@ -333,16 +344,36 @@ module hl_cdt_offset #(
 
       assign channel_raw = wait3_raw_reg[channel*RAW_WIDTH+:RAW_WIDTH];
 
+      // The reach was judged a clock ahead, so only the low bits of the tag remain in use
+      wire unused_raw = ^channel_raw[RAW_WIDTH-1:DIFF_WIDTH];
+
+      // Judge each slot's reach a clock ahead, on the values that shift into the
+      // channel tag and the slot, so the pair decision starts from registers
+      always @* begin
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+          next_difference = wait2_raw_reg[channel*RAW_WIDTH+:RAW_WIDTH] - reference_raw_next[slot*RAW_WIDTH+:RAW_WIDTH];
+          reach_next[slot] = reference_valid_next[slot] && (next_difference <= PAIR_HIGH) && (next_difference >= PAIR_LOW);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          reach_reg <= {SLOTS{1'b0}};
+        end else begin
+          reach_reg <= reach_next;
+        end
+      end
+
       always @* begin
         found = 1'b0;
         chosen_close = 1'b0;
         chosen = {DIFF_WIDTH{1'b0}};
         for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-          difference = channel_raw - reference_raw_reg[slot*RAW_WIDTH+:RAW_WIDTH];
-          if (reference_valid_reg[slot] && (difference <= PAIR_HIGH) && (difference >= PAIR_LOW)) begin
+          difference = channel_raw[DIFF_WIDTH-1:0] - reference_raw_reg[slot*RAW_WIDTH+:DIFF_WIDTH];
+          if (reach_reg[slot]) begin
             found = 1'b1;
             chosen_close = reference_close_reg[slot];
-            chosen = difference[DIFF_WIDTH-1:0];
+            chosen = difference;
           end
         end
       end
