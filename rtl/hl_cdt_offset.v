@@ -47,6 +47,7 @@ module hl_cdt_offset #(
   localparam integer PROPOSAL_WIDTH = OFFSET_WIDTH + 2;
   localparam integer LOW_WIDTH = SUM_WIDTH / 2;
   localparam integer HIGH_WIDTH = SUM_WIDTH - LOW_WIDTH;
+  localparam [HIGH_WIDTH-1:0] HIGH_ONE = 1;
   localparam signed [RAW_WIDTH-1:0] PAIR_HIGH = `HL_CDT_PAIR_LIMIT;
   localparam signed [RAW_WIDTH-1:0] PAIR_LOW = -`HL_CDT_PAIR_LIMIT;
   localparam signed [PROPOSAL_WIDTH-1:0] OFFSET_HIGH = 32767;
@@ -340,7 +341,9 @@ module hl_cdt_offset #(
       wire signed [DIFF_WIDTH-1:0] pair_difference;
       wire                         accumulate;
       wire [LOW_WIDTH:0]           low_sum;
-      wire [HIGH_WIDTH-1:0]        high_addend;
+      wire                         borrow;
+      wire [HIGH_WIDTH-1:0]        high_up;
+      wire [HIGH_WIDTH-1:0]        high_down;
 
       assign channel_raw = wait3_raw_reg[channel*RAW_WIDTH+:RAW_WIDTH];
 
@@ -405,15 +408,23 @@ module hl_cdt_offset #(
       // after its last difference. The proposal stages read it later than that.
       assign low_sum = {1'b0, sum[LOW_WIDTH-1:0]}
                        + {1'b0, {(LOW_WIDTH - DIFF_WIDTH) {pair_difference[DIFF_WIDTH-1]}}, pair_difference};
-      assign high_addend = {HIGH_WIDTH{accumulate && pair_difference[DIFF_WIDTH-1]}};
+
+      // Step the high half by the carry less the difference's sign. Both steps
+      // are formed from the register, so the late accumulate only selects one.
+      assign borrow = accumulate && pair_difference[DIFF_WIDTH-1];
+      assign high_up = sum[SUM_WIDTH-1:LOW_WIDTH] + HIGH_ONE;
+      assign high_down = sum[SUM_WIDTH-1:LOW_WIDTH] - HIGH_ONE;
 
       always @(posedge clk) begin
         if (!rst_n || start) begin
           sum_reg[channel*SUM_WIDTH+:SUM_WIDTH] <= {SUM_WIDTH{1'b0}};
           carry_reg[channel] <= 1'b0;
         end else begin
-          sum_reg[channel*SUM_WIDTH+LOW_WIDTH+:HIGH_WIDTH] <= sum[SUM_WIDTH-1:LOW_WIDTH] + high_addend
-                                                             + {{(HIGH_WIDTH - 1) {1'b0}}, carry_reg[channel]};
+          if (carry_reg[channel] && !borrow) begin
+            sum_reg[channel*SUM_WIDTH+LOW_WIDTH+:HIGH_WIDTH] <= high_up;
+          end else if (!carry_reg[channel] && borrow) begin
+            sum_reg[channel*SUM_WIDTH+LOW_WIDTH+:HIGH_WIDTH] <= high_down;
+          end
           carry_reg[channel] <= accumulate && low_sum[LOW_WIDTH];
           if (accumulate) begin
             sum_reg[channel*SUM_WIDTH+:LOW_WIDTH] <= low_sum[LOW_WIDTH-1:0];
