@@ -45,13 +45,17 @@ module hl_cdt_offset #(
   localparam integer SLOTS = 2 * SPAN + 1;
   localparam integer WIDE_WIDTH = SUM_WIDTH + 1;
   localparam integer PROPOSAL_WIDTH = OFFSET_WIDTH + 2;
+  localparam integer LOW_WIDTH = SUM_WIDTH / 2;
+  localparam integer HIGH_WIDTH = SUM_WIDTH - LOW_WIDTH;
+  localparam [HIGH_WIDTH-1:0] HIGH_ONE = 1;
   localparam signed [RAW_WIDTH-1:0] PAIR_HIGH = `HL_CDT_PAIR_LIMIT;
   localparam signed [RAW_WIDTH-1:0] PAIR_LOW = -`HL_CDT_PAIR_LIMIT;
   localparam signed [PROPOSAL_WIDTH-1:0] OFFSET_HIGH = 32767;
   localparam signed [PROPOSAL_WIDTH-1:0] OFFSET_LOW = -32768;
+  localparam [PROPOSAL_WIDTH:0] ROUND_ONE = 1;
 
   // The last pair of capture cycle b + LIMIT - 1 is summed 32 clocks later and
-  // its proposal written within another CHANNELS + 3. Judge the time-out past both.
+  // its proposal written within another CHANNELS + 5. Judge the time-out past both.
   localparam [LIMIT_WIDTH:0] TIMEOUT_MARGIN = 64;
   localparam integer LAST_INDEX = CHANNELS - 1;
   localparam [CHANNEL_WIDTH-1:0] LAST_CHANNEL = LAST_INDEX[CHANNEL_WIDTH-1:0];
@@ -89,6 +93,8 @@ module hl_cdt_offset #(
   reg  [   CHANNELS*RAW_WIDTH-1:0] wait3_raw_reg;
   reg  [                SLOTS-1:0] reference_valid_reg;
   reg  [      SLOTS*RAW_WIDTH-1:0] reference_raw_reg;
+  wire [                SLOTS-1:0] reference_valid_next;
+  wire [      SLOTS*RAW_WIDTH-1:0] reference_raw_next;
   reg  [                SLOTS-1:0] reference_close_reg;
   reg                              reference_used;
   reg                              reference_close;
@@ -99,6 +105,7 @@ module hl_cdt_offset #(
   reg  [             CHANNELS-1:0] pair_left_reg;
   reg  [  CHANNELS*DIFF_WIDTH-1:0] pair_difference_reg;
   reg  [   CHANNELS*SUM_WIDTH-1:0] sum_reg;
+  reg  [             CHANNELS-1:0] carry_reg;
   reg  [ CHANNELS*COUNT_WIDTH-1:0] count_reg;
   reg  [ CHANNELS*COUNT_WIDTH-1:0] left_count_reg;
   reg  [             CHANNELS-1:0] complete_reg;
@@ -106,6 +113,7 @@ module hl_cdt_offset #(
   reg                              fail_event_reg;
   reg  [                     31:0] close_count_reg;
   reg  [                      5:0] left_now;
+  reg  [                      5:0] left_now_reg;
   wire [             CHANNELS-1:0] left_counted;
   wire [             CHANNELS-1:0] fail_now;
   wire [          COUNT_WIDTH-1:0] count_last;
@@ -113,18 +121,23 @@ module hl_cdt_offset #(
   // Proposals
   reg  [        CHANNEL_WIDTH-1:0] scan_reg;
   reg  [             CHANNELS-1:0] issued_reg;
+  reg                              select_valid_reg;
+  reg  [        CHANNEL_WIDTH-1:0] select_channel_reg;
+  reg                              round_valid_reg;
+  reg  [        CHANNEL_WIDTH-1:0] round_channel_reg;
+  reg  signed [   WIDE_WIDTH-1:0] selected_sum_reg;
   reg                              mean_valid_reg;
   reg  [        CHANNEL_WIDTH-1:0] mean_channel_reg;
-  reg  signed [   WIDE_WIDTH-1:0] rounded_reg;
+  wire signed [     WIDE_WIDTH:0] scaled_wide;
+  reg  [       PROPOSAL_WIDTH:0] scaled_reg;
+  wire [       PROPOSAL_WIDTH:0] rounded;
   reg                              shift_valid_reg;
   reg  [        CHANNEL_WIDTH-1:0] shift_channel_reg;
   reg  signed [PROPOSAL_WIDTH-1:0] mean_reg;
-  wire signed [   WIDE_WIDTH-1:0] mean_wide;
   reg  [             CHANNELS-1:0] mask_reg;
   reg  [CHANNELS*OFFSET_WIDTH-1:0] proposal_reg;
   reg  [         OFFSET_WIDTH-1:0] reference_offset;
   reg  signed [   WIDE_WIDTH-1:0] scan_sum;
-  wire [      WIDE_WIDTH-1:0] round_constant;
   wire signed [PROPOSAL_WIDTH-1:0] proposal_wide;
   wire [         OFFSET_WIDTH-1:0] proposal;
   wire                             scan_issue;
@@ -266,16 +279,22 @@ module hl_cdt_offset #(
     end
   end
 
+  assign reference_valid_next = {reference_valid_reg[SLOTS-2:0], reference_used};
+  assign reference_raw_next = {reference_raw_reg[(SLOTS-1)*RAW_WIDTH-1:0], reference_raw};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       reference_valid_reg <= {SLOTS{1'b0}};
     end else begin
-      reference_valid_reg <= {reference_valid_reg[SLOTS-2:0], reference_used};
+      reference_valid_reg <= reference_valid_next;
     end
   end
 
+  // The oldest slot's valid bit is read only through the reach of each channel
+  wire unused_valid = reference_valid_reg[SLOTS-1];
+
   always @(posedge clk) begin
-    reference_raw_reg <= {reference_raw_reg[(SLOTS-1)*RAW_WIDTH-1:0], reference_raw};
+    reference_raw_reg <= reference_raw_next;
     reference_close_reg <= {reference_close_reg[SLOTS-2:0], reference_close};
   end
 
@@ -309,27 +328,55 @@ module hl_cdt_offset #(
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_pair
       reg                         found;
       reg                         chosen_close;
-      reg  signed [RAW_WIDTH-1:0] difference;
+      reg  [DIFF_WIDTH-1:0]       difference;
       reg  [DIFF_WIDTH-1:0]       chosen;
+      reg  signed [RAW_WIDTH-1:0] next_difference;
+      reg  [SLOTS-1:0]            reach_next;
+      reg  [SLOTS-1:0]            reach_reg;
       integer                     slot;
       wire [RAW_WIDTH-1:0] channel_raw;
       wire [COUNT_WIDTH-1:0] count;
       wire [COUNT_WIDTH-1:0] left_count;
       wire signed [SUM_WIDTH-1:0] sum;
       wire signed [DIFF_WIDTH-1:0] pair_difference;
+      wire                         accumulate;
+      wire [LOW_WIDTH:0]           low_sum;
+      wire                         borrow;
+      wire [HIGH_WIDTH-1:0]        high_up;
+      wire [HIGH_WIDTH-1:0]        high_down;
 
       assign channel_raw = wait3_raw_reg[channel*RAW_WIDTH+:RAW_WIDTH];
+
+      // The reach was judged a clock ahead, so only the low bits of the tag remain in use
+      wire unused_raw = ^channel_raw[RAW_WIDTH-1:DIFF_WIDTH];
+
+      // Judge each slot's reach a clock ahead, on the values that shift into the
+      // channel tag and the slot, so the pair decision starts from registers
+      always @* begin
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+          next_difference = wait2_raw_reg[channel*RAW_WIDTH+:RAW_WIDTH] - reference_raw_next[slot*RAW_WIDTH+:RAW_WIDTH];
+          reach_next[slot] = reference_valid_next[slot] && (next_difference <= PAIR_HIGH) && (next_difference >= PAIR_LOW);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          reach_reg <= {SLOTS{1'b0}};
+        end else begin
+          reach_reg <= reach_next;
+        end
+      end
 
       always @* begin
         found = 1'b0;
         chosen_close = 1'b0;
         chosen = {DIFF_WIDTH{1'b0}};
         for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-          difference = channel_raw - reference_raw_reg[slot*RAW_WIDTH+:RAW_WIDTH];
-          if (reference_valid_reg[slot] && (difference <= PAIR_HIGH) && (difference >= PAIR_LOW)) begin
+          difference = channel_raw[DIFF_WIDTH-1:0] - reference_raw_reg[slot*RAW_WIDTH+:DIFF_WIDTH];
+          if (reach_reg[slot]) begin
             found = 1'b1;
             chosen_close = reference_close_reg[slot];
-            chosen = difference[DIFF_WIDTH-1:0];
+            chosen = difference;
           end
         end
       end
@@ -354,15 +401,42 @@ module hl_cdt_offset #(
       assign left_count = left_count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH];
       assign sum = sum_reg[channel*SUM_WIDTH+:SUM_WIDTH];
       assign pair_difference = pair_difference_reg[channel*DIFF_WIDTH+:DIFF_WIDTH];
+      assign accumulate = pair_valid_reg[channel] && run && !complete_reg[channel] && !failed_reg[channel];
+
+      // The low half's carry is registered and enters the high half a clock
+      // later, with or without a new difference, so the sum is whole one clock
+      // after its last difference. The proposal stages read it later than that.
+      assign low_sum = {1'b0, sum[LOW_WIDTH-1:0]}
+                       + {1'b0, {(LOW_WIDTH - DIFF_WIDTH) {pair_difference[DIFF_WIDTH-1]}}, pair_difference};
+
+      // Step the high half by the carry less the difference's sign. Both steps
+      // are formed from the register, so the late accumulate only selects one.
+      assign borrow = accumulate && pair_difference[DIFF_WIDTH-1];
+      assign high_up = sum[SUM_WIDTH-1:LOW_WIDTH] + HIGH_ONE;
+      assign high_down = sum[SUM_WIDTH-1:LOW_WIDTH] - HIGH_ONE;
 
       always @(posedge clk) begin
         if (!rst_n || start) begin
           sum_reg[channel*SUM_WIDTH+:SUM_WIDTH] <= {SUM_WIDTH{1'b0}};
+          carry_reg[channel] <= 1'b0;
+        end else begin
+          if (carry_reg[channel] && !borrow) begin
+            sum_reg[channel*SUM_WIDTH+LOW_WIDTH+:HIGH_WIDTH] <= high_up;
+          end else if (!carry_reg[channel] && borrow) begin
+            sum_reg[channel*SUM_WIDTH+LOW_WIDTH+:HIGH_WIDTH] <= high_down;
+          end
+          carry_reg[channel] <= accumulate && low_sum[LOW_WIDTH];
+          if (accumulate) begin
+            sum_reg[channel*SUM_WIDTH+:LOW_WIDTH] <= low_sum[LOW_WIDTH-1:0];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || start) begin
           count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH] <= {COUNT_WIDTH{1'b0}};
           complete_reg[channel] <= 1'b0;
-        end else if (pair_valid_reg[channel] && run && !complete_reg[channel] && !failed_reg[channel]) begin
-          sum_reg[channel*SUM_WIDTH+:SUM_WIDTH] <= sum + {{(SUM_WIDTH - DIFF_WIDTH) {pair_difference[DIFF_WIDTH-1]}},
-                                                         pair_difference};
+        end else if (accumulate) begin
           count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH] <= count + COUNT_ONE;
           complete_reg[channel] <= (count == count_last);
         end
@@ -392,13 +466,16 @@ module hl_cdt_offset #(
     end
   end
 
+  // Register the channels' count ahead of the 32-bit add
   always @(posedge clk) begin
     if (!rst_n || start) begin
+      left_now_reg <= 6'd0;
       close_count_reg <= 32'd0;
       fail_event_reg <= 1'b0;
     end else begin
-      close_count_reg <= ({1'b0, close_count_reg} + {27'd0, left_now} > 33'hFFFF_FFFF) ? 32'hFFFF_FFFF
-                         : close_count_reg + {26'd0, left_now};
+      left_now_reg <= left_now;
+      close_count_reg <= ({1'b0, close_count_reg} + {27'd0, left_now_reg} > 33'hFFFF_FFFF) ? 32'hFFFF_FFFF
+                         : close_count_reg + {26'd0, left_now_reg};
       fail_event_reg <= |fail_now;
     end
   end
@@ -407,14 +484,12 @@ module hl_cdt_offset #(
   assign scan_mask = {{(CHANNELS - 1) {1'b0}}, 1'b1} << scan_reg;
   assign shift_mask = {{(CHANNELS - 1) {1'b0}}, 1'b1} << shift_channel_reg;
   assign scan_issue = |(complete_reg & ~issued_reg & scan_mask);
-  assign round_constant = (m == {`HL_CDT_M_WIDTH{1'b0}}) ? {WIDE_WIDTH{1'b0}}
-                          : ({{(WIDE_WIDTH - 1) {1'b0}}, 1'b1} << (m - 1'b1));
 
   always @* begin
     scan_sum = {WIDE_WIDTH{1'b0}};
     reference_offset = {OFFSET_WIDTH{1'b0}};
     for (index = 0; index < CHANNELS; index = index + 1) begin
-      if (scan_reg == index[CHANNEL_WIDTH-1:0]) begin
+      if (select_channel_reg == index[CHANNEL_WIDTH-1:0]) begin
         scan_sum = {sum_reg[index*SUM_WIDTH+SUM_WIDTH-1], sum_reg[index*SUM_WIDTH+:SUM_WIDTH]};
       end
       if (reference_channel == index[CHANNEL_WIDTH-1:0]) begin
@@ -427,6 +502,8 @@ module hl_cdt_offset #(
     if (!rst_n) begin
       scan_reg <= {CHANNEL_WIDTH{1'b0}};
       issued_reg <= {CHANNELS{1'b0}};
+      select_valid_reg <= 1'b0;
+      round_valid_reg <= 1'b0;
       mean_valid_reg <= 1'b0;
       shift_valid_reg <= 1'b0;
     end else begin
@@ -436,22 +513,30 @@ module hl_cdt_offset #(
       end else if (scan_issue) begin
         issued_reg <= issued_reg | scan_mask;
       end
-      mean_valid_reg <= scan_issue && !start;
+      select_valid_reg <= scan_issue && !start;
+      round_valid_reg <= select_valid_reg && !start;
+      mean_valid_reg <= round_valid_reg && !start;
       shift_valid_reg <= mean_valid_reg && !start;
     end
   end
 
+  // Shift twice the sum by M, then add one and drop the lowest bit. This equals
+  // (D + 2^(M - 1)) >> M, and D for M = 0, and keeps the add as narrow as the mean.
+  assign scaled_wide = $signed({selected_sum_reg, 1'b0}) >>> m;
+  assign rounded = scaled_reg + ROUND_ONE;
+
   always @(posedge clk) begin
-    mean_channel_reg <= scan_reg;
-    rounded_reg <= scan_sum + $signed(round_constant);
+    select_channel_reg <= scan_reg;
+    round_channel_reg <= select_channel_reg;
+    selected_sum_reg <= scan_sum;
+    mean_channel_reg <= round_channel_reg;
+    scaled_reg <= scaled_wide[PROPOSAL_WIDTH:0];
     shift_channel_reg <= mean_channel_reg;
-    mean_reg <= mean_wide[PROPOSAL_WIDTH-1:0];
+    mean_reg <= rounded[PROPOSAL_WIDTH:1];
   end
 
-  assign mean_wide = rounded_reg >>> m;
-
-  // The mean lies within the pair limit, so its top bits only repeat the sign
-  wire unused_mean = ^mean_wide[WIDE_WIDTH-1:PROPOSAL_WIDTH];
+  // The mean lies within the pair limit, so the top bits only repeat the sign
+  wire unused_scaled = ^{scaled_wide[WIDE_WIDTH:PROPOSAL_WIDTH+1], rounded[0]};
 
   // Subtract the mean from the reference offset and saturate
   assign proposal_wide = $signed({{2{reference_offset[OFFSET_WIDTH-1]}}, reference_offset})
