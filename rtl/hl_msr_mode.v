@@ -42,6 +42,8 @@ module hl_msr_mode (
   localparam integer OFFSET_WIDTH = `HL_MSR_OFFSET_WIDTH;
   localparam integer COUNT_WIDTH = `HL_MSR_COUNT_WIDTH;
   localparam integer EVENT_COUNT_WIDTH = `HL_MSR_EVENT_COUNT_WIDTH;
+  localparam integer HIGH_WIDTH = TIME_WIDTH - NEAR;
+  localparam [HIGH_WIDTH-1:0] HIGH_ONE = 1;
   localparam [PERIODS_WIDTH-1:0] PERIODS_ONE = 1;
   localparam [TOTAL_WIDTH-1:0] TOTAL_ONE = 1;
   localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
@@ -103,7 +105,12 @@ module hl_msr_mode (
   reg                      op_capture_2_reg;
   reg                      op_difference_2_reg;
   reg                      op_count_2_reg;
-  reg  [   TIME_WIDTH-1:0] time_2_reg;
+  reg  [         NEAR-1:0] time_low_2_reg;
+  reg  [   HIGH_WIDTH-1:0] time_high_2_reg;
+  reg  [   HIGH_WIDTH-1:0] time_up_2_reg;
+  reg  [   HIGH_WIDTH-1:0] time_down_2_reg;
+  reg                      carry_up_2_reg;
+  reg                      carry_down_2_reg;
   reg  [  TOTAL_WIDTH-1:0] total_2_reg;
 
   // Stage 3: reference time
@@ -149,7 +156,9 @@ module hl_msr_mode (
   wire                     in_range;
   wire                     take_result;
   wire                     limit_reached;
-  wire [   TIME_WIDTH-1:0] full_time;
+  wire [           NEAR:0] low_time;
+  wire [   HIGH_WIDTH-1:0] high_time;
+  wire [   TIME_WIDTH-1:0] time_2;
   wire [ SIGNED_WIDTH-1:0] offset_wide;
 
   assign source_window = event_source == `HL_MSR_SOURCE_WINDOW;
@@ -314,7 +323,11 @@ module hl_msr_mode (
   end
 
   // Stage 2: rebuild the full time from the horizon
-  assign full_time = base_1_reg + {{(TIME_WIDTH - NEAR) {distance_1_reg[NEAR-1]}}, distance_1_reg};
+  // Add the distance to the low bits only, and keep the upper bits of the base
+  // with their increment and decrement, so that the carry and the sign of the
+  // distance just pick one of the three in stage 3. The 58-bit add missed the
+  // clock in one stage.
+  assign low_time = {1'b0, base_1_reg[NEAR-1:0]} + {1'b0, distance_1_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -324,7 +337,12 @@ module hl_msr_mode (
       op_capture_2_reg <= 1'b0;
       op_difference_2_reg <= 1'b0;
       op_count_2_reg <= 1'b0;
-      time_2_reg <= {TIME_WIDTH{1'b0}};
+      time_low_2_reg <= {NEAR{1'b0}};
+      time_high_2_reg <= {HIGH_WIDTH{1'b0}};
+      time_up_2_reg <= {HIGH_WIDTH{1'b0}};
+      time_down_2_reg <= {HIGH_WIDTH{1'b0}};
+      carry_up_2_reg <= 1'b0;
+      carry_down_2_reg <= 1'b0;
       total_2_reg <= {TOTAL_WIDTH{1'b0}};
     end else begin
       op_valid_2_reg <= op_valid_1_reg;
@@ -333,10 +351,19 @@ module hl_msr_mode (
       op_capture_2_reg <= op_capture_1_reg;
       op_difference_2_reg <= op_difference_1_reg;
       op_count_2_reg <= op_count_1_reg;
-      time_2_reg <= full_time;
+      time_low_2_reg <= low_time[NEAR-1:0];
+      time_high_2_reg <= base_1_reg[TIME_WIDTH-1:NEAR];
+      time_up_2_reg <= base_1_reg[TIME_WIDTH-1:NEAR] + HIGH_ONE;
+      time_down_2_reg <= base_1_reg[TIME_WIDTH-1:NEAR] - HIGH_ONE;
+      carry_up_2_reg <= low_time[NEAR] && !distance_1_reg[NEAR-1];
+      carry_down_2_reg <= !low_time[NEAR] && distance_1_reg[NEAR-1];
       total_2_reg <= total_1_reg;
     end
   end
+
+  // Pick the upper bits by the carry less the sign
+  assign high_time = carry_up_2_reg ? time_up_2_reg : (carry_down_2_reg ? time_down_2_reg : time_high_2_reg);
+  assign time_2 = {high_time, time_low_2_reg};
 
   // Stage 3: pair the time with the reference it ends, then take it as the new one
   always @(posedge clk) begin
@@ -352,14 +379,14 @@ module hl_msr_mode (
       total_3_reg <= {TOTAL_WIDTH{1'b0}};
     end else begin
       if (op_capture_2_reg) begin
-        reference_reg <= time_2_reg;
+        reference_reg <= time_2;
       end
       op_valid_3_reg <= op_valid_2_reg;
       op_run_start_3_reg <= op_run_start_2_reg;
       op_run_stop_3_reg <= op_run_stop_2_reg;
       op_result_3_reg <= op_difference_2_reg || op_count_2_reg;
       op_difference_3_reg <= op_difference_2_reg;
-      time_3_reg <= time_2_reg;
+      time_3_reg <= time_2;
       reference_3_reg <= reference_reg;
       total_3_reg <= total_2_reg;
     end

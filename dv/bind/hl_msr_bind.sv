@@ -29,7 +29,7 @@ bind hl_msr_context hl_msr_context_checker u_hl_msr_context_checker (
   .ready_head_valid(ready_head_valid),
   .lost            (lost),
   .order_valid     (u_mode.op_valid_2_reg),
-  .order_time      (u_mode.time_2_reg),
+  .order_time      (u_mode.time_2),
   .acc_clear       (acc_clear),
   .acc_valid       (acc_valid),
   .accepting       (accepting),
