@@ -14,7 +14,9 @@ module hl_msr_square (
   localparam integer WIDTH = `HL_MSR_SQUARES_WIDTH;
   localparam integer LIMB_WIDTH = 16;
   localparam integer HALF_WIDTH = LIMB_WIDTH / 2;
+  localparam integer QUARTER_WIDTH = HALF_WIDTH / 2;
   localparam integer PART_WIDTH = LIMB_WIDTH + HALF_WIDTH;
+  localparam integer PRODUCT_WIDTH = HALF_WIDTH + QUARTER_WIDTH;
   localparam integer PARTS = 12;
   localparam [VALUE_WIDTH-1:0] VALUE_ONE = 1;
 
@@ -69,9 +71,9 @@ module hl_msr_square (
   assign limb[2] = magnitude_reg[3*LIMB_WIDTH-1:2*LIMB_WIDTH];
 
   // Multiply each limb pair of the square as two 16 x 8 halves, using the
-  // symmetry of the square. Each half is two 8 x 8 products, added in the next
-  // stage, because a 16 x 8 multiply in one stage misses the clock in the full
-  // build.
+  // symmetry of the square. Each half is four 8 x 4 products, added in the
+  // next stage, because an 8 x 8 multiply in one stage missed the clock in the
+  // full build.
   genvar part;
   generate
     for (part = 0; part < PARTS; part = part + 1) begin : g_part
@@ -80,20 +82,31 @@ module hl_msr_square (
       localparam integer RIGHT = (PAIR == 0) ? 0 : ((PAIR == 1 || PAIR == 2) ? 1 : 2);
       localparam integer SHIFT = ((PAIR == 0) ? 0 : (PAIR == 1) ? 17 : (PAIR == 2) ? 32 : (PAIR == 3) ? 33 :
                                   (PAIR == 4) ? 49 : 64) + HALF_WIDTH * (part % 2);
-      wire [HALF_WIDTH-1:0] half = limb[RIGHT][HALF_WIDTH*(part%2)+:HALF_WIDTH];
-      reg  [LIMB_WIDTH-1:0] low_product_reg;
-      reg  [LIMB_WIDTH-1:0] high_product_reg;
-      reg  [PART_WIDTH-1:0] part_reg;
+      wire [   HALF_WIDTH-1:0] half = limb[RIGHT][HALF_WIDTH*(part%2)+:HALF_WIDTH];
+      wire [   HALF_WIDTH-1:0] left_low = limb[LEFT][HALF_WIDTH-1:0];
+      wire [   HALF_WIDTH-1:0] left_high = limb[LEFT][LIMB_WIDTH-1:HALF_WIDTH];
+      reg  [PRODUCT_WIDTH-1:0] low_product_0_reg;
+      reg  [PRODUCT_WIDTH-1:0] low_product_1_reg;
+      reg  [PRODUCT_WIDTH-1:0] high_product_0_reg;
+      reg  [PRODUCT_WIDTH-1:0] high_product_1_reg;
+      reg  [   PART_WIDTH-1:0] part_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          low_product_reg <= {LIMB_WIDTH{1'b0}};
-          high_product_reg <= {LIMB_WIDTH{1'b0}};
+          low_product_0_reg <= {PRODUCT_WIDTH{1'b0}};
+          low_product_1_reg <= {PRODUCT_WIDTH{1'b0}};
+          high_product_0_reg <= {PRODUCT_WIDTH{1'b0}};
+          high_product_1_reg <= {PRODUCT_WIDTH{1'b0}};
           part_reg <= {PART_WIDTH{1'b0}};
         end else begin
-          low_product_reg <= limb[LEFT][HALF_WIDTH-1:0] * half;
-          high_product_reg <= limb[LEFT][LIMB_WIDTH-1:HALF_WIDTH] * half;
-          part_reg <= {high_product_reg, {HALF_WIDTH{1'b0}}} + {{HALF_WIDTH{1'b0}}, low_product_reg};
+          low_product_0_reg <= left_low * half[QUARTER_WIDTH-1:0];
+          low_product_1_reg <= left_low * half[HALF_WIDTH-1:QUARTER_WIDTH];
+          high_product_0_reg <= left_high * half[QUARTER_WIDTH-1:0];
+          high_product_1_reg <= left_high * half[HALF_WIDTH-1:QUARTER_WIDTH];
+          part_reg <= {{(PART_WIDTH - PRODUCT_WIDTH) {1'b0}}, low_product_0_reg} +
+                      {{(PART_WIDTH - PRODUCT_WIDTH - QUARTER_WIDTH) {1'b0}}, low_product_1_reg, {QUARTER_WIDTH{1'b0}}} +
+                      {{QUARTER_WIDTH{1'b0}}, high_product_0_reg, {HALF_WIDTH{1'b0}}} +
+                      {high_product_1_reg, {(HALF_WIDTH + QUARTER_WIDTH) {1'b0}}};
         end
       end
 
