@@ -883,12 +883,16 @@ eight contexts (``hl_msr_context``) then works alone:
   pipelined 58-bit distance to the horizon shows it near.
 * ``hl_msr_mode`` applies the mode's rules to the ordered events in one clock,
   rebuilds the full time from the horizon, pairs it with the reference time,
-  subtracts the offset, and admits results until the limit (five stages).
+  subtracts the offset, and admits results until the limit (five stages). The
+  full time is rebuilt in two steps. Stage 2 adds the 22-bit distance to the low
+  bits of the base time and registers the upper 36 bits with their increment and
+  decrement, and stage 3 picks one of the three by the carry and the sign.
 * ``hl_msr_acc`` accumulates count, minimum and maximum in one clock, the sum
   in three 24-bit chunks and the sum of squares in five, each chunk a clock
-  behind the one below with a registered carry. ``hl_msr_square`` forms the
-  square of the magnitude from twelve 16 x 8 products in one stage and
-  reduces them to two carry-save vectors in the next.
+  behind the one below with a registered carry. ``hl_msr_square`` registers the
+  magnitude and forms its square from twelve 16 x 8 products. Each product is
+  taken as four 8 x 4 products in one stage and summed in the next, and the
+  twelve sums are reduced to two carry-save vectors in the third.
 * ``hl_msr_regs`` holds the settings, status and snapshot of one context. The
   snapshot is copied 16 clocks after the run's last admission.
 
