@@ -619,9 +619,10 @@ the case it is written for falls within that depth.
 ``formal-split-cdt``, ``formal-split-dma`` and ``formal-split-pair``) are
 outside ``make formal``. They are equivalence proofs in Yosys, which read the
 earlier versions of the modules from the git history and so need a full clone,
-and they have no bound checker. ``make formal-head`` is also outside it. It
-compares the two forms of the histogram event buffer with each other, and has
-no bound checker either.
+and they have no bound checker. ``make formal`` also runs ``make
+formal-head``, which compares the two forms of the histogram event buffer (with
+and without registered head entries) with each other. It has no bound checker,
+because no design holds both forms.
 
 ===============  ==========================================  ==============  ========================================
 Proof            Property                                    Depth           Size
