@@ -473,6 +473,7 @@ make target:
 | Target | What it runs |
 |---|---|
 | `make test-top-stream-long` | The stream target, 2^20 tags, with every analysis unit loaded |
+| `make test-top-cmp-stream-long` | The compressed stream target, 2^20 tags, under both simulators |
 | `make test-top-accuracy` | The interval accuracy target on the two-channel build, simulator only |
 | `make test-top-histogram` | The histogram intake target under both simulators (its simulator half is also in `make check`) |
 | `make check-full` | `make check`, then `make check-top-long`, `make check-top-verilator-long` and `make check-unit-long` side by side |
@@ -481,14 +482,14 @@ make target:
 | `make check-unit-long` | The Verilator halves of the unit tests cap, cap-smoke, lane, mrg, msr, msr-acc and msr-cases, whose simulator halves run in `make check` |
 | `make test-top-cal-reset-075`, `test-top-cal-reset-150`, `test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap` | Further top-level calibration tests |
 | `make test-cdt-long` | The K = 24 calibration unit run under the simulator |
-| `make formal-split` | The proofs that splitting hl_reg, hl_cdt and hl_dma into files changed no logic (read the files before and after each split from the git history) |
+| `make formal-split` | The proofs that splitting hl_reg, hl_cdt and hl_dma into files changed no logic, and that the pairing of the histogram banks with the retiring clock's round robin apart equals its version before (read the files before and after each change from the git history) |
 | `make formal-msr-near` | The proof that removing the window-near clears left hl_msr_order unchanged (reads the earlier file from the git history) |
 | `make synth` | Synthesis of the sixteen-channel build |
 | `make pnr` | Synthesis and layout of the two-channel, one-bank build, and its figures |
 | `make pnr-trials` | Layout trials of one memory macro each, through the layout's settings (see `syn/README.rst`) |
 | `make equiv` | Equivalence of the routed netlist and its RTL |
 | `make equiv-synth` | Equivalence of the synthesized two-channel netlist and its RTL |
-| `make test-gate` | The top-level tests `main`, `load-back` (a histogram bank) and `accuracy-short` (calibration) on the synthesized two-channel netlist, from unknown values, each with every control output checked to be known after reset and the RTL run beside the netlist on the same inputs |
+| `make test-gate` | The top-level tests `main`, `load-back` (a histogram bank), `accuracy-short` (calibration) and `cmp-random` (compression on) on the synthesized two-channel netlist, from unknown values, each with every control output checked to be known after reset and the RTL run beside the netlist on the same inputs |
 | `make mutant-prove MUTANT=<id>` | The equivalence proof of one mutant row |
 
 ## Layout size
@@ -507,8 +508,8 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Stream rate, 2^20 tags, write latency 100 to 400 clocks, all sixteen channels at one edge every four clocks into the histograms, coincidence counters and eight contexts | 1.0000 tags per clock (1,048,584 records in 1,048,599 clocks) under the simulator and under Verilator, no loss, no overflow record, every bin, counter and context result equal to the model | 1 tag per clock | `make test-top-stream-long` |
-| Interval accuracy, 2^18-hit calibration, offset calibration, 20,000 intervals of 10 ns to 1 us, PVT scale 0.75 | sigma 3.156 ps, mean +0.002 ps | sigma at most 6 ps, mean at most 1 ps | `make test-top-accuracy` |
+| Stream rate, 2^20 tags, write latency 100 to 400 clocks, all sixteen channels at one edge every four clocks into the histograms, coincidence counters and eight contexts | 1.0000 tags per clock (1,048,584 records in 1,048,599 clocks) under the simulator on the one-port storage, no loss, no overflow record, every bin, counter and context result equal to the model (checker peak 13.3 GB); the Verilator half passed before the storage change | 1 tag per clock | `make test-top-stream-long-sim` |
+| Interval accuracy, 2^18-hit calibration, offset calibration, 20,000 intervals of 10 ns to 1 us, PVT scale 0.75 | sigma 3.156 ps, mean +0.002 ps, on the one-port storage | sigma at most 6 ps, mean at most 1 ps | `make test-top-accuracy` |
 | The same at PVT scale 1.0 | sigma 4.028 ps, mean -0.294 ps | as above | `make test-top-accuracy` |
 | The same at PVT scale 1.5 | sigma 5.441 ps, mean +0.258 ps | as above | `make test-top-accuracy` |
 | The same at a PVT scale drawn in 0.75 to 1.5 with seed 1 (1.0241) | sigma 3.950 ps, mean +0.397 ps | as above | `make test-top-accuracy` |
@@ -518,31 +519,30 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Counter load with an analysis unit busy | refused with `ERROR.LOAD` by an open bank, running coincidence counters, a running context, a wander run and a bank just closed; accepted loads back and forward then need no soft reset, and every tag, bin, context and wander result equals the model | | `make test-top-load-guard` |
 | Calibration START during the histogram clear after a time-out or an abort | every START ignored until `BUSY` falls after `CLEARING`, the next run's tables equal to the model | | `make test-top-cal-clear` |
 | Ring held full for 10,000 clocks at one tag per clock | every loss reported with its exact count, order kept | | `make test-top-corners` |
-| Compressed stream target, 2^20 tags at one tag per clock, write latency 100 to 400 clocks | 1,048,578 tags in 356,964 ring records, 2.937 tags per record, no loss, no overflow record, the ring decoded equal to the model's plain stream and bit for bit equal to the model's encoder (simulator half; the Verilator half passed on the encoder before its last timing changes, at 2.906 tags per record) | no loss; at least 2.5 tags per record | `make test-top-cmp-stream-long` |
+| Compressed stream target, 2^20 tags at one tag per clock, write latency 100 to 400 clocks | Verilator half: 1,048,578 tags in 356,966 ring records, 2.937 tags per record, no loss, no overflow record, the ring decoded equal to the model's plain stream and bit for bit equal to the model's encoder (on the RTL before the second round of timing changes, which left the stream writer alone); the simulator half gave 356,964 records before this release's encoder changes | no loss; at least 2.5 tags per record | `make test-top-cmp-stream-long-verilator`, `make test-top-cmp-stream-long-sim` |
 | Compressed stream, 2^16 tags at one tag per clock | 2.937 tags per record under both simulators, no loss, no overflow record | at least 2.5 tags per record | `make test-top-cmp-stream` |
 | Ring held full for 10,000 clocks at one tag per clock, compression on | every loss reported with its exact count, no loss after the release | | `make test-top-cmp-held-full` |
-| Sixteen-channel build with the stream encoder, slow corner | 521,459 um2, 1,475,311 cells, 161 macros; 170 ps to spare by the layout estimate, no path under 60 ps by the estimate; worst ideal slack -209.5 ps, on one histogram bank's start-buffer pops (see `syn/README.rst`) | 480 MHz | `make synth` |
-| Two-channel, one-bank build with the stream encoder, slow corner | 155,143 um2, 419,445 cells, 43 macros; 130 ps to spare by the layout estimate, worst ideal slack -1.2 ps, only on a measurement context's time register | 480 MHz | `make layout-synth` |
-| Stream encoder and stream writer alone, slow corner | `hl_cmp` 475.0 um2, 742 flops, 213 ps to spare by the layout estimate, worst ideal slack +215 ps; `hl_dma` 3,652.8 um2, 121 ps to spare, three paths with 16.9 to 20.1 ps by the estimate that have at least 73.9 ps in the sixteen-channel build (see `syn/README.rst`), worst ideal slack +226 ps | 480 MHz | `make synth SYNTH_TOP=hl_cmp`, `make synth SYNTH_TOP=hl_dma` |
-| Layout of the two-channel, one-bank build | every net routed, 0 router violations after 16 passes; setup -308.1 ps (WC, missed on one path from a capture tap to the channel's idle flag) and +951.2 ps (BC); hold +40.9 ps (WC) and +13.4 ps (BC); 507,584 cells, 43 macros, 164,144 um2 of cells at 47.4% utilization | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
-| Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 204,718 between the netlist and its copy-free form; the synthesized netlist also proves equal (`make equiv-synth`) | | `make equiv` |
+| Sixteen-channel build, slow corner | 523,456 um2, 1,488,972 cells, 325,526 flops, 161 macros; 139 ps to spare by the layout estimate, its four latest paths under the 60 ps mark (35.3 to 40.1 ps); worst ideal slack -34.7 ps on three endpoints of the measurement contexts' result stage (see `syn/README.rst`) | 480 MHz | `make synth` |
+| Two-channel, one-bank build, slow corner | 156,817 um2, 430,750 cells, 43 macros; 153 ps to spare by the layout estimate, three paths under the 60 ps mark (49.1 to 58.9 ps, a measurement context's raw result); worst ideal slack +19.4 ps | 480 MHz | `make layout-synth` |
+| Stream encoder and stream writer alone, slow corner | `hl_cmp` 430.5 um2, 742 flops, 286 ps to spare by the layout estimate, worst ideal slack +245 ps; `hl_dma` 3,616.2 um2, 3,504 flops, 200 ps to spare, worst ideal slack +254 ps; no path under the 60 ps mark in either | 480 MHz | `make synth SYNTH_TOP=hl_cmp`, `make synth SYNTH_TOP=hl_dma` |
+| Layout of the two-channel, one-bank build | every net routed, 0 router violations; setup +171.9 ps (WC) and +1,036.8 ps (BC); hold +43.6 ps (WC) and +15.1 ps (BC); 552,827 cells, 43 macros, 169,059 um2 of cells at 42.8% utilization; 14 min 25 s from the RTL on four threads | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
+| Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 211,990 between the netlist and its copy-free form; 5 min 29 s, 13.8 GB | | `make equiv` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
-| Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back` and `accuracy-short` pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (317 s for the three, with the stream encoder, compression off) | | `make test-gate` |
+| Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back`, `accuracy-short` and `cmp-random` (compression on: 930 tags in 434 ring records, equal to the model's encoder) pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (5 min 15 s for the four) | | `make test-gate` |
 | Line coverage of `rtl/`, three shipped builds | 99.6% (4,807 of 4,825); `hl_cmp` 150 of 154, `hl_cmp_step` 78 of 78, `hl_dma` 149 of 149 | 90% | `make coverage` |
 | Branch coverage of `rtl/` | 99.4% (1,614 of 1,624); `hl_cmp` 57 of 58, `hl_cmp_step` 32 of 32, `hl_dma` 78 of 78 | 90% | `make coverage` |
 | Test plan cover points | 61 of 61 hit, the ten compression points among them (3,873 triples, 12,728 pairs, 5,318 singles counted in the encoder unit test alone in an earlier run) | every point | `make coverage` |
 | Mutants | 69 of 69 killed or proved equivalent: 67 killed, 2 waived as proved equivalent (M33, M37); the eight encoder rows M66 to M73 all killed by `test-cmp-sim` | | `make mutants` |
 | `make check` on eight cores | 34.3 minutes (2,056 s) and 244 CPU-minutes (13,859 s user, 753 s system) in `.ci/run` on a clean clone, with nothing else running on the machine; every test, proof and mutant passed, lines 99.6%, branches 99.4%, 61 of 61 cover points. A run before the last two changes (a Verilator build fix and one test added to the check) took 30.5 minutes and 220 CPU-minutes | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
-The stream and accuracy figures were measured on the release RTL before hl_reg
-and hl_cdt were split into files, and before the storage moved to one-port
-macros. `make formal-split` proves that the splits changed no logic. The move
-to one-port storage changed the queues, the record buffer, the tables and the
-histograms, and these two targets were not run again after it. The Verilator
-halves of `test-top-cal-reset-075`, `test-top-cal-reset-150`,
-`test-top-cal-drift`, `test-top-cal-source`, `test-top-cal-swap` and
-`test-top-histogram`, and the halves of `make check-top-verilator-long`, passed
-before the storage change and were not run again after it.
+The stream target's simulator half and the accuracy target were run again on
+the one-port storage, on release 1.1 as it first landed, before this release's
+timing changes (see the known issues). The Verilator halves of the 23 tests
+that run only in `make check-full` and the Verilator half of
+`test-top-histogram` passed on that RTL too. The Verilator halves of
+`test-top-cal-reset-075`, `test-top-cal-reset-150`, `test-top-cal-drift`,
+`test-top-cal-source` and `test-top-cal-swap` passed before the storage change
+and were not run again after it.
 
 The proofs in `make formal` pass: capture output order and the key order of
 the two edges of one sample (both unbounded, full size), coarse assignment
@@ -597,7 +597,7 @@ equal to its RTL (see Measured results).
 - In `make check` the compression cover points are hit by the Verilator
   halves of the encoder unit test and of `top-cmp-held`. The other top-level
   tests of the check leave compression off, and the Verilator halves of the
-  other six compression tests run in `make check-top-verilator-long`. Two points are counted conservatively at the
+  other six compression tests run in `make check-full`. Two points are counted conservatively at the
   encoder's ports. `cmp-flush-two-held` counts a flush only when two tags were
   held at the start of its clock, and `cmp-anchor-mode-on` only when the block
   already holds a tag.
@@ -613,29 +613,22 @@ equal to its RTL (see Measured results).
   two copies of every bin and a live-value table of 16,384 flip-flops per bank,
   so the sixteen-channel build grew from 297,650 to 520,255 um2 and from
   1,091,528 to 1,472,896 cells (`make synth`).
-- In the two-channel build the wander engine's TE register has 25.4 to 33.1 ps
-  by the layout estimate and its step 52.3 ps, under the 60 ps at which a path
-  is at risk (`make layout-synth`). The sixteen-channel build has no path under
-  60 ps by the estimate (`make synth`). In the ideal figure the pending pops of
-  one histogram bank's start buffer miss by up to 209.5 ps in the
-  sixteen-channel build, and a measurement context's time register by 1.2 ps
-  in the two-channel build. None of these is in the stream writer, and none
-  was changed. Paths move by tens of picoseconds between synthesis runs of the
-  same RTL, and the ideal figure of the pending pops by more (-120, 3.8 and
-  -209.5 ps in three runs). The stream writer synthesized alone has three paths
-  under 60 ps by the estimate (16.9 to 20.1 ps), which have at least 73.9 ps in
-  the sixteen-channel build. The routed two-channel layout is that of release
-  1.0, without the encoder.
-- `make check` is over its aims after two rounds of cuts (see Check time):
-  its last full run took 34.3 minutes and 244 CPU-minutes on this eight-core
-  machine with nothing else running (`.ci/run`), against 30 minutes and 150
-  CPU-minutes, and a run before the last two changes took 30.5 minutes and 220
-  CPU-minutes. On two cores it would take about 122 minutes by the CPU time,
-  about the 120 minutes that CI allows. Most of the time left is simulation:
-  the top-level simulator tests, the unit tests, the proofs and the mutants.
-  Not tried: the calibration unit check (`check_cdt.py`, 62 to 93 CPU-s per
-  log), the coincidence unit's loop that Verilator unrolls into about 24 MB of
-  C++, and ccache.
+- Synthesis still shows paths at risk after two rounds of structural fixes
+  this release (see `syn/README.rst`): in the sixteen-channel build the four
+  latest paths by the estimate have 35.3 to 40.1 ps (a measurement context's
+  order stage and sum-of-squares carry, the wander unit's square unit and a
+  histogram bank's bin offset), under the 60 ps mark, and three endpoints of
+  the measurement contexts' result stage fail the ideal figure by up to
+  34.7 ps (`make synth`). In the two-channel build three paths of a context's
+  raw result have 49.1 to 58.9 ps and none fails the ideal figure (`make
+  layout-synth`). The routed two-channel layout meets the clock with 171.9 ps
+  at the slow corner. Synthesis spends the time that a fix frees on area, so
+  every round moved the latest path elsewhere. The result stage needs a
+  registered carry in its 60-bit add, which takes the offset a clock earlier
+  or adds a clock of mode latency, and was not changed. `hl_hst` synthesized
+  alone fails the ideal figure by up to 37.9 ps on the stop buffers' pending
+  flags, which fail in neither build of the block.
+CHECK_TIME_ITEM
 - The stream target and the accuracy target were run again on the one-port
   storage, on release 1.1 as it first landed, before the timing changes of
   this release (registered transition flags in capture, the wander unit's
@@ -666,10 +659,13 @@ equal to its RTL (see Measured results).
   the front entry is now held from the push on. It is proved equivalent with
   the RAM macros as black boxes (`make mutant-prove MUTANT=M37` with the top
   and files in its row).
-- The histogram event buffers take a pop as a pending flag and move their
-  entries in the next clock, but the pop is still decided from the compares
-  and the arbitration of its own clock. It drives only the count bits, the
-  pending flag, the write pointer's step when the buffer is full, and the drop.
+- The histogram stop buffers take a pop as a pending flag and move their
+  entries in the next clock, and their pop is still decided from the compares
+  and the arbitration of its own clock. The start buffer and the coincidence
+  step buffers now present registered head and next entries
+  (`make formal-head` proves both forms alike), and the pairing compares each
+  stop with both starts and the horizon before the start buffer's valid flags
+  select a result.
 - The merge order and delivery proof takes times from two fixed bases plus a
   6-bit offset. A depth-24 proof with times free apart from the
   specification's rules did not get past step 5 with any engine (bitwuzla,
