@@ -439,17 +439,22 @@ with the two-channel build (26.2, 3.4 for the four halves that joined them, 2.5
 for top-smoke's, 7.1 for top-histogram's and 3.9 for the build) and 6.7 for
 `make check-unit-long`.
 
-These figures come from groups run alone, two tests at a time, and are not a
-full run. In the last full run the same work took much more CPU time than the
-groups take alone (65.6 CPU-minutes in the unit tests against 25.6 here), most
-likely because every simulator run and Verilator build there started threads
-and jobs for every core while about fourteen tests ran side by side. The
-changes above take those threads out, but their effect on a full run has not
-been measured, so whether the 150 CPU-minutes and 30 minutes are met is known
-only from the next `.ci/run`. On two cores every group runs one test at a
-time on one thread, so the check should take about half its CPU time in wall
-time, about 40 minutes, and under 80 minutes even if it took twice the CPU
-time measured here.
+These figures come from groups run alone, two tests at a time. The full run
+that followed the changes (`.ci/run` on a clean clone of the final code, with
+the proof of the histogram event buffer's two forms added to `make formal` and
+nothing else heavy on the machine) took 1,287 s of wall time and 120.8
+CPU-minutes (6,942 s user, 303 s system): 28.4 CPU-minutes in the top-level
+simulator tests, 23.6 in the unit tests, 4.0 in the top-level Verilator tests,
+21.7 in the three top-level Verilator builds (670 s of wall), 6.9 in the
+mutants, and the rest in the lints, the elaboration check, the proofs and the
+coverage report. Both aims are met: 30 minutes and 150 CPU-minutes. A run of
+the code before the second round of timing changes and without that proof,
+with a layout, a synthesis and three design changes running beside it, took
+1,177 s and 90.7 CPU-minutes and failed on one mutant that the capture change
+had let survive (M04, since killed by a new check of the capture unit test).
+On two cores every group runs one test at a time on one thread, so the check
+should take about half its CPU time in wall time, about an hour, inside CI's
+120 minutes; no run on two cores was made.
 
 The largest memory peaks measured were 3.6 GB for the sixteen-channel
 Verilator build on two jobs, 2.2 GB for the two-channel build, 2.1 GB for the
@@ -529,11 +534,11 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 211,990 between the netlist and its copy-free form; 5 min 29 s, 13.8 GB | | `make equiv` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
 | Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back`, `accuracy-short` and `cmp-random` (compression on: 930 tags in 434 ring records, equal to the model's encoder) pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (5 min 15 s for the four) | | `make test-gate` |
-| Line coverage of `rtl/`, three shipped builds | 99.6% (4,807 of 4,825); `hl_cmp` 150 of 154, `hl_cmp_step` 78 of 78, `hl_dma` 149 of 149 | 90% | `make coverage` |
-| Branch coverage of `rtl/` | 99.4% (1,614 of 1,624); `hl_cmp` 57 of 58, `hl_cmp_step` 32 of 32, `hl_dma` 78 of 78 | 90% | `make coverage` |
-| Test plan cover points | 61 of 61 hit, the ten compression points among them (3,873 triples, 12,728 pairs, 5,318 singles counted in the encoder unit test alone in an earlier run) | every point | `make coverage` |
-| Mutants | 69 of 69 killed or proved equivalent: 67 killed, 2 waived as proved equivalent (M33, M37); the eight encoder rows M66 to M73 all killed by `test-cmp-sim` | | `make mutants` |
-| `make check` on eight cores | 34.3 minutes (2,056 s) and 244 CPU-minutes (13,859 s user, 753 s system) in `.ci/run` on a clean clone, with nothing else running on the machine; every test, proof and mutant passed, lines 99.6%, branches 99.4%, 61 of 61 cover points. A run before the last two changes (a Verilator build fix and one test added to the check) took 30.5 minutes and 220 CPU-minutes | 30 minutes, 150 CPU-minutes | `.ci/run` |
+| Line coverage of `rtl/`, three shipped builds | 99.7% (5,025 of 5,039) | 90% | `make coverage` (the counts of `make check`'s Verilator runs) |
+| Branch coverage of `rtl/` | 99.5% (1,675 of 1,684) | 90% | `make coverage` |
+| Test plan cover points | 62 of 62 hit, the eleven compression points among them | every point | `make coverage` |
+| Mutants | 71 of 71 killed or proved equivalent: 69 killed, 2 waived as proved equivalent (M33, M37); M74 and M75, written by hand for the calibration unit's offset sums, among the killed | | `make mutants` |
+| `make check` on eight cores | 21.5 minutes (1,287 s) and 120.8 CPU-minutes (6,942 s user, 303 s system) in `.ci/run` on a clean clone, with nothing else heavy on the machine; every test, proof and mutant passed | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
 The stream target's simulator half and the accuracy target were run again on
 the one-port storage, on release 1.1 as it first landed, before this release's
@@ -563,8 +568,12 @@ record taken comes out once, in order, and decodes to itself, no more records
 come out than went in, the first tag of every block and after the mode is
 turned on is full, and an idle encoder holds nothing (unbounded, k-induction
 at depth 3, `make formal-cmp-track`; also bounded to depth 8 with its covers,
-`make formal-cmp`). Each proved property is also a bound assertion in the
-simulator tests.
+`make formal-cmp`). The same proof shows that the entry the encoder keeps at
+its head for a second clock is never a pair. `make formal-head` shows that the
+histogram event buffer with registered head entries presents the same entries,
+flags and drops as the buffer without them (unbounded, by PDR). Each proved
+property is also a bound assertion in the simulator tests, apart from the
+comparison of the two buffer forms, which no single design holds.
 
 ## Known issues
 
@@ -628,7 +637,11 @@ equal to its RTL (see Measured results).
   or adds a clock of mode latency, and was not changed. `hl_hst` synthesized
   alone fails the ideal figure by up to 37.9 ps on the stop buffers' pending
   flags, which fail in neither build of the block.
-CHECK_TIME_ITEM
+- `make check` now meets its aims on this eight-core machine (21.5 minutes and
+  120.8 CPU-minutes in `.ci/run` on a clean clone, see Check time), but with
+  less margin on the CPU aim than the groups measured alone suggested, and the
+  faster machine of an earlier landing was not used again. On two cores it
+  should take about an hour by its CPU time; no run on two cores was made.
 - The stream target and the accuracy target were run again on the one-port
   storage, on release 1.1 as it first landed, before the timing changes of
   this release (registered transition flags in capture, the wander unit's
