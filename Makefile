@@ -227,6 +227,7 @@ LAYOUT_FLOW := $(LAYOUT_BUILD)/flow
 LAYOUT_RESULTS := $(LAYOUT_FLOW)/results/asap7/hl_tdc/base
 LAYOUT_REPORTS := $(LAYOUT_FLOW)/reports/asap7/hl_tdc/base
 LAYOUT_ROUTED := $(LAYOUT_RESULTS)/6_final.v
+LAYOUT_GDS := $(LAYOUT_RESULTS)/6_final.gds
 LAYOUT_RTL := $(wildcard rtl/*.v rtl/*.f rtl/include/*) $(MACRO_MODELS) syn/hl_tdc.sdc tools/synth.tcl
 
 .PHONY: pnr layout-synth equiv equiv-synth test-gate pnr-trials
@@ -240,8 +241,10 @@ $(LAYOUT_NETLIST): $(LAYOUT_RTL)
 $(LAYOUT_ROUTED): $(LAYOUT_NETLIST) $(wildcard syn/layout/*.mk syn/layout/*.tcl)
 	rm -rf $(LAYOUT_FLOW)
 	$(call PNR_FLOW,syn/layout/config.mk,$(LAYOUT_FLOW),$(LAYOUT_NETLIST),finish) 2>&1 \
-		| tee $(LAYOUT_BUILD)/flow.log | grep -E '^(Elapsed|Log|Error|\[ERROR)|^make' || true
-	test -f $@ || { echo "pnr: the flow stopped, see $(LAYOUT_BUILD)/flow.log"; exit 1; }
+		| tee $(LAYOUT_BUILD)/flow.log | { grep -E '^(Elapsed|Log|Error|\[ERROR)|^make' || true; } \
+		|| { rm -f $@; echo "pnr: the flow failed, see $(LAYOUT_BUILD)/flow.log"; exit 1; }
+	test -f $(LAYOUT_GDS) || { rm -f $@; echo "pnr: the flow wrote no final layout, see $(LAYOUT_BUILD)/flow.log"; exit 1; }
+	test -f $@ || { echo "pnr: the flow wrote no routed netlist, see $(LAYOUT_BUILD)/flow.log"; exit 1; }
 
 pnr: $(LAYOUT_ROUTED)
 	python3 syn/layout/figures.py $(LAYOUT_REPORTS)
@@ -263,7 +266,9 @@ pnr-trial-$(1):
 	$$(call SYNTH,syn/trial/hl_ram_trial.f,hl_ram_trial,syn/hl_tdc.sdc,$(TRIAL_BUILD)/$(1)/synth,KIND=$(2)) > /dev/null
 	$$(call PNR_FLOW,syn/layout/config.mk,$(TRIAL_BUILD)/$(1)/flow,$(TRIAL_BUILD)/$(1)/synth/hl_ram_trial.v,\
 		DESIGN_NAME=hl_ram_trial LAYOUT_MACROS=$(3) MACRO_STRIP=$(4) CORE_UTILIZATION=$(TRIAL_UTILIZATION) finish) \
-		> $(TRIAL_BUILD)/$(1)/flow.log 2>&1 || { echo "pnr-trial-$(1): the flow stopped, see $(TRIAL_BUILD)/$(1)/flow.log"; exit 1; }
+		> $(TRIAL_BUILD)/$(1)/flow.log 2>&1 || { echo "pnr-trial-$(1): the flow failed, see $(TRIAL_BUILD)/$(1)/flow.log"; exit 1; }
+	test -f $(TRIAL_BUILD)/$(1)/flow/results/asap7/hl_ram_trial/base/6_final.gds \
+		|| { echo "pnr-trial-$(1): the flow wrote no final layout, see $(TRIAL_BUILD)/$(1)/flow.log"; exit 1; }
 	python3 syn/layout/figures.py $(TRIAL_BUILD)/$(1)/flow/reports/asap7/hl_ram_trial/base
 endef
 
