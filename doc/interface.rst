@@ -218,7 +218,8 @@ the polarity is not dead, no edge of it is accepted, and some line shows a
 transition of that polarity at a code at or above its ``W`` while that line
 showed no transition of that polarity in the sample before. Such an edge aged
 past the window before it first showed, so it was lost. The counter rises when
-the delay line drifts past the guard.
+the delay line drifts past the guard. Samples in which the channel is not
+``READY`` count no miss.
 
 Two edges from one sample
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -331,8 +332,10 @@ because capture never hands a channel edges in three clocks in a row. A
 channel's bit in
 ``TABLE_STATUS`` is 1 while a write to it would wait: while its freed version is
 in use, while an earlier entry waits for the table, and during the reset
-sequence. The reset tables and any table a
-host writes must be non-decreasing in ``c`` for per-channel order to hold.
+sequence. A write that waits for a calibration write phase shows in
+``CAL_STATUS.WRITING``, not in ``TABLE_STATUS``. The reset tables and any
+table a host writes must be non-decreasing in ``c`` for per-channel order to
+hold.
 
 The table soft reset (``SOFT_RESET`` bit 2) is safe on running channels. If its
 write is accepted at edge ``n``, every channel accepts edges up to sample ``n + 1``
@@ -473,7 +476,11 @@ The block keeps a reported head. ``IRQ_STATUS.THRESHOLD`` is set, and the
 reported head is set to ``RING_HEAD``, when ``RING_HEAD`` minus the reported head
 reaches ``IRQ_THRESHOLD`` (not 0). ``IRQ_STATUS.TIMER`` is set, and the reported
 head is set to ``RING_HEAD``, when ``RING_HEAD`` has differed from the reported
-head for ``IRQ_TIMER`` clocks (not 0).
+head for ``IRQ_TIMER`` clocks (not 0). Both comparisons use the values of
+``IRQ_THRESHOLD`` and ``IRQ_TIMER`` in force in each clock. The timer counts
+from the first clock in which ``RING_HEAD`` differs from the reported head,
+whatever ``IRQ_TIMER`` held then, so a new ``IRQ_THRESHOLD`` or ``IRQ_TIMER``
+that is already reached sets its cause at once.
 
 Errors
 ~~~~~~
@@ -1066,8 +1073,10 @@ The register space is 20 bits of byte address with 32-bit registers. Reads and
 writes of unmapped addresses, of channel registers above ``CHANNELS - 1``, of
 filter registers above ``HFL_FILTERS - 1``, and of the ranges of units not
 present in the build return SLVERR, and such writes have no effect. Writes to
-read-only registers are ignored with OKAY. ``wstrb`` is honoured byte by byte. The subordinate takes one write and one read at a time,
-and ``awvalid`` and ``wvalid`` may come in either order.
+read-only registers are ignored with OKAY. Bits that a register's table does
+not list read as 0, and writes to them are ignored. ``wstrb`` is honoured byte
+by byte. The subordinate takes one write and one read at a time, and
+``awvalid`` and ``wvalid`` may come in either order.
 
 Shadowed registers (marked S) are read back as written, and take effect only
 at the next apply.
@@ -1128,8 +1137,8 @@ of 0 or above 192 is written as 192.
 ``RING_BASE``, ``RING_SIZE`` and the DMA enable may be changed only while the DMA
 is disabled and no burst is outstanding. ``STREAM_CTRL`` is the only shadowed
 register in the table above. A read returns the value last written, which is in
-force only from the next apply, and bits 31:1 read as 0 and ignore writes. With
-``COMPRESS`` at its reset value of 0 the stream is the plain stream. Writing ``RING_TAIL`` with a value that
+force only from the next apply. With ``COMPRESS`` at its reset value of 0 the
+stream is the plain stream. Writing ``RING_TAIL`` with a value that
 puts the tail ahead of the head is the host's error and is not checked.
 
 Channel registers
@@ -1176,10 +1185,9 @@ Offset      Name                Access  Reset   Fields
 0x18        HF_DROPPED_LO/HI    RO      0       As above
 ==========  ==================  ======  ======  ==========================================================
 
-Bits that the table does not list, and mask bits above ``CHANNELS - 1``, read
-as 0 and ignore writes. The masks have room for 32 channels. The counters are
-described in `Filter counters`_, and they share the snapshot register of
-`Wide counters`_ with the global and channel counters.
+The masks have room for 32 channels. The counters are described in `Filter
+counters`_, and they share the snapshot register of `Wide counters`_ with the
+global and channel counters.
 
 Apply token
 ~~~~~~~~~~~
@@ -1230,8 +1238,8 @@ Bit  Cause           Set when
 ===  ==============  ================================================
 
 Status bits are sticky and cleared by writing 1. ``irq`` is the OR of the status
-bits that are enabled, registered. A cause that is set in the same clock as the
-write that clears it stays set.
+bits that are enabled, registered. A write of 1 clears a cause only as a read
+accepted at the same edge would show it, and a cause set later stays set.
 
 Coarse counter
 --------------
@@ -1280,8 +1288,10 @@ CHANNELS       Empties every channel pipeline, queue and count FIFO, the merge
                channel counters. Records that have reached the heralded filters
                or the stream writer are kept, and so are the state and counters
                of the heralded filters. Settings, offsets and tables are kept.
-DMA            Stops taking records, lets the bursts already issued finish and
-               takes their responses, then discards the records waiting for a
+DMA            Stops taking records, and for a write accepted at edge ``n``
+               raises ``m_axi_awvalid`` for no new burst after edge ``n + 2``.
+               It lets the bursts already issued finish and takes their
+               responses, then discards the records waiting for a
                burst, the tags held by the encoder and the records taken in
                the clock in which the reset starts included, and clears the
                head, the record numbering, the reported head and the error
@@ -1409,6 +1419,13 @@ Range                  Unit
 0x40000 to 0x7FFFF     Histogram bins, bank ``b`` at 0x40000 + 0x10000 * ``b``
 =====================  ===========================================
 
+A write to a unit's register that is accepted at edge ``n`` reaches the unit in
+clock ``n + 2``. The units share one register port, which carries one access at
+a time. If a unit read holds the port in clock ``n + 1``, the write reaches the
+unit in the clock after the one in which ``s_axil_rvalid`` rises for that read,
+and every figure below that is given from edge ``n`` moves later by as many
+clocks.
+
 Analysis bus
 ~~~~~~~~~~~~
 
@@ -1502,7 +1519,6 @@ The commands in ``CAL_CTRL`` act on a write of 1 with byte strobe 0 set:
 * LOAD_OFFSETS copies the proposed offset of every channel in
   ``CAL_OFFSET_MASK`` into that channel's ``CH_OFFSET`` shadow register.
 
-Bits that the table does not list read as 0, and writes to them are ignored.
 ``K`` below 14 is taken as 14 and above 24 as 24. ``M`` above 20 is taken as
 20. A START takes ``CAL_CONFIG``, ``CAL_SETTLE`` and ``CAL_TIME_LIMIT``, and an
 OFFSET_START takes these and ``CAL_OFFSET_CONFIG``, so a write to them during a
@@ -1531,14 +1547,19 @@ CHANNEL       Channel of the current or last code-density run
 ``CAL_LINE_COUNTl`` holds the hits counted on line ``l`` in the current run, or
 in the last one once it has ended, and is cleared when a run starts.
 ``CAL_RUN_COUNT`` and ``CAL_DONE_MASK`` count and mark every finished
-code-density run, background runs included. The masks are sticky, and a bit set
-in the same clock as the write that clears it stays set.
+code-density run, background runs included. The masks are sticky. A write of 1
+clears a mask bit only as the mask stands in the clock in which the write
+reaches the unit, and a bit set in that clock or later stays set.
 
 Code-density runs
 ^^^^^^^^^^^^^^^^^
 
 A run of channel ``c`` starts in cycle ``b``, the first cycle in which the
-unit drives ``cal_enable`` of that channel, a few clocks after the START write.
+unit drives ``cal_enable`` of that channel. For a START accepted at edge ``n``
+while the unit is idle, ``b`` is ``n + 5``. After ``rst_n`` the unit clears its
+histograms, with ``CAL_STATUS.CLEARING`` set in clocks 0 to 190. A START
+written during that clear is taken, and ``b`` is then the later of ``n + 5``
+and 193.
 With ``SOURCE`` set the unit also selects the calibration source of the channel
 from cycle ``b`` (see `Calibration source`_), so ``b`` is the first cycle in
 which the run raises ``cal_select``. Capture reports the hits of the polarity
@@ -1612,8 +1633,9 @@ ABORT ends background mode and the current run. A run that is still counting is
 discarded as on a time-out, without the timeout flags or interrupt. A run that
 has counted all its hits still writes its tables, swaps and raises ``CAL_DONE``,
 and then the unit stops. An offset run stops, and the channels that had
-completed keep their proposals. ``BUSY`` falls once the unit has stopped and its
-histograms are clear.
+completed keep their proposals. It raises no ``CAL_DONE`` and loads no
+proposal. ``BUSY`` falls once the unit has stopped and its histograms are
+clear.
 
 The calibration soft reset (``SOFT_RESET`` bit 3) stops the unit at once,
 without another table write or swap and without an interrupt, drops its source
@@ -1888,12 +1910,13 @@ neither can exceed its width and nothing is ever rounded or saturated.
 A write of 1 to ``CTX_CONTROL.START`` starts a run when the context is not
 running. The context copies its mode, sources, ``N``, ``M``, ``W`` and
 ``OFFSET`` at that moment, so writes to them during a run take effect at the
-next start. The run begins with a control event at its start time, which the
-context sets 21 clocks (21 * 4096 LSB) past the horizon it has reached when the
-write takes effect, so that every event of the run arrives after the write. The
-start time is recorded in ``SNAP_START``. The run takes exactly the events at or
-after its start time. By the event order an event at the start time itself
-belongs to the run. A ``START`` while a run is in progress is ignored.
+next start. The run begins with a control event at its start time, which is
+``bus_horizon`` of clock ``n - 1`` plus 21 * 4096 LSB (21 clocks) for a write
+accepted at edge ``n``, so that every event of the run arrives after the
+write. The start time is recorded in ``SNAP_START``. The run takes exactly the
+events at or after its start time. By the event order an event at the start
+time itself belongs to the run. A ``START`` while a run is in progress is
+ignored.
 
 The run ends at the event that gives its ``N``-th accepted result, and that
 event's time is recorded as the run's end time. A write of 1 to
@@ -2031,13 +2054,13 @@ Run intervals
 
 Each bank and the set of coincidence counters have their own run interval. A
 register write that sets ``RUN`` opens the interval at ``OPEN``, which is
-``bus_horizon`` in the clock of the request on the unit register port plus
-32,768 (eight clocks of 4096 LSB, at least ``HL_BUS_SETTLE``). For a request
-that waits for the analysis soft reset, the clock of the request is the last
-clock of the wait. A write that clears ``RUN`` closes the interval at
-``CLOSE``, found the same way from the clock of that request. Because of the
-added clocks, every event of the interval reaches the bus after the request
-that opened it. The interval takes exactly the events with
+``bus_horizon`` of clock ``n + 2`` plus 32,768 (eight clocks of 4096 LSB, at
+least the four clocks of the second guarantee in `Analysis bus`_) for a write
+accepted at edge ``n``. For a request that waits for the analysis soft reset,
+the clock is instead the last clock of the wait. A write that clears ``RUN``
+closes the interval at ``CLOSE``, found the same way from that write. Because
+of the added clocks, every event of the interval reaches the bus after the
+request that opened it. The interval takes exactly the events with
 ``OPEN <= time < CLOSE`` and ignores every other event. ``OPEN`` and ``CLOSE``
 can be read back. After the close the unit finishes the events of the
 interval, and ``BUSY`` stays set until it has.
@@ -2214,9 +2237,9 @@ snapshot register and the bins of every bank, and keeps the other settings.
 ``RUN`` reads 0 afterwards. ``reset_busy`` rises in the clock after the
 ``soft_reset`` pulse and stays high for ``BINS / 2`` clocks, while the banks
 clear in parallel. A register request that arrives meanwhile is answered after
-the reset. Every other request is answered within ``HL_UNIT_ANSWER_LIMIT``
-clocks. A counter load moves the horizon, so a load is refused while a bank or
-the coincidence counters are running or busy (see `Coarse counter`_).
+the reset. Every other request is answered within 64 clocks. A counter load
+moves the horizon, so a load is refused while a bank or the coincidence
+counters are running or busy (see `Coarse counter`_).
 
 Wander
 ~~~~~~
@@ -2242,22 +2265,22 @@ result, and sets the start count
 
     ``START = (c + 64) mod 2^46``
 
-where ``c`` is the coarse count of the sample on ``tap_data`` two clocks after
-the write reaches the unit (``coarse_count`` two clocks after its
-``unit_request``). ``WND_START`` reads ``START``. Tick ``i`` (from 0)
+where ``c`` is the coarse count of sample ``n + 4`` for a write accepted at edge
+``n``. ``WND_START`` reads ``START``. Tick ``i`` (from 0)
 is at the corrected time
 
     ``T_i = ((START + i * tau0) * 4096) mod 2^58``
 
 and window ``i`` is the half-open interval ``[T_i, T_{i+1})``. The 64 clocks of
-lead exceed the lag of ``bus_horizon`` behind the coarse count plus
-``HL_BUS_SETTLE``, so every event that was on the analysis bus before the run
-started is before ``T_0``. A write that clears ``ENABLE`` ends the run. The window
-in progress is dropped without a count, and a sample already handed to the engine
-is finished. A start drops a sample of the previous run that the engine still
-holds, because the start clears every result anyway. Writing ``ENABLE`` while it
-is set does nothing. A counter load would move the ticks of a running run, so a
-load is refused while ``WND_STATUS`` is not 0 (see `Coarse counter`_).
+lead exceed the lag of ``bus_horizon`` behind the coarse count plus the four
+clocks of the second guarantee in `Analysis bus`_, so every event that was on
+the analysis bus before the run started is before ``T_0``. A write that clears
+``ENABLE`` ends the run. The window in progress is dropped without a count, and
+a sample already handed to the engine is finished. A start drops a sample of the
+previous run that the engine still holds, because the start clears every result
+anyway. Writing ``ENABLE`` while it is set does nothing. A counter load would
+move the ticks of a running run, so a load is refused while ``WND_STATUS`` is
+not 0 (see `Coarse counter`_).
 
 Time comparisons use the rule of `Time format and records`_: time ``a`` is at or
 after time ``b`` when the 58-bit difference ``a - b`` has its top bit clear.
@@ -2400,10 +2423,10 @@ drops the window in progress and the engine's work, and clears the live results,
 the snapshot, ``WND_START`` and ``SNAPSHOT_BUSY``. The other fields of
 ``WND_CTRL``, ``WND_TAU0``, ``WND_PERIOD`` and ``WND_SELECT`` are kept. It takes
 4 clocks, and a register access that arrives meanwhile is answered after it.
-Otherwise the unit answers every access within 4 clocks, well inside
-``HL_UNIT_ANSWER_LIMIT``. ``wstrb`` is honoured byte by byte, writes to read-only
-registers are ignored with OKAY, and ``WND_SNAPSHOT`` reads 0. An access to an
-offset beyond 0x74 returns SLVERR.
+Otherwise the unit answers every access within 4 clocks, well inside the 64
+clocks that the unit register port allows. ``wstrb`` is honoured byte by byte,
+writes to read-only registers are ignored with OKAY, and ``WND_SNAPSHOT``
+reads 0. An access to an offset beyond 0x74 returns SLVERR.
 
 Wander registers
 ^^^^^^^^^^^^^^^^
