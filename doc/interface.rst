@@ -1632,8 +1632,8 @@ Ending a run
 ABORT ends background mode and the current run. A run that is still counting is
 discarded as on a time-out, without the timeout flags or interrupt. A run that
 has counted all its hits still writes its tables, swaps and raises ``CAL_DONE``,
-and then the unit stops. An offset run stops, and the channels that had
-completed keep their proposals. It raises no ``CAL_DONE`` and loads no
+and then the unit stops. An offset run that has not yet ended stops, and the
+channels that had completed keep their proposals. It raises no ``CAL_DONE`` and loads no
 proposal. ``BUSY`` falls once the unit has stopped and its histograms are
 clear.
 
