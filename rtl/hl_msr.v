@@ -111,8 +111,9 @@ module hl_msr #(
     end
   end
 
-  // Decode a request once no soft reset runs
-  assign issue = pending_reg && !reset_busy_reg;
+  // Decode a request once no soft reset runs. A request also waits in the
+  // clock of the pulse, because its answer would come inside the reset.
+  assign issue = pending_reg && !reset_busy_reg && !soft_reset;
   assign access_context = unit_address[OFFSET_BITS+:CONTEXT_WIDTH];
   assign access_offset = unit_address[OFFSET_BITS-1:0];
   assign access_valid = (access_offset[1:0] == 2'b00) && (access_offset <= `HL_MSR_SNAP_OVERRANGE) &&

@@ -87,3 +87,40 @@
     reset_running = 0;
     if (unit_log != 0) $fdisplay(unit_log, "S %0d %0d", start, finish);
   endtask
+
+  // One access with the soft reset pulsed nearby. lead counts the clocks from the request to the pulse and
+  // is negative when the pulse comes first. An access taken before the pulse may be answered in the first
+  // clock of reset_busy, but a request in the clock of the pulse or later waits for the end of the reset.
+  task automatic unit_access_near_reset(input bit write, input logic [19:0] address, input logic [31:0] data,
+                                        input int lead, output logic [31:0] read_data, output bit error);
+    longint asked = 0;
+    longint start = 0;
+    longint finish = 0;
+    longint answered;
+    if (clk !== 1'b0) @(negedge clk);
+    fork
+      begin
+        repeat (lead > 0 ? lead : 0) @(negedge clk);
+        soft_reset_pulse(start, finish);
+      end
+      begin
+        repeat (lead < 0 ? -lead : 0) @(negedge clk);
+        asked = bus_clock;
+        unit_access(write, address, data, 4'hF, read_data, error);
+      end
+    join
+    answered = asked + unit_last_clocks;
+    if (answered > start + 1 && answered < finish)
+      unit_fail($sformatf("%s 0x%05h asked in clock %0d answered in clock %0d, inside the soft reset from %0d to %0d",
+                          write ? "write" : "read", address, asked, answered, start, finish));
+    if (asked >= start && asked < finish && answered < finish)
+      unit_fail($sformatf("%s 0x%05h asked in clock %0d answered in clock %0d, before the soft reset from %0d ended in %0d",
+                          write ? "write" : "read", address, asked, answered, start, finish));
+  endtask
+
+  // Leads for unit_access_near_reset: requests up to three clocks either side of the pulse, and around the
+  // clock in which reset_busy falls, for a reset whose pulse and first clock without reset_busy are length apart
+  function automatic void reset_leads(longint length, ref int leads [$]);
+    leads = '{3, 2, 1, 0, -1, -2, -3};
+    for (longint back = length - 2; back <= length + 1; back++) if (back > 3) leads.push_back(-int'(back));
+  endfunction

@@ -128,6 +128,35 @@ module tb_hl_msr #(
     unit_write_register(context_register(5, 'h00), 32'h2);
   endtask
 
+  // A setting read and written a few clocks either side of the soft reset, and as it ends. The setting is
+  // kept by the reset, so every read returns the last value written.
+  task automatic access_near_reset();
+    logic [19:0] address = context_register(4, 'h1C);
+    logic [31:0] value = 32'h5A5A_0000;
+    logic [31:0] data;
+    bit          error;
+    longint      start;
+    longint      finish;
+    int          leads [$];
+    note("accesses next to the soft reset");
+    unit_write_register(address, value);
+    soft_reset_pulse(start, finish);
+    reset_leads(finish - start, leads);
+    foreach (leads[index]) begin
+      unit_access_near_reset(0, address, '0, leads[index], data, error);
+      if (error || data !== value)
+        fail($sformatf("read %0d clocks ahead of the soft reset: 0x%08h, error %0d, expected 0x%08h", leads[index],
+                       data, error, value));
+      value = value + 32'h1_0001;
+      unit_access_near_reset(1, address, value, leads[index], data, error);
+      unit_read_register(address, data);
+      if (error || data !== value)
+        fail($sformatf("write %0d clocks ahead of the soft reset: read back 0x%08h, expected 0x%08h", leads[index],
+                       data, value));
+    end
+    note($sformatf("%0d request clocks around a soft reset of %0d clocks", leads.size(), finish - start));
+  endtask
+
   initial begin
     longint base;
     longint start;
@@ -170,6 +199,7 @@ module tb_hl_msr #(
     unit_read_register(context_register(2, 'h8C), data, 1);
     unit_read_register(context_register(7, 'hFC), data, 1);
     unit_write_register(context_register(1, 'h90), 32'h1, 1);
+    access_near_reset();
 
     for (int number = 0; number < rounds; number++) round(number, number == 5, number % 8 == 7);
 
