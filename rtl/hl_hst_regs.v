@@ -154,13 +154,13 @@ module hl_hst_regs #(
   reg  [BANK_COUNTERS*COUNTER_WIDTH-1:0] block_counters;
   reg  [COUNTER_WIDTH-1:0]        bank_counter;
 
-  // Take a request once no soft reset runs
-  assign take = pending_reg && !reset_busy;
+  // Take a request outside the soft reset and the clock of its pulse
+  assign take = pending_reg && !reset_busy && !flush;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pending_reg <= 1'b0;
-    end else if (unit_request) begin
+    end else if (unit_request || (flush && waiting_bin_reg && !(|read_done))) begin
       pending_reg <= 1'b1;
     end else if (take) begin
       pending_reg <= 1'b0;
@@ -467,6 +467,10 @@ module hl_hst_regs #(
         done_reg        <= 1'b1;
         error_reg       <= 1'b0;
         data_reg        <= bin_value;
+      end else if (flush) begin
+        // The pulse empties the read path, so the pending request takes
+        // the bin again after the reset
+        waiting_bin_reg <= 1'b0;
       end
     end else if (take) begin
       done_reg  <= 1'b1;

@@ -553,6 +553,39 @@
     read_bank(0);
   endtask
 
+  // A setting and a bin a few clocks either side of the soft reset, and as it ends. The first reset zeroes
+  // the bins and the offset is kept, so every read has one right answer.
+  task automatic case_access_near_reset();
+    logic [19:0] address = bank_register(0, HB_OFFSET);
+    logic [31:0] value = 32'h0000_1234;
+    logic [31:0] data;
+    bit          error;
+    longint      start;
+    longint      finish;
+    int          leads [$];
+    note("case accesses next to the soft reset");
+    wait_plan();
+    write_register(address, value);
+    soft_reset_pulse(start, finish);
+    reset_leads(finish - start, leads);
+    foreach (leads[index]) begin
+      unit_access_near_reset(0, address, '0, leads[index], data, error);
+      if (error || data !== value)
+        fail($sformatf("offset read %0d clocks ahead of the soft reset: 0x%08h, error %0d, expected 0x%08h",
+                       leads[index], data, error, value));
+      unit_access_near_reset(0, bin_address(0, 5), '0, leads[index], data, error);
+      if (error || data !== 32'h0)
+        fail($sformatf("bin read %0d clocks ahead of the soft reset: 0x%08h, error %0d", leads[index], data, error));
+      value = value + 32'h1_0001;
+      unit_access_near_reset(1, address, value, leads[index], data, error);
+      read_register(address, data);
+      if (data !== value)
+        fail($sformatf("offset write %0d clocks ahead of the soft reset: read back 0x%08h, expected 0x%08h",
+                       leads[index], data, value));
+    end
+    note($sformatf("%0d request clocks next to a soft reset of %0d clocks", leads.size(), finish - start));
+  endtask
+
   // Bins of one RAM word in consecutive clocks: rising runs of bins, and
   // bursts of stops a few LSB apart that the bank bins one clock after another
   task automatic case_neighbour_bins();
@@ -640,6 +673,7 @@
     case_coincidence();
     case_clear();
     case_soft_reset();
+    case_access_near_reset();
     case_neighbour_bins();
     case_bin_periods();
   endtask
