@@ -175,8 +175,8 @@ module hl_cdt_control #(
   // while busy, so that the table reset never meets a write phase
   assign stop_now = soft_reset || (table_reset && busy_reg);
 
-  // Decode the register port
-  assign answer = (unit_request || request_pending_reg) && !reset_active_reg;
+  // Decode the register port. A request waits in the clock of a reset pulse too.
+  assign answer = (unit_request || request_pending_reg) && !reset_active_reg && !stop_now;
   assign register_offset = unit_address[7:0];
   assign access_write = answer && unit_write;
   assign write_mask = {{8{unit_write_strobe[3]}}, {8{unit_write_strobe[2]}}, {8{unit_write_strobe[1]}},
@@ -202,7 +202,7 @@ module hl_cdt_control #(
       unit_done_reg <= 1'b0;
       unit_error_reg <= 1'b0;
     end else begin
-      request_pending_reg <= (unit_request || request_pending_reg) && reset_active_reg;
+      request_pending_reg <= (unit_request || request_pending_reg) && (reset_active_reg || stop_now);
       unit_done_reg <= answer;
       unit_error_reg <= answer && read_error;
     end

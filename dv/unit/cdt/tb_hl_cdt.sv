@@ -221,6 +221,8 @@ module tb_hl_cdt;
   longint              error_events = 0;
   longint              port_writes = 0;
   longint              enable_rises = 0;
+  longint              response_cycle = 0;
+  longint              busy_fall_cycle = 0;
 
   always @(negedge clk) begin
     #0.2;
@@ -240,6 +242,7 @@ module tb_hl_cdt;
       if (cdt.host_cal_select != last_host_select) log_line($sformatf("HSEL %0d %h", cycle, cdt.host_cal_select));
       if (cdt.channel_enabled != last_channel_enabled) log_line($sformatf("CHEN %0d %h", cycle, cdt.channel_enabled));
       if (cdt.reset_busy != last_reset_busy) log_line($sformatf("RB %0d %0d", cycle, cdt.reset_busy));
+      if (last_reset_busy && !cdt.reset_busy) busy_fall_cycle = cycle;
       if (cdt.active_offset != last_offsets)
         for (int channel = 0; channel < CHANNELS; channel++)
           log_line($sformatf("OFS %0d %0d %0d", cycle, channel, offset_of(cdt.active_offset, channel)));
@@ -323,6 +326,7 @@ module tb_hl_cdt;
       // Register answers
       if (cdt.unit_done) begin
         response_seen = 1;
+        response_cycle = cycle;
         response_data = cdt.unit_read_data;
         response_error = cdt.unit_error;
       end
@@ -751,10 +755,13 @@ module tb_hl_cdt;
   endtask
 
   // Pulse a table or calibration soft reset and wait for its end
+  longint soft_cycle = 0;
+
   task automatic pulse_reset(input bit tables, input string message);
     @(negedge clk);
     if (tables) cdt.table_reset = 1'b1;
     else cdt.soft_reset = 1'b1;
+    soft_cycle = cycle;
     log_line($sformatf("SOFT %0d", cycle));
     @(negedge clk);
     cdt.table_reset = 1'b0;
@@ -791,6 +798,72 @@ module tb_hl_cdt;
     access(0, CAL_STATUS, '0, data, error, 4'hF, 0);
     if (data[6]) fail("CAL_STATUS.STOPPED set after a soft reset of an idle unit");
     wait_clocks(200);
+    read_results();
+  endtask
+
+  // One access with a soft reset pulsed nearby. lead counts the clocks from the request to the pulse and is
+  // negative when the pulse comes first. An access taken before the pulse may be answered in the first clock
+  // of reset_busy, but a request in the clock of the pulse or later waits for the end of the reset.
+  task automatic access_near_reset(input bit tables, input bit write, input logic [19:0] address,
+                                   input logic [31:0] data, input int lead, output logic [31:0] read_data,
+                                   output bit error);
+    longint asked = 0;
+    fork
+      begin
+        repeat (lead > 0 ? lead : 0) @(negedge clk);
+        pulse_reset(tables, "reset_busy low in the clock after the soft reset pulse");
+      end
+      begin
+        repeat (lead < 0 ? -lead : 0) @(negedge clk);
+        access(write, address, data, read_data, error, 4'hF, 0);
+        asked = last_request_cycle;
+      end
+    join
+    if (response_cycle > soft_cycle + 1 && response_cycle < busy_fall_cycle)
+      fail($sformatf("access of 0x%05h asked in cycle %0d answered in cycle %0d, inside the soft reset from %0d to %0d",
+                     address, asked, response_cycle, soft_cycle, busy_fall_cycle));
+    if (asked >= soft_cycle && asked < busy_fall_cycle && response_cycle < busy_fall_cycle)
+      fail($sformatf("access of 0x%05h asked in cycle %0d answered in cycle %0d, before the soft reset from %0d ended in %0d",
+                     address, asked, response_cycle, soft_cycle, busy_fall_cycle));
+  endtask
+
+  // A setting read and written a few clocks either side of the soft reset, and as it ends. The setting is
+  // kept by the reset, so every read returns the last value written. Then a status read in the clock of a
+  // table soft reset that stops a run.
+  task automatic test_access_near_reset();
+    logic [31:0] value = 32'd40;
+    logic [31:0] data;
+    bit          error;
+    longint      length;
+    int          leads [$];
+    note("idle: accesses next to the soft reset");
+    write_register(CAL_SETTLE, value);
+    pulse_reset(0, "reset_busy low in the clock after the soft reset pulse");
+    length = busy_fall_cycle - soft_cycle;
+    leads = '{3, 2, 1, 0, -1, -2, -3};
+    for (longint back = length - 2; back <= length + 1; back++) if (back > 3) leads.push_back(-int'(back));
+    foreach (leads[index]) begin
+      access_near_reset(0, 0, CAL_SETTLE, '0, leads[index], data, error);
+      if (error || data !== value)
+        fail($sformatf("CAL_SETTLE read %0d clocks ahead of the soft reset: 0x%08h, error %0d, expected 0x%08h",
+                       leads[index], data, error, value));
+      value = value + 32'd1;
+      access_near_reset(0, 1, CAL_SETTLE, value, leads[index], data, error);
+      read_register(CAL_SETTLE, data);
+      if (data !== value)
+        fail($sformatf("CAL_SETTLE write %0d clocks ahead of the soft reset: read back 0x%08h, expected 0x%08h",
+                       leads[index], data, value));
+    end
+    $display("tb_hl_cdt: %0d request clocks next to a soft reset of %0d clocks", leads.size(), length);
+    write_register(CAL_SETTLE, 32'd16);
+
+    note("run: channel 2, status read in the clock of a table soft reset");
+    random_patterns(2, 200);
+    start_run(2, 0, 1, 0, 16, 8, 16, 0);
+    wait_clocks(3000);
+    access_near_reset(1, 0, CAL_STATUS, '0, 0, data, error);
+    if (data[1:0] != 2'b00 || !data[6])
+      fail($sformatf("CAL_STATUS 0x%08h when read in the clock of a table soft reset of the busy unit", data));
     read_results();
   endtask
 
@@ -1105,6 +1178,7 @@ module tb_hl_cdt;
     test_host_meets_calibration();
     test_soft_reset();
     test_table_reset();
+    test_access_near_reset();
     test_background();
     test_offsets();
     test_close_tags();
