@@ -231,6 +231,13 @@ top-cal-clear        START written every few clocks while the histograms clear
                      counting, each ignored (``BUSY`` set until ``CLEARING``
                      falls), then a run from the next START whose tables are
                      checked bit for bit
+top-cal-write-swaps  Host swaps of the channel being written during a
+                     calibration write phase: one cut short by the calibration
+                     soft reset, after which a streaming channel and the
+                     calibrated one keep version 0, then runs with two host
+                     swaps and with one, ending on version 1 and 0. The
+                     version is read after each, and the tags of every channel
+                     are compared with the model on the table in force
 top-hst-close        Histogram intervals closed while stops are lost at the
                      capture limit: the counters read in the first access after
                      the bank reads idle, and a clear taken in its first idle

@@ -49,7 +49,7 @@ SWAP_LAST = 24
 SWAP_TAIL = 200
 
 TESTS = ("filters", "cal_reset", "cal_drift", "cal_live", "cal_idle", "cal_source", "cal_swap", "accuracy",
-         "table_reset", "cal_reset_write", "offset_close", "cal_clear")
+         "table_reset", "cal_reset_write", "offset_close", "cal_clear", "cal_write_swaps")
 # Tests whose mean interval error must meet its target whatever their length. The sigma target is for
 # tables from 2^18 hits, and these tests calibrate with fewer.
 MEAN_TESTS = ("offset_close",)
@@ -153,6 +153,7 @@ class TopRun:
         self.outcome = None
         self.end = None
         self.event = None
+        self.cut = None
         self.alternatives = []
         self.counts = None
 
@@ -314,6 +315,7 @@ class CalRuns:
             if cut:
                 # A soft reset before the interrupt ends the write phase without its swap
                 run.outcome = "cut"
+                run.cut = cut[0]
                 run.event = None
                 run.alternatives = []
             elif run.event is None:
@@ -349,10 +351,12 @@ class History:
     """Filter settings, offsets, table periods and swaps of every channel, from the logged writes.
 
     cal_swaps are (interrupt edge, channel, alternatives of (tables, windows)); loads are
-    (edge, {channel: offset}) copies of proposals into the offset shadow registers.
+    (edge, {channel: offset}) copies of proposals into the offset shadow registers. phases are
+    (channel, last hit sample, interrupt edge or None, soft reset edge or None) of the runs that wrote tables,
+    for the host swaps that wait behind a calibration swap.
     """
 
-    def __init__(self, events, settings, channels, cal_swaps=(), loads=()):
+    def __init__(self, events, settings, channels, cal_swaps=(), loads=(), phases=()):
         self.channels = channels
         self.settings = settings
         self.changes = defaultdict(list)
@@ -361,7 +365,12 @@ class History:
         self.table_resets = []
         self.table_reset_responses = []
         self.swaps = defaultdict(list)
+        self.undecided = []
+        self.held_swaps = []
         files = [TableFile() for _ in range(channels)]
+        held = defaultdict(int)
+        writing = [(item["edge"], item["data"] >> 16 & 0xF) for item in events.accesses
+                   if item["kind"] == "R" and item["address"] == calibration.CAL_STATUS and item["data"] >> 1 & 1]
 
         # Periods of the active version: [first sample, version, tables, windows, (low, high), alternatives]
         self.periods = defaultdict(list)
@@ -399,8 +408,20 @@ class History:
                 target.windows[1 - target.active] = list(windows)
                 target.active = 1 - target.active
                 self.swaps[number].append(edge)
+
+                # Host swaps held in the write phase follow in the next clock, taken here as one boundary
+                late = 0
+                if held[(number, edge)]:
+                    late = 1
+                    written = target.active
+                    for _ in range(held[(number, edge)]):
+                        target.active = 1 - target.active
+                        self.swaps[number].append(edge + 1)
+                    if target.active != written:
+                        tables, windows = target.snapshot(target.active)
+                        alternatives = None
                 self.periods[number].append([None, target.active, tables, windows,
-                                             (edge - CAL_SWAP_BEFORE, edge + CAL_SWAP_AFTER), alternatives])
+                                             (edge - CAL_SWAP_BEFORE, edge + CAL_SWAP_AFTER + late), alternatives])
                 continue
             if kind == "load":
                 for number, value in payload.items():
@@ -451,12 +472,41 @@ class History:
             elif address == REG_TABLE_SWAP:
                 for number in range(channels):
                     if data >> number & 1:
+                        phase = self.write_phase(number, edge, phases, writing)
+                        if phase is not None:
+                            self.held_swaps.append((number, edge, phase))
+                            if phase != "dropped":
+                                held[(number, phase)] += 1
+                            continue
                         target = files[number]
                         target.active = 1 - target.active
                         tables, windows = target.snapshot(target.active)
                         self.swaps[number].append(edge)
                         self.periods[number].append([None, target.active, tables, windows,
                                                      (edge + SWAP_FIRST, edge + SWAP_LAST), None])
+
+    def write_phase(self, number, edge, phases, writing):
+        """The interrupt edge of the calibration swap that a host swap of the channel waits behind, "dropped"
+        when a soft reset cuts that write phase short, or None when it passes at once. The swap is taken as
+        held only after a CAL_STATUS read that shows the phase; a swap the log cannot place is noted in
+        undecided."""
+        for channel_number, end, swap, cut in phases:
+            close = swap if swap is not None else cut
+            if channel_number != number or edge <= end or edge > close + CAL_SWAP_AFTER:
+                continue
+            seen = any(end < read <= edge and read_channel == number for read, read_channel in writing)
+            if swap is not None and edge >= swap - CAL_SWAP_BEFORE:
+                self.undecided.append(f"host swap of channel {number} at edge {edge} too close to the calibration "
+                                      f"swap of interrupt edge {swap} to order them")
+            elif swap is None and edge >= cut:
+                continue
+            elif not seen:
+                self.undecided.append(f"host swap of channel {number} at edge {edge} after its run's last hit at "
+                                      f"{end}, and no CAL_STATUS read before it shows the write phase")
+            else:
+                return swap if swap is not None else "dropped"
+            return None
+        return None
 
     def reset_tables(self, files, edge):
         self.table_resets.append(edge)
@@ -849,7 +899,14 @@ def check(run, events, settings, expected, report, channels=16):
     cal_runs = CalRuns(line_log, events, settings, registers, selects, channels, report)
     cal_swaps = [(run_item.event, run_item.channel, run_item.alternatives) for run_item in cal_runs.runs
                  if run_item.outcome == "finished" and run_item.event is not None]
-    history = History(events, settings, channels, cal_swaps)
+    phases = [(run_item.channel, run_item.end, run_item.event, run_item.cut) for run_item in cal_runs.runs
+              if run_item.outcome == "finished" and run_item.event is not None or run_item.outcome == "cut"]
+    history = History(events, settings, channels, cal_swaps, phases=phases)
+    for text in history.undecided:
+        report.error("table", text)
+    for number, edge, phase in history.held_swaps:
+        outcome = "dropped by the soft reset" if phase == "dropped" else f"after the calibration swap of edge {phase}"
+        report.note(f"host swap of channel {number} at edge {edge} held in the write phase, {outcome}")
     predicted, misses = predict(line_log, events, settings, history, Ring(ring), selects, report)
     for edge, response in history.table_reset_responses:
         report.note(f"table soft reset at edge {edge} answered at edge {response}")
@@ -860,7 +917,7 @@ def check(run, events, settings, expected, report, channels=16):
     # Offsets that the offset runs load change the prediction from their apply on
     results, loads = offset_runs(events, registers, selects, history, predicted, channels, report)
     if loads:
-        history = History(events, settings, channels, cal_swaps, loads)
+        history = History(events, settings, channels, cal_swaps, loads, phases)
         predicted, misses = predict(line_log, events, settings, history, Ring(ring), selects, report)
         results, loads = offset_runs(events, registers, selects, history, predicted, channels, report)
     report.note(f"model: {len(predicted)} accepted edges, {sum(1 for entry in predicted if not entry.selected)} "

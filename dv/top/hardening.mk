@@ -1,20 +1,22 @@
-# Top-level tests of the table soft reset, calibration starts during a clear, close tags, counter load, load guard
-# and histogram close
+# Top-level tests of the table soft reset, calibration starts during a clear, host swaps during a write phase,
+# close tags, counter load, load guard and histogram close
 
 # This file is read before top.mk, so the rules are written out rather than made by TOP_TEST_RULES
-HARDENING_CAL_TESTS := table-reset cal-reset-write cal-clear
+HARDENING_CAL_TESTS := table-reset cal-reset-write cal-clear cal-write-swaps
 HARDENING_TOP_TESTS := load-back hst-close load-guard
 HARDENING_TESTS := $(HARDENING_CAL_TESTS) $(HARDENING_TOP_TESTS) offset-close
 
 HARDENING_NAME_table-reset := table_reset
 HARDENING_NAME_cal-reset-write := cal_reset_write
 HARDENING_NAME_cal-clear := cal_clear
+HARDENING_NAME_cal-write-swaps := cal_write_swaps
 HARDENING_NAME_load-back := load_back
 HARDENING_NAME_hst-close := hst_close
 HARDENING_NAME_load-guard := load_guard
 HARDENING_ARGS_table-reset := +TIMEOUT=400000
 HARDENING_ARGS_cal-reset-write := +TIMEOUT=600000
 HARDENING_ARGS_cal-clear := +TIMEOUT=400000
+HARDENING_ARGS_cal-write-swaps := +TIMEOUT=400000
 HARDENING_ARGS_load-back := +TIMEOUT=200000
 HARDENING_ARGS_hst-close := +TIMEOUT=300000
 HARDENING_ARGS_load-guard := +TIMEOUT=400000

@@ -295,6 +295,114 @@
     segment("cal_clear", first, edge_now(), "exact", 0, 0);
   endtask
 
+  // Wait for a write phase and check that it writes the channel
+  task automatic cal_write_phase(int channel, string what);
+    logic [31:0] status;
+    longint      clear_edge;
+    cal_wait_writing(1 << 14, clear_edge);
+    read_register(CAL_STATUS, status);
+    $display("cal_write_swaps: %s: write phase seen after edge %0d, CAL_STATUS 0x%08h", what, clear_edge, status);
+    if (!status[CAL_STATUS_WRITING] || status[19:16] != 4'(channel))
+      fail($sformatf("%s: CAL_STATUS 0x%08h, expected a write phase of channel %0d", what, status, channel));
+  endtask
+
+  // Swap the channel being written, then check that its write phase still runs
+  task automatic cal_held_swaps(int channel, int count, string what);
+    logic [31:0] status;
+    u_host.random_delays = 0;
+    repeat (count) write_register(`HL_REG_TABLE_SWAP, 32'h1 << channel);
+    read_register(CAL_STATUS, status);
+    u_host.random_delays = 1;
+    if (!status[CAL_STATUS_WRITING] || status[19:16] != 4'(channel))
+      fail($sformatf("%s: CAL_STATUS 0x%08h after %0d host swaps, the write phase of channel %0d is over", what,
+                     status, count, channel));
+  endtask
+
+  // Host swaps of the channel being written: dropped by a calibration soft reset, otherwise each taken
+  task automatic test_cal_write_swaps();
+    localparam int STREAM_CHANNEL = 0;
+    localparam int CUT_CHANNEL = 5;
+    localparam int TWICE_CHANNEL = 3;
+    localparam int ONCE_CHANNEL = 9;
+    logic [31:0] status;
+    logic [31:0] runs;
+    logic [31:0] done_mask;
+    longint      first;
+    cal_bring_up(1.0, '1);
+    u_line.set_cal_rate(0.5, 1.0);
+    first = edge_now();
+
+    // Fill version 1 of the streaming channel with a table that is never swapped in
+    for (int line = 0; line < 4; line++) begin
+      write_register(`HL_REG_TABLE_SELECT, 32'(STREAM_CHANNEL) | (32'(line) << 4));
+      for (int code = 0; code < 192; code++) write_register(`HL_REG_TABLE_DATA, 32'(2000 + 5 * code));
+    end
+    traffic[STREAM_CHANNEL] = TRAFFIC_RANDOM;
+
+    // Hold a host swap behind the calibration swap, then cut the phase short
+    $display("cal_write_swaps: run of channel %0d cut by the calibration soft reset, from edge %0d", CUT_CHANNEL,
+             edge_now());
+    read_register(CAL_RUN_COUNT, runs);
+    read_register(CAL_DONE_MASK, done_mask);
+    cal_configure(CUT_CHANNEL, 0, 1, 0, 14);
+    write_register(CAL_CTRL, 32'h1);
+    cal_write_phase(CUT_CHANNEL, "cut run");
+    u_host.random_delays = 0;
+    write_register(`HL_REG_TABLE_SWAP, 32'h1 << CUT_CHANNEL);
+    read_register(CAL_STATUS, status);
+    if (!status[CAL_STATUS_WRITING])
+      fail($sformatf("CAL_STATUS 0x%08h before the reset, the write phase is over", status));
+    write_register(`HL_REG_SOFT_RESET, 32'h1 << `HL_RESET_CALIBRATION);
+    u_host.random_delays = 1;
+    $display("cal_write_swaps: calibration soft reset at edge %0d", edge_now());
+
+    // Check the cut: no CAL_DONE, no count, and version 0 on both channels
+    read_register(CAL_STATUS, status);
+    if (status != (32'h1 << CAL_STATUS_STOPPED))
+      fail($sformatf("CAL_STATUS 0x%08h after the reset, expected STOPPED alone", status));
+    expect_register(CAL_RUN_COUNT, '1, runs, "CAL_RUN_COUNT after the reset");
+    expect_register(CAL_DONE_MASK, '1, done_mask, "CAL_DONE_MASK after the reset");
+    expect_irq(`HL_IRQ_CAL_DONE, 0, "CAL_DONE after the reset");
+    expect_register(channel_register(STREAM_CHANNEL, `HL_CH_STATUS), 32'h2, 32'h0,
+                    $sformatf("CH_STATUS.VERSION of channel %0d after the reset", STREAM_CHANNEL));
+    expect_register(channel_register(CUT_CHANNEL, `HL_CH_STATUS), 32'h2, 32'h0,
+                    $sformatf("CH_STATUS.VERSION of channel %0d after the reset", CUT_CHANNEL));
+
+    // Stream both channels on their version 0 tables
+    traffic[CUT_CHANNEL] = TRAFFIC_RANDOM;
+    wait_clocks(1500);
+    traffic[CUT_CHANNEL] = TRAFFIC_OFF;
+    expect_register(channel_register(STREAM_CHANNEL, `HL_CH_STATUS), 32'h2, 32'h0,
+                    $sformatf("CH_STATUS.VERSION of channel %0d after its traffic", STREAM_CHANNEL));
+    expect_register(channel_register(CUT_CHANNEL, `HL_CH_STATUS), 32'h2, 32'h0,
+                    $sformatf("CH_STATUS.VERSION of channel %0d after its traffic", CUT_CHANNEL));
+
+    // Swap twice and once during a whole write phase: version 1 with the new table, then version 0 with the old
+    for (int round = 0; round < 2; round++) begin
+      int channel = round == 0 ? TWICE_CHANNEL : ONCE_CHANNEL;
+      int count = round == 0 ? 2 : 1;
+      $display("cal_write_swaps: run of channel %0d with %0d host swaps in its write phase, from edge %0d", channel,
+               count, edge_now());
+      cal_configure(channel, 0, 1, 0, 14);
+      write_register(CAL_CTRL, 32'h1);
+      cal_write_phase(channel, $sformatf("run of channel %0d", channel));
+      cal_held_swaps(channel, count, $sformatf("run of channel %0d", channel));
+      cal_expect(32'h1 << `HL_IRQ_CAL_DONE, $sformatf("run of channel %0d", channel));
+      cal_wait_idle();
+      cal_log_status($sformatf("channel%0d", channel));
+      expect_register(channel_register(channel, `HL_CH_STATUS), 32'h2, 32'(count % 2 == 0) << 1,
+                      $sformatf("CH_STATUS.VERSION of channel %0d after CAL_DONE", channel));
+      traffic[channel] = TRAFFIC_RANDOM;
+      wait_clocks(1500);
+      traffic[channel] = TRAFFIC_OFF;
+    end
+
+    traffic_stop();
+    drain();
+    log_counters("cal_write_swaps");
+    segment("cal_write_swaps", first, edge_now(), "exact", 0, 0);
+  endtask
+
   // One offset run and the registers that tell its outcome
   task automatic offset_close_run(int k, int m, string what, output logic [31:0] status);
     logic [31:0] data;
@@ -836,6 +944,7 @@
       "table_reset": test_table_reset();
       "cal_reset_write": test_cal_reset_write();
       "cal_clear": test_cal_clear();
+      "cal_write_swaps": test_cal_write_swaps();
       "offset_close": test_offset_close();
       "load_back": test_load_back();
       "load_guard": test_load_guard();
