@@ -264,8 +264,7 @@ module hl_cdt #(
       .finished    (build_finished)
   );
 
-  // Own the table port from the first write to the swap, and hold a host
-  // swap of the same channel until after the calibration swap
+  // Own the table port from the first write to the swap
   always @(posedge clk) begin
     if (!rst_n || stop_now) begin
       own_port_reg <= 1'b0;
@@ -276,13 +275,14 @@ module hl_cdt #(
     end
   end
 
+  // Keep the parity of the host swaps of the channel being written. A stop
+  // drops them with the calibration swap, before run_mask falls back to
+  // channel 0.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || stop_now || !own_port_reg) begin
       swap_hold_reg <= 1'b0;
-    end else if (own_port_reg) begin
-      swap_hold_reg <= swap_hold_reg || (|(host_table_swap & run_mask));
     end else begin
-      swap_hold_reg <= 1'b0;
+      swap_hold_reg <= swap_hold_reg ^ (|(host_table_swap & run_mask));
     end
   end
 
@@ -298,8 +298,11 @@ module hl_cdt #(
   assign table_write_value = own_port_reg ? build_value : host_table_write_value;
   assign window_write_window = own_port_reg ? build_window : host_window_write_window;
   assign window_write_guard = own_port_reg ? build_guard : host_window_write_guard;
+
+  // Pass the held parity on in the clock after the calibration swap. A new
+  // host swap of the channel in that clock cancels it rather than merging.
   assign table_swap = (host_table_swap & ~(run_mask & {CHANNELS{own_port_reg}}))
-                      | (run_mask & {CHANNELS{own_swap || swap_release}});
+                      ^ (run_mask & {CHANNELS{own_swap || swap_release}});
 
   // Pair channel tags with the reference on raw time
   generate
