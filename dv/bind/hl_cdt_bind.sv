@@ -20,6 +20,7 @@ bind hl_cdt hl_cdt_checker #(
   .table_write_line       (table_write_line),
   .table_write_code       (table_write_code),
   .table_write_value      (table_write_value),
+  .host_table_swap        (host_table_swap),
   .table_swap             (table_swap),
   .table_busy             (table_busy),
   .active_version         (active_version),

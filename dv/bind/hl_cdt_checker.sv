@@ -23,6 +23,7 @@ module hl_cdt_checker #(
   input logic [1:0]                                    table_write_line,
   input logic [`HL_CODE_WIDTH-1:0]                     table_write_code,
   input logic [`HL_TABLE_WIDTH-1:0]                    table_write_value,
+  input logic [CHANNELS-1:0]                           host_table_swap,
   input logic [CHANNELS-1:0]                           table_swap,
   input logic [CHANNELS-1:0]                           table_busy,
   input logic [CHANNELS-1:0]                           active_version,
@@ -97,6 +98,37 @@ module hl_cdt_checker #(
     !own_port |-> (table_write_valid == host_table_write_valid) && (window_write_valid == host_window_write_valid)
                   && (host_table_write_ready == table_write_ready))
     else $error("hl_cdt: host table port not passed through");
+
+  // Host swaps of the channel being written wait for the calibration swap. An
+  // odd number of them passes on as one swap in the clock after it, where a
+  // new host swap of the channel cancels it. A stop drops them.
+  logic held_odd;
+  logic after_own;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset || !own_port) begin
+      held_odd <= 1'b0;
+    end else if ((host_table_swap & run_mask) != '0) begin
+      held_odd <= !held_odd;
+    end
+    after_own <= rst_n && own_port && !soft_reset;
+  end
+
+  a_swap_others: assert property (@(posedge clk) disable iff (!rst_n)
+    own_port |-> ((table_swap & ~run_mask) == (host_table_swap & ~run_mask)))
+    else $error("hl_cdt: host swap of another channel not passed at once during a write phase");
+
+  a_swap_held: assert property (@(posedge clk) disable iff (!rst_n)
+    own_port && ((table_swap & run_mask) != '0) |-> !soft_reset ##1 !own_port)
+    else $error("hl_cdt: channel being written swapped before the end of its write phase");
+
+  a_swap_release: assert property (@(posedge clk) disable iff (!rst_n)
+    after_own && !own_port |-> (table_swap == (host_table_swap ^ (run_mask & {CHANNELS{held_odd}}))))
+    else $error("hl_cdt: held host swaps not passed on in the clock after the calibration swap");
+
+  a_swap_pass: assert property (@(posedge clk) disable iff (!rst_n)
+    !own_port && !after_own |-> (table_swap == host_table_swap))
+    else $error("hl_cdt: swap that no host swap asked for outside a write phase");
 
   // Close tags fail a channel only inside an offset run, and a failed channel
   // never completes

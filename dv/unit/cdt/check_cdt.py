@@ -412,6 +412,7 @@ def check_writes(runs, own, log, report):
             following = min([other.begin for other in runs if other.begin > run.begin], default=1 << 62)
             run.cut = cut < following
         position += len(got)
+        run.cut_cycle = cut if run.cut else None
         if run.cut:
             report.note(f"run of channel {run.channel} from cycle {run.begin}: write phase cut by the soft reset at "
                         f"cycle {cut} after {len(got)} of {len(expected)} writes")
@@ -442,6 +443,19 @@ def check_writes(runs, own, log, report):
                 "writes compared")
 
 
+def phase_start(run, last, log):
+    """The earliest cycle known to be in the write phase: a read of WRITING or the first write."""
+    first = [run.first_write - 1] if run.first_write is not None else []
+    for cycle, write, address, data, error, clocks in log.responses:
+        request = cycle - clocks
+        if write or error or address != CAL_STATUS or not run.end <= request <= last:
+            continue
+        if data >> 1 & 1 and data >> 16 & 0xF == run.channel:
+            first.append(request)
+            break
+    return min(first, default=last + 1)
+
+
 def check_swaps(runs, log, report):
     """Every channel swap is a host swap passed on or the swap that ends a finished run."""
     cal_swaps = []
@@ -461,21 +475,48 @@ def check_swaps(runs, log, report):
         if item in unexplained:
             unexplained.remove(item)
     writing = [(run.first_write, run.swap, run.channel) for run in finished if run.swap is not None]
+
+    # Host swaps of the channel being written, up to the calibration swap, are
+    # held. Their parity passes on in the clock after it, where a new host swap
+    # of the channel cancels it. A soft reset in the write phase drops them.
+    for run in finished:
+        if run.swap is None:
+            continue
+        first, swap, channel = phase_start(run, run.swap, log), run.swap, run.channel
+        held = [item for item in host if item[1] == channel and first <= item[0] <= swap]
+        fresh = [item for item in host if item == (swap + 1, channel)]
+        if not held:
+            continue
+        for item in held + fresh:
+            host.remove(item)
+        if (len(held) + len(fresh)) % 2:
+            if (swap + 1, channel) in unexplained:
+                unexplained.remove((swap + 1, channel))
+            else:
+                report.error("swap", f"{len(held)} host swaps of channel {channel} held in its write phase and "
+                             f"{len(fresh)} after it: no swap at cycle {swap + 1}, one clock after the calibration "
+                             "swap")
+        report.note(f"channel {channel}: host swaps held in the write phase {len(held)}, in the clock after the "
+                    f"calibration swap at cycle {swap} {len(fresh)}")
+    for run in runs:
+        if run.outcome != "finished" or not run.cut:
+            continue
+        first = phase_start(run, run.cut_cycle, log)
+        dropped = [item for item in host if item[1] == run.channel and first <= item[0] <= run.cut_cycle]
+        for item in dropped:
+            host.remove(item)
+        if dropped:
+            report.note(f"channel {run.channel}: host swaps dropped by the soft reset at cycle {run.cut_cycle} "
+                        f"{len(dropped)}")
+
     for cycle, channel in host:
-        during = [phase for phase in writing if phase[2] == channel and phase[0] <= cycle + 1 <= phase[1]]
-        if during:
-            wanted = [(during[0][1] + 1, channel)]
-        else:
-            wanted = [(cycle, channel), (cycle + 1, channel)]
+        wanted = [(cycle, channel), (cycle + 1, channel)]
         match = next((item for item in wanted if item in unexplained), None)
         if match is None:
             report.error("swap", f"host swap of channel {channel} at cycle {cycle} not passed on as specified "
-                         f"(expected at cycle {wanted[0][0]}{'' if during else ' or one later'})")
+                         f"(expected at cycle {cycle} or one later)")
             continue
         unexplained.remove(match)
-        if during:
-            report.note(f"host swap of channel {channel} during its write phase passed at cycle {match[0]}, one clock "
-                        f"after the calibration swap")
     for cycle, channel in unexplained:
         report.error("swap", f"swap of channel {channel} at cycle {cycle} is neither a host nor a calibration swap")
 

@@ -750,6 +750,67 @@ module tb_hl_cdt;
     read_results();
   endtask
 
+  // Poll CAL_STATUS until the write phase of the channel has begun
+  task automatic wait_writing(int channel);
+    logic [31:0] status;
+    do begin
+      read_register(CAL_STATUS, status);
+    end while (!status[1]);
+    if (status[16 +: 6] != 6'(channel))
+      fail($sformatf("CAL_STATUS 0x%08h in a write phase, channel %0d expected", status, channel));
+  endtask
+
+  // Host swaps of the channel being written: each one takes effect after the
+  // calibration swap, and a soft reset in the write phase drops them
+  task automatic test_held_swaps();
+    logic [31:0] status;
+    bit earlier [CHANNELS];
+    longint swaps_before;
+
+    note("run: channel 3, two host swaps of channel 3 in its write phase");
+    random_patterns(3, 256);
+    earlier = version;
+    start_run(3, 0, 1, 0, 14, 8, 16, 0);
+    wait_writing(3);
+    host_swap(CHANNELS'(1) << 3);
+    host_swap(CHANNELS'(1) << 3);
+    read_register(CAL_STATUS, status);
+    if (!status[1]) fail("write phase over before the second host swap");
+    wait_events(done_events + 1, timeout_events);
+    wait_idle();
+    if (version[3] == earlier[3]) fail("channel 3 on its old version after the calibration and two host swaps");
+
+    note("run: channel 3, a host swap in its write phase and one in the clock after the calibration swap");
+    earlier = version;
+    start_run(3, 0, 1, 0, 14, 8, 16, 0);
+    wait_writing(3);
+    host_swap(CHANNELS'(1) << 3);
+    do begin
+      @(negedge clk);
+      #0.5;
+    end while (!cdt.table_swap[3]);
+    host_swap(CHANNELS'(1) << 3);
+    wait_idle();
+    if (version[3] == earlier[3]) fail("channel 3 on its old version after the calibration and two host swaps");
+
+    note("run: channel 5, a host swap of channel 5 in its write phase, then the calibration soft reset");
+    for (int line = 0; line < LINES; line++) set_pattern(3, line, PATTERN_NONE, 0, 0);
+    random_patterns(5, 256);
+    earlier = version;
+    swaps_before = swaps_seen;
+    start_run(5, 0, 1, 0, 14, 8, 16, 0);
+    wait_writing(5);
+    host_swap(CHANNELS'(1) << 5);
+    pulse_reset(0, "reset_busy low after a soft reset in the write phase");
+    wait_clocks(300);
+    if (swaps_seen != swaps_before) fail("swap after a soft reset that cut a write phase short");
+    for (int channel = 0; channel < CHANNELS; channel++)
+      if (version[channel] != earlier[channel])
+        fail($sformatf("channel %0d changed its version over a write phase cut short", channel));
+    read_results();
+    for (int line = 0; line < LINES; line++) set_pattern(5, line, PATTERN_NONE, 0, 0);
+  endtask
+
   // Pulse a table or calibration soft reset and wait for its end
   task automatic pulse_reset(input bit tables, input string message);
     @(negedge clk);
@@ -810,9 +871,13 @@ module tb_hl_cdt;
         read_register(CAL_STATUS, status);
       end while (!status[1]);
       writes_before = port_writes;
+      swaps_before = swaps_seen;
+
+      // A host swap of channel 6 waits behind the calibration swap, and the
+      // reset drops it
+      if (positions[index] > 1) host_swap(CHANNELS'(1) << 6);
       wait (port_writes >= writes_before + positions[index] - 1);
       @(negedge clk);
-      swaps_before = swaps_seen;
       cdt.table_reset = 1'b1;
       log_line($sformatf("SOFT %0d", cycle));
       @(negedge clk);
@@ -827,7 +892,7 @@ module tb_hl_cdt;
       if (status[1:0] != 2'b00 || !status[6])
         fail($sformatf("CAL_STATUS 0x%08h after a table soft reset in the write phase", status));
       wait_clocks(300);
-      if (swaps_seen != swaps_before) fail("calibration swap after a table soft reset");
+      if (swaps_seen != swaps_before) fail("swap after a table soft reset in the write phase");
       $display("tb_hl_cdt: table soft reset at write %0d, %0d writes taken in all", positions[index],
                port_writes - writes_before);
       if (port_writes - writes_before > positions[index] + 1 || port_writes - writes_before < positions[index] - 1)
@@ -1103,6 +1168,7 @@ module tb_hl_cdt;
     test_abort_at_start();
     done_before = done_events;
     test_host_meets_calibration();
+    test_held_swaps();
     test_soft_reset();
     test_table_reset();
     test_background();
