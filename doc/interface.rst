@@ -1333,9 +1333,11 @@ Counter load and analysis runs         A load is refused while an analysis unit 
 Offset apply and a live channel        The offset is unchanged, see `Offset rule`_.
 Host write and calibration writes      The host write waits until the calibration swap
                                        has been issued.
-Host swap and calibration writes       On the channel being written, the host swap
-                                       follows the calibration swap, so the old table
-                                       is active again.
+Host swap and calibration writes       On the channel being written, host swaps
+                                       follow the calibration swap and each takes
+                                       effect, so an odd number of them makes the
+                                       old table active again. A soft reset in the
+                                       write phase drops them.
 Table soft reset and edges in flight   Edges accepted up to sample ``n + 1`` keep the
                                        old tables, later samples wait for ``READY``,
                                        see `Tables`_.
@@ -1619,7 +1621,8 @@ The calibration soft reset (``SOFT_RESET`` bit 3) stops the unit at once,
 without another table write or swap and without an interrupt, drops its source
 selection and clears the histograms, ``CAL_STATUS`` and ``CAL_LINE_COUNT``. A
 write phase cut short leaves the inactive version partly written, and the active
-version is unchanged. The settings, ``CAL_RUN_COUNT``, the masks, the proposed
+version is unchanged. A host swap that was waiting behind the calibration swap
+is dropped. The settings, ``CAL_RUN_COUNT``, the masks, the proposed
 offsets and ``CAL_CLOSE_COUNT`` are kept. ``CAL_STATUS.STOPPED`` is set when
 ``BUSY`` was set in the clock of the reset, and cleared otherwise. The reset ends
 once the histograms are clear.
@@ -1730,11 +1733,12 @@ table above, or to ``CAL_PROPOSED`` of a channel not built, returns SLVERR.
 The unit passes host table writes and swaps on to the channels. During a
 calibration write phase (``CAL_STATUS.WRITING``) a host table or window write
 to any channel waits, with its write response held, until the calibration swap
-has been issued. A host swap of the channel being written is passed on in the
-clock after the calibration swap, so both swaps take effect and the host's swap
-makes the old table active again. Host swaps of other channels pass at once. A
-host write to a channel before its write phase begins lands in the inactive
-version and is overwritten by the calibration.
+has been issued. Host swaps of the channel being written are held and passed on
+in the clock after the calibration swap, each taking effect, so an odd number of
+them makes the old table active again. A soft reset that cuts the write phase
+short drops them. Host swaps of other channels pass at once. A host write to a
+channel before its write phase begins lands in the inactive version and is
+overwritten by the calibration.
 
 Measurement
 ~~~~~~~~~~~

@@ -1189,6 +1189,18 @@ tables are ready and no unit reset is busy. The calibration unit drops its write
 phase at once, and a write it issued in that clock lands in the inactive version
 before the table reset sequence begins, so the sequence overwrites it.
 
+While ``hl_cdt`` owns the table port (``WRITING``, up to and including the clock
+of the calibration swap), it masks the host swaps of the channel being written
+and keeps their parity in one register. In the clock after the calibration swap
+the parity is combined with ``host_table_swap`` by XOR, so a new host swap of
+the channel in that clock cancels an odd parity instead of merging with it.
+``run_mask`` still names the channel then, because it changes only when the next
+count starts. A stop clears the parity together with the port ownership and
+suppresses the calibration swap, before ``hl_cdt_control`` resets ``run_mask``
+to channel 0. A stop in the clock after the calibration swap finds the write
+phase over and lets the parity pass. A table soft reset in that clock takes
+priority over the swap in ``hl_fin``, which sets version 0 in any case.
+
 ``hl_cdt_offset`` judges close tags before pairing. Each channel's tags of the
 calibrated polarity from the first capture cycle of the run pass an eight-stage
 delay with a close bit per stage, and a one-hot register marks the stage of the
