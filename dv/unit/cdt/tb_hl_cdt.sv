@@ -763,9 +763,24 @@ module tb_hl_cdt;
   // Host swaps of the channel being written: each one takes effect after the
   // calibration swap, and a soft reset in the write phase drops them
   task automatic test_held_swaps();
+    int positions [2] = '{386, 772};
     logic [31:0] status;
     bit earlier [CHANNELS];
     longint swaps_before;
+
+    // Clear the counts of the last run first. After the K = 24 run the count
+    // bound check would compare them with the N of the next START until that
+    // run begins.
+    @(negedge clk);
+    cdt.soft_reset = 1'b1;
+    log_line($sformatf("SOFT %0d", cycle));
+    @(negedge clk);
+    cdt.soft_reset = 1'b0;
+    #0.5;
+    while (cdt.reset_busy) begin
+      @(negedge clk);
+      #0.5;
+    end
 
     note("run: channel 3, two host swaps of channel 3 in its write phase");
     random_patterns(3, 256);
@@ -809,6 +824,27 @@ module tb_hl_cdt;
         fail($sformatf("channel %0d changed its version over a write phase cut short", channel));
     read_results();
     for (int line = 0; line < LINES; line++) set_pattern(5, line, PATTERN_NONE, 0, 0);
+
+    // Table soft reset in the middle and at the last write
+    foreach (positions[index]) begin
+      automatic longint writes_before;
+      note($sformatf("run: channel 6, a host swap of channel 6 in its write phase, then a table soft reset at write %0d",
+                     positions[index]));
+      random_patterns(6, 256);
+      earlier = version;
+      start_run(6, 0, 0, 0, 14, 8, 16, 0);
+      wait_writing(6);
+      writes_before = port_writes;
+      swaps_before = swaps_seen;
+      host_swap(CHANNELS'(1) << 6);
+      wait (port_writes >= writes_before + positions[index] - 1);
+      pulse_reset(1, "reset_busy low after a table soft reset in the write phase");
+      wait_clocks(300);
+      if (swaps_seen != swaps_before) fail("swap after a table soft reset that cut a write phase short");
+      if (version[6] != earlier[6]) fail("channel 6 changed its version over a write phase cut short");
+      read_results();
+    end
+    for (int line = 0; line < LINES; line++) set_pattern(6, line, PATTERN_NONE, 0, 0);
   endtask
 
   // Pulse a table or calibration soft reset and wait for its end
@@ -871,13 +907,9 @@ module tb_hl_cdt;
         read_register(CAL_STATUS, status);
       end while (!status[1]);
       writes_before = port_writes;
-      swaps_before = swaps_seen;
-
-      // A host swap of channel 6 waits behind the calibration swap, and the
-      // reset drops it
-      if (positions[index] > 1) host_swap(CHANNELS'(1) << 6);
       wait (port_writes >= writes_before + positions[index] - 1);
       @(negedge clk);
+      swaps_before = swaps_seen;
       cdt.table_reset = 1'b1;
       log_line($sformatf("SOFT %0d", cycle));
       @(negedge clk);
@@ -892,7 +924,7 @@ module tb_hl_cdt;
       if (status[1:0] != 2'b00 || !status[6])
         fail($sformatf("CAL_STATUS 0x%08h after a table soft reset in the write phase", status));
       wait_clocks(300);
-      if (swaps_seen != swaps_before) fail("swap after a table soft reset in the write phase");
+      if (swaps_seen != swaps_before) fail("calibration swap after a table soft reset");
       $display("tb_hl_cdt: table soft reset at write %0d, %0d writes taken in all", positions[index],
                port_writes - writes_before);
       if (port_writes - writes_before > positions[index] + 1 || port_writes - writes_before < positions[index] - 1)
@@ -1168,13 +1200,13 @@ module tb_hl_cdt;
     test_abort_at_start();
     done_before = done_events;
     test_host_meets_calibration();
-    test_held_swaps();
     test_soft_reset();
     test_table_reset();
     test_background();
     test_offsets();
     test_close_tags();
     if (long_run) test_long_run();
+    test_held_swaps();
 
     wait_clocks(50);
     log_line($sformatf("END %0d %0d %0d", cycle, errors, swaps_seen));
