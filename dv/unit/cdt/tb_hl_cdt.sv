@@ -754,6 +754,103 @@ module tb_hl_cdt;
     read_results();
   endtask
 
+  // Poll CAL_STATUS until the write phase of the channel has begun
+  task automatic wait_writing(int channel);
+    logic [31:0] status;
+    do begin
+      read_register(CAL_STATUS, status);
+    end while (!status[1]);
+    if (status[16 +: 6] != 6'(channel))
+      fail($sformatf("CAL_STATUS 0x%08h in a write phase, channel %0d expected", status, channel));
+  endtask
+
+  // Host swaps of the channel being written: each one takes effect after the
+  // calibration swap, and a soft reset in the write phase drops them
+  task automatic test_held_swaps();
+    int positions [2] = '{386, 772};
+    logic [31:0] status;
+    bit earlier [CHANNELS];
+    longint swaps_before;
+
+    // Clear the counts of the last run first. After the K = 24 run the count
+    // bound check would compare them with the N of the next START until that
+    // run begins.
+    @(negedge clk);
+    cdt.soft_reset = 1'b1;
+    log_line($sformatf("SOFT %0d", cycle));
+    @(negedge clk);
+    cdt.soft_reset = 1'b0;
+    #0.5;
+    while (cdt.reset_busy) begin
+      @(negedge clk);
+      #0.5;
+    end
+
+    note("run: channel 3, two host swaps of channel 3 in its write phase");
+    random_patterns(3, 256);
+    earlier = version;
+    start_run(3, 0, 1, 0, 14, 8, 16, 0);
+    wait_writing(3);
+    host_swap(CHANNELS'(1) << 3);
+    host_swap(CHANNELS'(1) << 3);
+    read_register(CAL_STATUS, status);
+    if (!status[1]) fail("write phase over before the second host swap");
+    wait_events(done_events + 1, timeout_events);
+    wait_idle();
+    if (version[3] == earlier[3]) fail("channel 3 on its old version after the calibration and two host swaps");
+
+    note("run: channel 3, a host swap in its write phase and one in the clock after the calibration swap");
+    earlier = version;
+    start_run(3, 0, 1, 0, 14, 8, 16, 0);
+    wait_writing(3);
+    host_swap(CHANNELS'(1) << 3);
+    do begin
+      @(negedge clk);
+      #0.5;
+    end while (!cdt.table_swap[3]);
+    host_swap(CHANNELS'(1) << 3);
+    wait_idle();
+    if (version[3] == earlier[3]) fail("channel 3 on its old version after the calibration and two host swaps");
+
+    note("run: channel 5, a host swap of channel 5 in its write phase, then the calibration soft reset");
+    for (int line = 0; line < LINES; line++) set_pattern(3, line, PATTERN_NONE, 0, 0);
+    random_patterns(5, 256);
+    earlier = version;
+    swaps_before = swaps_seen;
+    start_run(5, 0, 1, 0, 14, 8, 16, 0);
+    wait_writing(5);
+    host_swap(CHANNELS'(1) << 5);
+    pulse_reset(0, "reset_busy low after a soft reset in the write phase");
+    wait_clocks(300);
+    if (swaps_seen != swaps_before) fail("swap after a soft reset that cut a write phase short");
+    for (int channel = 0; channel < CHANNELS; channel++)
+      if (version[channel] != earlier[channel])
+        fail($sformatf("channel %0d changed its version over a write phase cut short", channel));
+    read_results();
+    for (int line = 0; line < LINES; line++) set_pattern(5, line, PATTERN_NONE, 0, 0);
+
+    // Table soft reset in the middle and at the last write
+    foreach (positions[index]) begin
+      automatic longint writes_before;
+      note($sformatf("run: channel 6, a host swap of channel 6 in its write phase, then a table soft reset at write %0d",
+                     positions[index]));
+      random_patterns(6, 256);
+      earlier = version;
+      start_run(6, 0, 0, 0, 14, 8, 16, 0);
+      wait_writing(6);
+      writes_before = port_writes;
+      swaps_before = swaps_seen;
+      host_swap(CHANNELS'(1) << 6);
+      wait (port_writes >= writes_before + positions[index] - 1);
+      pulse_reset(1, "reset_busy low after a table soft reset in the write phase");
+      wait_clocks(300);
+      if (swaps_seen != swaps_before) fail("swap after a table soft reset that cut a write phase short");
+      if (version[6] != earlier[6]) fail("channel 6 changed its version over a write phase cut short");
+      read_results();
+    end
+    for (int line = 0; line < LINES; line++) set_pattern(6, line, PATTERN_NONE, 0, 0);
+  endtask
+
   // Pulse a table or calibration soft reset and wait for its end
   longint soft_cycle = 0;
 
@@ -1183,6 +1280,7 @@ module tb_hl_cdt;
     test_offsets();
     test_close_tags();
     if (long_run) test_long_run();
+    test_held_swaps();
 
     wait_clocks(50);
     log_line($sformatf("END %0d %0d %0d", cycle, errors, swaps_seen));
