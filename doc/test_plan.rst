@@ -161,7 +161,8 @@ top-smoke            The block from reset: build ID, table reset sequence,
 top-main             Sixteen channels end to end with backpressure and an error
                      response followed by a DMA soft reset
 top-stream           One tag per clock into the memory model with no loss and no
-                     overflow record, with offsets at both ends of the range
+                     overflow record, with offsets at both ends of the range,
+                     and the stream rate judged
 top-corners          Rollover at a clock-edge hit, sixteen channels at one
                      instant, ring held full for 10,000 clocks at one tag per
                      clock then released, drops at the end of traffic, offset
@@ -186,7 +187,8 @@ top-histogram        The histogram target: four hits per clock across the four
                      limit into one bank with the counters adding up
 top-stream-analysis  The stream at one tag per clock with every analysis unit
                      loaded, 2^16 tags: four banks, sixteen coincidence
-                     counters, eight contexts and the write latency spread
+                     counters, eight contexts and the write latency spread,
+                     and the stream rate judged
 top-no-hst           The build without hl_hst: ``BUILD_ID``, every histogram
                      range answering SLVERR with no effect, and the stream
 top-wander           Wander at the minimum tau0 with windows missing a tested or
@@ -328,14 +330,27 @@ top-cmp-held-full    The ring held full for 10,000 clocks at one tag per clock
                      and no loss after the release
 top-cmp-stream       The stream target with compression, 2^16 tags at one per
                      clock with offsets at both ends of the range: no loss, no
-                     overflow record and the compression ratio printed and
-                     required to reach 2.5 tags per record
+                     overflow record, the stream rate judged and the
+                     compression ratio printed and required to reach 2.5 tags
+                     per record
 top-check-faults     Faults planted in a copy of the top-corners log (two tags of
                      different channels swapped, two tags swapped in the ring
                      log alone, a tag written one slot up, a tag dropped, an
                      overflow count raised by one), each of which the top-level
                      checker must fail with the right kind of error
 ===================  ============================================================
+
+The stream tests (top-stream, top-stream-analysis, top-cmp-stream and the
+longer runs made from them) judge their rate over the write window, which runs
+from the clock in which the memory model completes the first burst to the clock
+in which it completes the last. A run that writes n tags (counted in the
+decoded ring with compression on) passes when its window is at most n + 61
+clocks long, which is a rate of at least n / (n + 61) tags per clock (0.99907
+at 2^16 tags and 0.99994 at 2^20). The 61 clocks are the drain of the last
+burst (the flush timeout of 64 clocks that the testbench sets, and 16 beats)
+and up to 12 clocks without a tag at the end of the offered stream, less the 31
+clocks in which the first burst fills before the window opens. A run whose log
+gives no rate fails.
 
 ``top-env`` and ``top-check-faults`` are one entry each in the list.
 ``top-env`` runs both simulators in one target, and ``top-check-faults`` runs
@@ -421,12 +436,13 @@ test-top-accuracy         The accuracy target: 2^18 hits per line, offsets from
                           2^10 pairs, 20,000 intervals of 10 ns to 1 us on the
                           two-channel build at PVT scales 0.75, 1.0, 1.5 and one
                           drawn from the seed, sigma and mean judged
-test-top-stream-long      The stream target: top-stream-analysis with 2^20 tags
-                          and every bin of every bank read back
+test-top-stream-long      The stream target: top-stream-analysis with 2^20 tags,
+                          every bin of every bank read back and the stream rate
+                          judged
 test-top-cmp-stream-long  The compressed stream target: top-cmp-stream with 2^20
                           tags into the memory model at a write latency of 100 to
-                          400 clocks, with the compression ratio required to reach
-                          2.5 tags per record
+                          400 clocks, with the stream rate judged and the
+                          compression ratio required to reach 2.5 tags per record
 test-cdt-long             The K = 24 run of the calibration unit test under the
                           simulator
 check-top-verilator-long  The Verilator halves of kind ``top-verilator-long``

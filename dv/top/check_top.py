@@ -58,6 +58,12 @@ COUNTER_MARGIN = 32
 BUBBLE_PS = 2.0
 # Samples around a calibration-source selection whose taps may show source transitions
 SOURCE_MARGIN = 8
+# Tests that must sustain one tag per clock into the memory model
+STREAM_TESTS = ("stream", "stream-analysis", "cmp-stream")
+# Clocks by which a write window may exceed one per tag written: the flush timeout that the testbench sets (64)
+# and 16 beats for the last burst, and up to 12 clocks without a tag at the end of the offered stream, less the
+# 31 clocks in which the first burst fills before the window opens
+STREAM_ALLOWANCE = 64 + 16 + 12 - 31
 
 
 # Input files
@@ -176,6 +182,7 @@ class EventLog:
         self.notes = []
         self.counters = []
         self.globals = []
+        self.rates = []
         self.segments = []
         self.end = None
         self.clocks = None
@@ -193,6 +200,8 @@ class EventLog:
                     self.notes.append((int(fields[1]), fields[2], fields[3:]))
                 elif kind == "C":
                     self.counters.append((int(fields[1]), fields[2], int(fields[3]), fields[4], int(fields[5])))
+                elif kind == "G" and fields[2:3] == ["RATE"]:
+                    self.rates.append(fields[3:])
                 elif kind == "G":
                     self.globals.append((int(fields[1]), fields[2], fields[3]))
                 elif kind == "SEG":
@@ -1064,6 +1073,33 @@ def check_load_clearance(settings, expected, report):
                 break
 
 
+def check_stream_rate(events, report):
+    """The rate over the write window, from the first burst written to the last, against one tag per clock."""
+    if events.test not in STREAM_TESTS:
+        return
+    if len(events.rates) != 1:
+        report.error("rate", f"{len(events.rates)} RATE lines in the log, one expected")
+        return
+    try:
+        logged, tags, clocks = float(events.rates[0][0]), int(events.rates[0][1]), int(events.rates[0][2])
+    except (IndexError, ValueError):
+        report.error("rate", f"RATE line not read: {' '.join(events.rates[0])}")
+        return
+    if tags <= 0 or clocks <= 0:
+        report.error("rate", f"no rate from {tags} tags in a write window of {clocks} clocks")
+        return
+
+    # Judge the counts, which the logged figure must match to its six decimals
+    rate = tags / clocks
+    limit = tags / (tags + STREAM_ALLOWANCE)
+    report.note(f"stream rate {rate:.6f} tags per clock ({tags} tags in {clocks} clocks), at least {limit:.6f} "
+                f"required ({STREAM_ALLOWANCE} clocks of start-up and drain)")
+    if abs(rate - logged) > 1e-6:
+        report.error("rate", f"RATE line gives {logged:.6f} tags per clock, its counts {rate:.6f}")
+    if clocks > tags + STREAM_ALLOWANCE:
+        report.error("rate", f"{rate:.6f} tags per clock over the write window, below {limit:.6f}")
+
+
 def compare_errors(events, settings, report):
     refused = {edge for edge, _ in settings.refused}
     for edge, name, value in events.globals:
@@ -1199,6 +1235,7 @@ def main(argv=None):
                 f"{sum(1 for entry in expected if entry.clamped)} held to the channel's previous time")
     summary = compare_stream(events, settings, expected, alternatives, ring, memory, report)
     compare_counters(events, settings, expected, accepted, window_misses, summary, report)
+    check_stream_rate(events, report)
     compare_errors(events, settings, report)
     compare_filter_responses(events, settings, report)
     compare_load_errors(events, settings, report)

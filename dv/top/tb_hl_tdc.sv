@@ -522,7 +522,7 @@ module tb_hl_tdc;
              writes, last_write - first_write + 1, rate, make_target);
     if (overflow_records != 0) fail($sformatf("%0d overflow records", overflow_records));
     if (tag_records < stream_tags) fail($sformatf("%0d tags in the ring, %0d driven", tag_records, stream_tags));
-    $fdisplay(log_file, "G %0d RATE %.6f", edge_now(), rate);
+    $fdisplay(log_file, "G %0d RATE %.6f %0d %0d", edge_now(), rate, writes, last_write - first_write + 1);
   endtask
 
   // Corner cases
