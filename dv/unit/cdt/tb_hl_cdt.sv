@@ -1275,12 +1275,12 @@ module tb_hl_cdt;
     test_host_meets_calibration();
     test_soft_reset();
     test_table_reset();
-    test_access_near_reset();
     test_background();
     test_offsets();
     test_close_tags();
     if (long_run) test_long_run();
     test_held_swaps();
+    test_access_near_reset();
 
     wait_clocks(50);
     log_line($sformatf("END %0d %0d %0d", cycle, errors, swaps_seen));
