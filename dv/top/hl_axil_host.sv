@@ -271,6 +271,84 @@ module hl_axil_host (
     link.reads++;
   endtask
 
+  // Handshakes of a race seen coming
+  bit race_read_ready = 0;
+  bit race_address_ready = 0;
+  bit race_data_ready = 0;
+
+  // A read and a write on their own channels, for races at the subordinate. The second access
+  // raises its valids so that its handshake comes a given number of clocks after that of the
+  // first, if the subordinate is ready then, and 0 clocks puts both handshakes on one edge. The
+  // caller keeps the request server idle meanwhile.
+  task automatic read_and_write(input logic [19:0] read_address, output logic [31:0] read_data,
+                                output logic [1:0] read_response, input logic [19:0] write_address,
+                                input logic [31:0] write_data, output logic [1:0] write_response,
+                                input bit write_first, input int clocks_apart);
+    race_read_ready = 0;
+    race_address_ready = 0;
+    race_data_ready = 0;
+    if (clk !== 1'b0) @(negedge clk);
+    fork
+      begin
+        if (write_first) begin
+          wait (race_address_ready && race_data_ready);
+          repeat (clocks_apart) @(negedge clk);
+        end
+        s_axil_arvalid = 1;
+        s_axil_araddr = read_address;
+        s_axil_arprot = 3'($urandom);
+        #1;
+        while (!s_axil_arready) settle();
+        race_read_ready = 1;
+        @(negedge clk);
+        s_axil_arvalid = 0;
+        s_axil_rready = 1;
+        #1;
+        while (!s_axil_rvalid) settle();
+        read_data = s_axil_rdata;
+        read_response = s_axil_rresp;
+        @(negedge clk);
+        s_axil_rready = 0;
+      end
+      begin
+        if (!write_first) begin
+          wait (race_read_ready);
+          repeat (clocks_apart) @(negedge clk);
+        end
+        fork
+          begin
+            s_axil_awvalid = 1;
+            s_axil_awaddr = write_address;
+            s_axil_awprot = 3'($urandom);
+            #1;
+            while (!s_axil_awready) settle();
+            race_address_ready = 1;
+            @(negedge clk);
+            s_axil_awvalid = 0;
+          end
+          begin
+            s_axil_wvalid = 1;
+            s_axil_wdata = write_data;
+            s_axil_wstrb = 4'hF;
+            #1;
+            while (!s_axil_wready) settle();
+            race_data_ready = 1;
+            @(negedge clk);
+            s_axil_wvalid = 0;
+          end
+        join
+        s_axil_bready = 1;
+        #1;
+        while (!s_axil_bvalid) settle();
+        write_response = s_axil_bresp;
+        @(negedge clk);
+        s_axil_bready = 0;
+      end
+    join
+    link.reads++;
+    link.writes++;
+  endtask
+
   // Read a 48-bit counter, low word first
   task automatic read_wide(input logic [19:0] address, output logic [47:0] value);
     logic [31:0] low;
