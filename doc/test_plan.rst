@@ -145,197 +145,207 @@ ring. The top-level checker compares each run with the model. The calibration
 and table tests use the calibration checker, which predicts the tables that the
 calibration unit writes.
 
-===================  ============================================================
-Test                 What it covers
-===================  ============================================================
-top-env              Self-checks of the test environment: the delay-line model
-                     against its definition at PVT scales 0.75 to 1.5 with the
-                     calibration source (``test-top-delay-line``), and the AXI4
-                     memory and host models against a burst writer with random
-                     ready, latency and error responses (``test-top-axi``)
-top-smoke            The block from reset: build ID, table reset sequence,
-                     counter load, two channels streamed with an offset taken
-                     while idle, each tag's order, channel, edge and time, a
-                     refused offset change on a live channel, the threshold
-                     interrupt and the calibration source select
-top-main             Sixteen channels end to end with backpressure and an error
-                     response followed by a DMA soft reset
-top-stream           One tag per clock into the memory model with no loss and no
-                     overflow record, with offsets at both ends of the range
-top-corners          Rollover at a clock-edge hit, sixteen channels at one
-                     instant, ring held full for 10,000 clocks at one tag per
-                     clock then released, drops at the end of traffic, offset
-                     apply on a live and an idle channel
-top-resets           ``rst_n`` and each soft reset alone and in mid-traffic, with
-                     an access in the first clock after each
-top-filters          Dead time, divider and gate filters, host table writes and
-                     swaps
-top-cal-live         Calibration from live data, an edge every four clocks at
-                     PVT scale 1.5
-top-cal-idle         An idle channel in background calibration times out and the
-                     others are still calibrated
-top-analysis         Histograms, coincidences and intervals with offsets across
-                     the whole range and two-edge samples, sixteen channels at
-                     one instant, every measurement mode on every context, the
-                     analysis soft reset in mid-traffic, and a disabled
-                     channel's offset moved across the range while fifteen run
-                     into the coincidence counters
-top-histogram        The histogram target: four hits per clock across the four
-                     banks for 20,000 clocks, one bank on a single bin, every
-                     bin read back, then fifteen stop channels at the capture
-                     limit into one bank with the counters adding up
-top-stream-analysis  The stream at one tag per clock with every analysis unit
-                     loaded, 2^16 tags: four banks, sixteen coincidence
-                     counters, eight contexts and the write latency spread
-top-no-hst           The build without hl_hst: ``BUILD_ID``, every histogram
-                     range answering SLVERR with no effect, and the stream
-top-wander           Wander at the minimum tau0 with windows missing a tested or
-                     a reference edge, a snapshot while running, and the
-                     analysis soft reset in mid-run
-top-wander-absent    The build without hl_wnd at two channels: ``BUILD_ID`` and
-                     the wander range answering SLVERR
-top-accuracy-short   Calibration, offset calibration and 300 intervals on the
-                     two-channel build, tables and tags bit for bit (the
-                     accuracy figures are printed, not judged)
-top-table-reset      Two table soft resets, each in a burst at the capture limit
-                     on every channel with host tables on version 1, on version
-                     0 after two swaps and the reset table: every tag of both
-                     tables, the version and READY after each reset
-top-cal-reset-write  Table soft resets at the first, a middle and one of the
-                     last entries of a calibration write phase, the middle one
-                     in background mode with a host swap waiting behind the
-                     calibration swap: the status, counts and masks after each,
-                     the unit stopped, no swap, the tags on the reset table,
-                     then a whole run
-top-offset-close     An offset run on a source toggling every 0.5 to 1 period,
-                     which fails on close tags (close count, masks, interrupt,
-                     no load), then one on single pulses between double pulses,
-                     whose proposals give intervals within the mean error
-                     target on the two-channel build
-top-load-back        A load refused while the stream writer holds a record, then
-                     a counter load back to a count below every earlier tag,
-                     with tags, a histogram bank and a context on both sides,
-                     stopped before the load and started again after it
-                     without a soft reset, and the count read back
-top-load-guard       Loads refused while a bank interval is open, the
-                     coincidence counters run, a context runs, a wander run is
-                     enabled and a bank is still busy after its close, each
-                     alone with every channel idle (``ERROR.LOAD``,
-                     ``LOAD_ERROR``, the count going on), then loads back and
-                     forward with a bank, a context, the coincidence counters
-                     and a wander run on traffic on each side and no soft
-                     reset, the results from before each load read again
-                     unchanged
-top-cal-clear        START written every few clocks while the histograms clear
-                     after a single run timed out and after an abort while
-                     counting, each ignored (``BUSY`` set until ``CLEARING``
-                     falls), then a run from the next START whose tables are
-                     checked bit for bit
-top-hst-close        Histogram intervals closed while stops are lost at the
-                     capture limit: the counters read in the first access after
-                     the bank reads idle, and a clear taken in its first idle
-                     clock leaves every counter at 0
-top-hst-bounds       Every stop channel of two banks at the capture limit, first
-                     with the start channel idle and then with it at the
-                     capture limit too, against the model, with the pairing
-                     buffer bound checked in every clock
-top-hst-storage      Every bank with a stop in every clock on three stop
-                     channels in turn and bins one period wide: a start every
-                     12 clocks, so that neighbouring bins are hit in
-                     consecutive clocks both within and across pairs of bins,
-                     then starts every 3, 4 and 5 clocks and alternately 2.3
-                     and 3.7 clocks apart, so that one bin is hit 2, 3, 4 and
-                     5 clocks after its last hit with other bins hit between.
-                     Every bin and counter against the model, and the checker
-                     counts each case from the model and fails a bank with
-                     fewer than a quarter of the phase's clocks
-top-table-load       Host table loads and swaps with every channel streaming:
-                     one channel loaded twice at the capture limit, the freed
-                     version written at once after each swap (its held
-                     response, then ``TABLE_STATUS`` clear and the version
-                     read), then two channels loaded line by line in turn
-                     while each takes a pulse with both edges in one sample
-                     every 6 clocks and swapped together. Every tag against
-                     the model on the written tables, and the checker fails a
-                     swap with fewer than 100 tags that only the new table
-                     gives or a load with fewer than 500 edges taken during it
-top-errors-reg       Every unmapped range, absent block and unit offset answers
-                     SLVERR with no effect, every register word read once and a
-                     sweep of 300 reads checked against the register map,
-                     read-only writes, byte strobes in the register block and
-                     every unit, bins written and read while running, a read and
-                     a write meeting on the unit register port, and reads
-                     waiting on the calibration and analysis soft resets
-top-errors-dma       SLVERR in mid-traffic (no new burst, ``RING_HEAD`` at the
-                     failed burst, a flush while stopped, loss in the queues), a
-                     DMA soft reset with the queues full, and DECERR answered
-                     during a DMA soft reset, each with an access in the first
-                     clock after the reset
-top-errors-cal       Time limits on an idle and a live channel, starts while
-                     busy, aborts with and without byte strobe 0, a channel
-                     disabled in background mode, background mode wrapping to
-                     channel 0, calibration soft resets while counting, while
-                     clearing, in a write phase and in an offset run, an abort
-                     in a write phase with a host swap and a held host table
-                     write, and offset runs to a time-out, an abort and
-                     completion at M = 0
-top-errors-analysis  Measurement runs stopped by the host in every mode (STOP
-                     before the start time, START and STOP together, STOP after
-                     the limit, a window above 2^20 LSB), coincidence buffers and
-                     a bank beyond their rates with ``CO_LOST`` equal to the
-                     edges the counters miss and the bank counters adding up,
-                     writes ignored while running, and an analysis soft reset
-                     with a read waiting on it
-top-errors-wander    Runs on every tau0 preset stopped before their first tick,
-                     edges before the first tick, a run whose first window is
-                     missing with three missing windows in a row, empty windows
-                     and missing windows before a snapshot and the stop, and a
-                     run with both roles on one channel and edge
-top-cmp-random       Compression on with sixteen channels at about 0.7 tags per
-                     clock and host flushes, an overload burst and sparse
-                     traffic with long and wide deltas: the ring decoded as the
-                     host does against the model's plain stream, a decode from
-                     every block start, and the ring and the unit's output bit
-                     for bit against the model's encoder replaying the unit's
-                     logged inputs
-top-cmp-held         A host flush and the flush timeout, each with one and with
-                     two tags held and no later traffic: nothing written before
-                     the flush, then ``RING_HEAD`` and the timer interrupt
-                     covering the single or pair
-top-cmp-anchors      A rollover marker in a block's first slot after a held tag
-                     released as a single, then an overflow record in a block's
-                     first slot after a pair of held tags, with its flagged tag
-                     full behind it and a triple after that. The ring is held
-                     full after a DMA reset until one channel drops tags, its
-                     counters give the tags ahead of the drops, and short tags
-                     of a second channel bring two held tags to the block's
-                     last slot. The host then frees the ring one block at a
-                     time until the queue holds between half and three
-                     quarters of its depth, and drives the flagged tag while
-                     the ring is full again, so the loss is reported on that
-                     tag and not by a tagless entry
-top-cmp-deltas       Deltas of exactly 0, 2^14 - 1, 2^14, 2^24 - 1 and 2^24 from
-                     channel offsets on mirrored lines, a delta above 2^40 after
-                     a counter load, and a tag every period across the 58-bit
-                     wrap, one of them coded across it next to the rollover
-                     marker
-top-cmp-modes        Compression turned off and on six times at one tag per
-                     clock, turned off with tags held, DMA soft resets with tags
-                     held and in mid-traffic, and an error stop with a flush
-                     that writes nothing
-top-cmp-held-full    The ring held full for 10,000 clocks at one tag per clock
-                     with compression on, then released: overflow counts exact
-                     and no loss after the release
-top-cmp-stream       The stream target with compression, 2^16 tags at one per
-                     clock with offsets at both ends of the range: no loss, no
-                     overflow record and the compression ratio printed and
-                     required to reach 2.5 tags per record
-top-check-faults     Faults planted in a copy of the top-corners log (two tags of
-                     different channels swapped, two tags swapped in the ring
-                     log alone, a tag written one slot up, a tag dropped, an
-                     overflow count raised by one), each of which the top-level
-                     checker must fail with the right kind of error
-===================  ============================================================
+=====================  ============================================================
+Test                   What it covers
+=====================  ============================================================
+top-env                Self-checks of the test environment: the delay-line model
+                       against its definition at PVT scales 0.75 to 1.5 with the
+                       calibration source (``test-top-delay-line``), and the AXI4
+                       memory and host models against a burst writer with random
+                       ready, latency and error responses (``test-top-axi``)
+top-smoke              The block from reset: build ID, table reset sequence,
+                       counter load, two channels streamed with an offset taken
+                       while idle, each tag's order, channel, edge and time, a
+                       refused offset change on a live channel, the threshold
+                       interrupt and the calibration source select
+top-main               Sixteen channels end to end with backpressure and an error
+                       response followed by a DMA soft reset
+top-stream             One tag per clock into the memory model with no loss and no
+                       overflow record, with offsets at both ends of the range
+top-corners            Rollover at a clock-edge hit, sixteen channels at one
+                       instant, ring held full for 10,000 clocks at one tag per
+                       clock then released, drops at the end of traffic, offset
+                       apply on a live and an idle channel
+top-resets             ``rst_n`` and each soft reset alone and in mid-traffic, with
+                       an access in the first clock after each
+top-filters            Dead time, divider and gate filters, host table writes and
+                       swaps
+top-cal-live           Calibration from live data, an edge every four clocks at
+                       PVT scale 1.5
+top-cal-idle           An idle channel in background calibration times out and the
+                       others are still calibrated
+top-analysis           Histograms, coincidences and intervals with offsets across
+                       the whole range and two-edge samples, sixteen channels at
+                       one instant, every measurement mode on every context, the
+                       analysis soft reset in mid-traffic, and a disabled
+                       channel's offset moved across the range while fifteen run
+                       into the coincidence counters
+top-histogram          The histogram target: four hits per clock across the four
+                       banks for 20,000 clocks, one bank on a single bin, every
+                       bin read back, then fifteen stop channels at the capture
+                       limit into one bank with the counters adding up
+top-stream-analysis    The stream at one tag per clock with every analysis unit
+                       loaded, 2^16 tags: four banks, sixteen coincidence
+                       counters, eight contexts and the write latency spread
+top-no-hst             The build without hl_hst: ``BUILD_ID``, every histogram
+                       range answering SLVERR with no effect, and the stream
+top-wander             Wander at the minimum tau0 with windows missing a tested or
+                       a reference edge, a snapshot while running, and the
+                       analysis soft reset in mid-run
+top-wander-absent      The build without hl_wnd at two channels: ``BUILD_ID`` and
+                       the wander range answering SLVERR
+top-accuracy-short     Calibration, offset calibration and 300 intervals on the
+                       two-channel build, tables and tags bit for bit (the
+                       accuracy figures are printed, not judged)
+top-table-reset        Two table soft resets, each in a burst at the capture limit
+                       on every channel with host tables on version 1, on version
+                       0 after two swaps and the reset table: every tag of both
+                       tables, the version and READY after each reset
+top-cal-reset-write    Table soft resets at the first, a middle and one of the
+                       last entries of a calibration write phase, the middle one
+                       in background mode with a host swap waiting behind the
+                       calibration swap: the status, counts and masks after each,
+                       the unit stopped, no swap, the tags on the reset table,
+                       then a whole run
+top-offset-close       An offset run on a source toggling every 0.5 to 1 period,
+                       which fails on close tags (close count, masks, interrupt,
+                       no load), then one on single pulses between double pulses,
+                       whose proposals give intervals within the mean error
+                       target on the two-channel build
+top-load-back          A load refused while the stream writer holds a record, then
+                       a counter load back to a count below every earlier tag,
+                       with tags, a histogram bank and a context on both sides,
+                       stopped before the load and started again after it
+                       without a soft reset, and the count read back
+top-load-guard         Loads refused while a bank interval is open, the
+                       coincidence counters run, a context runs, a wander run is
+                       enabled and a bank is still busy after its close, each
+                       alone with every channel idle (``ERROR.LOAD``,
+                       ``LOAD_ERROR``, the count going on), then loads back and
+                       forward with a bank, a context, the coincidence counters
+                       and a wander run on traffic on each side and no soft
+                       reset, the results from before each load read again
+                       unchanged
+top-cal-clear          START written every few clocks while the histograms clear
+                       after a single run timed out and after an abort while
+                       counting, each ignored (``BUSY`` set until ``CLEARING``
+                       falls), then a run from the next START whose tables are
+                       checked bit for bit
+top-hst-close          Histogram intervals closed while stops are lost at the
+                       capture limit: the counters read in the first access after
+                       the bank reads idle, and a clear taken in its first idle
+                       clock leaves every counter at 0
+top-hst-bounds         Every stop channel of two banks at the capture limit, first
+                       with the start channel idle and then with it at the
+                       capture limit too, against the model, with the pairing
+                       buffer bound checked in every clock
+top-hst-storage        Every bank with a stop in every clock on three stop
+                       channels in turn and bins one period wide: a start every
+                       12 clocks, so that neighbouring bins are hit in
+                       consecutive clocks both within and across pairs of bins,
+                       then starts every 3, 4 and 5 clocks and alternately 2.3
+                       and 3.7 clocks apart, so that one bin is hit 2, 3, 4 and
+                       5 clocks after its last hit with other bins hit between.
+                       Every bin and counter against the model, and the checker
+                       counts each case from the model and fails a bank with
+                       fewer than a quarter of the phase's clocks
+top-table-load         Host table loads and swaps with every channel streaming:
+                       one channel loaded twice at the capture limit, the freed
+                       version written at once after each swap (its held
+                       response, then ``TABLE_STATUS`` clear and the version
+                       read), then two channels loaded line by line in turn
+                       while each takes a pulse with both edges in one sample
+                       every 6 clocks and swapped together. Every tag against
+                       the model on the written tables, and the checker fails a
+                       swap with fewer than 100 tags that only the new table
+                       gives or a load with fewer than 500 edges taken during it
+top-errors-reg         Every unmapped range, absent block and unit offset answers
+                       SLVERR with no effect, every register word read once and a
+                       sweep of 300 reads checked against the register map,
+                       read-only writes, byte strobes in the register block and
+                       every unit, bins written and read while running, a read and
+                       a write meeting on the unit register port, and reads
+                       waiting on the calibration and analysis soft resets
+top-errors-dma         SLVERR in mid-traffic (no new burst, ``RING_HEAD`` at the
+                       failed burst, a flush while stopped, loss in the queues), a
+                       DMA soft reset with the queues full, and DECERR answered
+                       during a DMA soft reset, each with an access in the first
+                       clock after the reset
+top-errors-cal         Time limits on an idle and a live channel, starts while
+                       busy, aborts with and without byte strobe 0, a channel
+                       disabled in background mode, background mode wrapping to
+                       channel 0, calibration soft resets while counting, while
+                       clearing, in a write phase and in an offset run, an abort
+                       in a write phase with a host swap and a held host table
+                       write, and offset runs to a time-out, an abort and
+                       completion at M = 0
+top-errors-analysis    Measurement runs stopped by the host in every mode (STOP
+                       before the start time, START and STOP together, STOP after
+                       the limit, a window above 2^20 LSB), coincidence buffers and
+                       a bank beyond their rates with ``CO_LOST`` equal to the
+                       edges the counters miss and the bank counters adding up,
+                       writes ignored while running, and an analysis soft reset
+                       with a read waiting on it
+top-errors-wander      Runs on every tau0 preset stopped before their first tick,
+                       edges before the first tick, a run whose first window is
+                       missing with three missing windows in a row, empty windows
+                       and missing windows before a snapshot and the stop, and a
+                       run with both roles on one channel and edge
+top-reset-race         A read of a setting of each unit (calibration, measurement,
+                       histogram bank, wander) taken 1 to 3 clocks before the
+                       unit's soft reset write and 0 to 3 clocks after it. The
+                       read returns the value written, which the reset keeps, a
+                       read taken after a calibration or histogram reset write is
+                       answered after the reset, and the port checkers of the
+                       calibration, measurement and histogram units see no answer
+                       while their reset runs
+top-reset-race-no-hst  The same races on the build without hl_hst, for the
+                       calibration, measurement and wander units
+top-cmp-random         Compression on with sixteen channels at about 0.7 tags per
+                       clock and host flushes, an overload burst and sparse
+                       traffic with long and wide deltas: the ring decoded as the
+                       host does against the model's plain stream, a decode from
+                       every block start, and the ring and the unit's output bit
+                       for bit against the model's encoder replaying the unit's
+                       logged inputs
+top-cmp-held           A host flush and the flush timeout, each with one and with
+                       two tags held and no later traffic: nothing written before
+                       the flush, then ``RING_HEAD`` and the timer interrupt
+                       covering the single or pair
+top-cmp-anchors        A rollover marker in a block's first slot after a held tag
+                       released as a single, then an overflow record in a block's
+                       first slot after a pair of held tags, with its flagged tag
+                       full behind it and a triple after that. The ring is held
+                       full after a DMA reset until one channel drops tags, its
+                       counters give the tags ahead of the drops, and short tags
+                       of a second channel bring two held tags to the block's
+                       last slot. The host then frees the ring one block at a
+                       time until the queue holds between half and three
+                       quarters of its depth, and drives the flagged tag while
+                       the ring is full again, so the loss is reported on that
+                       tag and not by a tagless entry
+top-cmp-deltas         Deltas of exactly 0, 2^14 - 1, 2^14, 2^24 - 1 and 2^24 from
+                       channel offsets on mirrored lines, a delta above 2^40 after
+                       a counter load, and a tag every period across the 58-bit
+                       wrap, one of them coded across it next to the rollover
+                       marker
+top-cmp-modes          Compression turned off and on six times at one tag per
+                       clock, turned off with tags held, DMA soft resets with tags
+                       held and in mid-traffic, and an error stop with a flush
+                       that writes nothing
+top-cmp-held-full      The ring held full for 10,000 clocks at one tag per clock
+                       with compression on, then released: overflow counts exact
+                       and no loss after the release
+top-cmp-stream         The stream target with compression, 2^16 tags at one per
+                       clock with offsets at both ends of the range: no loss, no
+                       overflow record and the compression ratio printed and
+                       required to reach 2.5 tags per record
+top-check-faults       Faults planted in a copy of the top-corners log (two tags of
+                       different channels swapped, two tags swapped in the ring
+                       log alone, a tag written one slot up, a tag dropped, an
+                       overflow count raised by one), each of which the top-level
+                       checker must fail with the right kind of error
+=====================  ============================================================
 
 ``top-env`` and ``top-check-faults`` are one entry each in the list.
 ``top-env`` runs both simulators in one target, and ``top-check-faults`` runs
@@ -348,7 +358,8 @@ halves, and so is the two-channel build of ``top-accuracy-short`` and
 ``top-offset-close``. ``top-no-hst`` (Verilator half at two channels) and
 ``top-wander-absent`` have builds of their own (``make
 build-top-verilator-no-hst`` and ``build-top-verilator-no-wnd``), which
-``make check`` makes one after the other beside the sixteen-channel build. Every Verilator build of the top-level
+``make check`` makes one after the other beside the sixteen-channel build.
+``top-reset-race-no-hst`` runs on the builds of ``top-no-hst``. Every Verilator build of the top-level
 testbench runs the bound checkers' assertions. A run goes on past an error and
 fails at its end on any error it reported, as in the simulator.
 
@@ -358,9 +369,9 @@ test under Verilator takes about twice the CPU time of the same test under the
 simulator, so the simulator half is the one kept, except where the Verilator
 half is needed for the coverage:
 
-* Both halves run in ``make check`` for the unit tests not named below and for
-  top-no-hst, whose simulator half runs sixteen channels and its Verilator half
-  two.
+* Both halves run in ``make check`` for the unit tests not named below, and
+  for top-no-hst and top-reset-race-no-hst, whose simulator halves run sixteen
+  channels and their Verilator halves two.
 * Only the Verilator half runs in ``make check`` for top-main, top-wander-absent
   (the coverage report requires the counts of these two and top-no-hst, one
   run of each shipped build), top-cmp-held (four lines and two branches of

@@ -188,7 +188,7 @@ simulator half:
 | Unit tests ram, chq, fin, reg, dma, cmp, msr-bus, cdt, cdt-smoke, hst and wnd | Both | |
 | Unit tests cap, cap-smoke, lane, mrg, msr, msr-acc and msr-cases | Simulator | Verilator (`make check-unit-long`) |
 | top-env | Both, in one target | |
-| top-no-hst | Both (sixteen channels under the simulator, two under Verilator) | |
+| top-no-hst and top-reset-race-no-hst | Both (sixteen channels under the simulator, two under Verilator) | |
 | top-main, top-wander-absent, top-hst-bounds, top-cmp-held, top-errors-reg, top-errors-analysis and top-errors-wander | Verilator | Simulator (`make check-top-long`) |
 | Every other top-level test, top-smoke and top-histogram among them | Simulator (for top-smoke at sixteen and two channels) | Verilator (`make check-top-verilator-long`) |
 
@@ -229,7 +229,7 @@ The sixteen-channel Verilator build of the top-level testbench
 and so is the two-channel one (`make build-top-verilator-two`) outside
 `make check`. The two-channel builds without the histogram unit and without the
 wander unit (`make build-top-verilator-no-hst` and `build-top-verilator-no-wnd`)
-serve `top-no-hst` and `top-wander-absent`. Before the Verilator tests start,
+serve `top-no-hst`, `top-reset-race-no-hst` and `top-wander-absent`. Before the Verilator tests start,
 `make check` makes the sixteen-channel build beside the other two, which follow
 each other, because each compiles a testbench of about 30 MB of C++ in up to
 4 GB. The builds keep the capture line as a block of their own and the modules
