@@ -381,9 +381,10 @@ halves, and so is the two-channel build of ``top-accuracy-short`` and
 ``top-wander-absent`` have builds of their own (``make
 build-top-verilator-no-hst`` and ``build-top-verilator-no-wnd``), which
 ``make check`` makes one after the other beside the sixteen-channel build.
-``top-reset-race-no-hst`` runs on the builds of ``top-no-hst``. Every Verilator build of the top-level
-testbench runs the bound checkers' assertions. A run goes on past an error and
-fails at its end on any error it reported, as in the simulator.
+``top-reset-race-no-hst`` runs on the builds of ``top-no-hst``. Every
+Verilator build of the top-level testbench runs the bound checkers'
+assertions. A run goes on past an error and fails at its end on any error it
+reported, as in the simulator.
 
 ``make check`` runs one half of most tests, and ``make check-full`` runs
 ``make check`` and then every half that it leaves out. A run of a top-level

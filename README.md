@@ -229,10 +229,10 @@ The sixteen-channel Verilator build of the top-level testbench
 and so is the two-channel one (`make build-top-verilator-two`) outside
 `make check`. The two-channel builds without the histogram unit and without the
 wander unit (`make build-top-verilator-no-hst` and `build-top-verilator-no-wnd`)
-serve `top-no-hst`, `top-reset-race-no-hst` and `top-wander-absent`. Before the Verilator tests start,
-`make check` makes the sixteen-channel build beside the other two, which follow
-each other, because each compiles a testbench of about 30 MB of C++ in up to
-4 GB. The builds keep the capture line as a block of their own and the modules
+serve `top-no-hst`, `top-reset-race-no-hst` and `top-wander-absent`. Before
+the Verilator tests start, `make check` makes the sixteen-channel build beside
+the other two, which follow each other, because each compiles a testbench of
+about 30 MB of C++ in up to 4 GB. The builds keep the capture line as a block of their own and the modules
 apart, and count coverage in `rtl/` and the checkers only
 (`dv/coverage/testbench.vlt`). Every Verilator run of the top-level testbench
 checks the bound checkers' assertions, goes on past an error, and then fails on
