@@ -5,6 +5,7 @@ bind hl_wnd hl_wnd_checker u_hl_wnd_checker (
   .rst_n              (rst_n),
   .unit_request       (unit_request),
   .unit_done          (unit_done),
+  .unit_error         (unit_error),
   .soft_reset         (soft_reset),
   .reset_busy         (reset_busy),
   .clear              (clear),

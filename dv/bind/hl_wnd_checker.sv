@@ -8,6 +8,7 @@ module hl_wnd_checker (
   input logic                                  rst_n,
   input logic                                  unit_request,
   input logic                                  unit_done,
+  input logic                                  unit_error,
   input logic                                  soft_reset,
   input logic                                  reset_busy,
   input logic                                  clear,
@@ -58,6 +59,19 @@ module hl_wnd_checker (
 
   default clocking checker_clock @(posedge clk);
   endclocking
+
+  // Register port and soft reset
+  hl_unit_port_checker #(
+    .UNIT("hl_wnd")
+  ) u_port (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .unit_request(unit_request),
+    .unit_done   (unit_done),
+    .unit_error  (unit_error),
+    .soft_reset  (soft_reset),
+    .reset_busy  (reset_busy)
+  );
 
   default disable iff (!rst_n);
 

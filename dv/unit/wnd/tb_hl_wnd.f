@@ -8,5 +8,4 @@ dv/sim_models.f
 dv/bind/hl_wnd_checker.sv
 dv/bind/hl_wnd_bind.sv
 dv/bind/hl_unit_port_checker.sv
-dv/unit/wnd/hl_wnd_port_bind.sv
 dv/unit/wnd/tb_hl_wnd.sv
