@@ -218,7 +218,7 @@ top-smoke bind them as follows, each in its simulator half:
 | `hl_reg_checker` | reg, top-smoke |
 | `hl_cdt_checker` | cdt, cdt-smoke |
 | `hl_ram_count_checker` | cdt, cdt-smoke, hst |
-| `hl_unit_port_checker` | cdt, cdt-smoke, hst, msr, msr-bus, msr-cases |
+| `hl_unit_port_checker` | cdt, cdt-smoke, hst, msr, msr-bus, msr-cases, wnd |
 | `hl_hst_checker`, `hl_hst_fifo_checker`, `hl_hst_bin_checker`, `hl_hst_pair_checker`, `hl_hst_step_checker`, `hl_hst_near_checker` | hst |
 | `hl_msr_checker`, `hl_msr_context_checker` | msr, msr-bus, msr-cases |
 | `hl_wnd_checker` | wnd |
@@ -527,13 +527,13 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Compressed stream target, 2^20 tags at one tag per clock, write latency 100 to 400 clocks | Verilator half: 1,048,578 tags in 356,966 ring records, 2.937 tags per record, no loss, no overflow record, the ring decoded equal to the model's plain stream and bit for bit equal to the model's encoder (on the RTL before the second round of timing changes, which left the stream writer alone); the simulator half gave 356,964 records before this release's encoder changes | no loss; at least 2.5 tags per record | `make test-top-cmp-stream-long-verilator`, `make test-top-cmp-stream-long-sim` |
 | Compressed stream, 2^16 tags at one tag per clock | 2.937 tags per record under both simulators, no loss, no overflow record | at least 2.5 tags per record | `make test-top-cmp-stream` |
 | Ring held full for 10,000 clocks at one tag per clock, compression on | every loss reported with its exact count, no loss after the release | | `make test-top-cmp-held-full` |
-| Sixteen-channel build, slow corner | 523,456 um2, 1,488,972 cells, 325,526 flops, 161 macros; 139 ps to spare by the layout estimate, its four latest paths under the 60 ps mark (35.3 to 40.1 ps); worst ideal slack -34.7 ps on three endpoints of the measurement contexts' result stage (see `syn/README.rst`) | 480 MHz | `make synth` |
-| Two-channel, one-bank build, slow corner | 156,817 um2, 430,750 cells, 43 macros; 153 ps to spare by the layout estimate, three paths under the 60 ps mark (49.1 to 58.9 ps, a measurement context's raw result); worst ideal slack +19.4 ps | 480 MHz | `make layout-synth` |
+| Sixteen-channel build, slow corner | 523,824 um2, 1,491,632 cells, 325,659 flops, 161 macros; 134 ps to spare by the layout estimate, three paths under the 60 ps mark (29.6 to 45.1 ps, a histogram bank's bin stage); worst ideal slack -47.8 ps, 39 endpoints of the histogram pairing failing it (see `syn/README.rst`) | 480 MHz | `make synth` |
+| Two-channel, one-bank build, slow corner | 156,965 um2, 433,360 cells, 43 macros; 116 ps to spare by the layout estimate, four paths under the 60 ps mark (12.0 to 19.9 ps, a measurement context's order and result stages); worst ideal slack -31.6 ps on ten endpoints of those stages | 480 MHz | `make layout-synth` |
 | Stream encoder and stream writer alone, slow corner | `hl_cmp` 430.5 um2, 742 flops, 286 ps to spare by the layout estimate, worst ideal slack +245 ps; `hl_dma` 3,616.2 um2, 3,504 flops, 200 ps to spare, worst ideal slack +254 ps; no path under the 60 ps mark in either | 480 MHz | `make synth SYNTH_TOP=hl_cmp`, `make synth SYNTH_TOP=hl_dma` |
-| Layout of the two-channel, one-bank build | every net routed, 0 router violations; setup +171.9 ps (WC) and +1,036.8 ps (BC); hold +43.6 ps (WC) and +15.1 ps (BC); 552,827 cells, 43 macros, 169,059 um2 of cells at 42.8% utilization; 14 min 25 s from the RTL on four threads | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
-| Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 211,990 between the netlist and its copy-free form; 5 min 29 s, 13.8 GB | | `make equiv` |
+| Layout of the two-channel, one-bank build | every net routed, 0 router violations, final GDS written; setup +80.6 ps (WC) and +985.6 ps (BC); hold +37.0 ps (WC) and +19.4 ps (BC); 541,636 cells, 43 macros, 167,915 um2 of cells at 42.5% utilization; 13 min 37 s from the RTL on four threads | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
+| Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 212,026 between the netlist and its copy-free form; 4 min 13 s, 14.5 GB | | `make equiv` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
-| Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back`, `accuracy-short` and `cmp-random` (compression on: 930 tags in 434 ring records, equal to the model's encoder) pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (5 min 15 s for the four) | | `make test-gate` |
+| Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back`, `accuracy-short` and `cmp-random` (compression on: 930 tags in 434 ring records, equal to the model's encoder) pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (2 min 31 s for the four) | | `make test-gate` |
 | Line coverage of `rtl/`, three shipped builds | 99.7% (5,025 of 5,039) | 90% | `make coverage` (the counts of `make check`'s Verilator runs) |
 | Branch coverage of `rtl/` | 99.5% (1,675 of 1,684) | 90% | `make coverage` |
 | Test plan cover points | 62 of 62 hit, the eleven compression points among them | every point | `make coverage` |
@@ -586,9 +586,10 @@ equal to its RTL (see Measured results).
   placement density of 0.60 and 2 um macro halos) stopped in global routing on
   congestion: the hold repair after global routing added 21,574 buffers to the
   52,773 of clock tree synthesis, and the overflow in the corner that holds the
-  input pins grew past the router's limit. The second and final attempt, at 40%
-  utilization, a density of 0.42 and 4 um halos, routed clean. No clock, port
-  delay or rule was changed.
+  input pins grew past the router's limit. The second attempt, at 40%
+  utilization, a density of 0.42 and 4 um halos, routed clean, and so did the
+  same settings on the final RTL, in one attempt. No clock, port delay or rule
+  was changed.
 - Heralded filtering, the next feature, is specified (`doc/interface.rst`,
   section "Stream", subsection "Heralded filters", with its register block
   and the `BUILD_ID` field of the filter count), and the reference model and
@@ -623,20 +624,22 @@ equal to its RTL (see Measured results).
   so the sixteen-channel build grew from 297,650 to 520,255 um2 and from
   1,091,528 to 1,472,896 cells (`make synth`).
 - Synthesis still shows paths at risk after two rounds of structural fixes
-  this release (see `syn/README.rst`): in the sixteen-channel build the four
-  latest paths by the estimate have 35.3 to 40.1 ps (a measurement context's
-  order stage and sum-of-squares carry, the wander unit's square unit and a
-  histogram bank's bin offset), under the 60 ps mark, and three endpoints of
-  the measurement contexts' result stage fail the ideal figure by up to
-  34.7 ps (`make synth`). In the two-channel build three paths of a context's
-  raw result have 49.1 to 58.9 ps and none fails the ideal figure (`make
-  layout-synth`). The routed two-channel layout meets the clock with 171.9 ps
-  at the slow corner. Synthesis spends the time that a fix frees on area, so
-  every round moved the latest path elsewhere. The result stage needs a
-  registered carry in its 60-bit add, which takes the offset a clock earlier
-  or adds a clock of mode latency, and was not changed. `hl_hst` synthesized
-  alone fails the ideal figure by up to 37.9 ps on the stop buffers' pending
-  flags, which fail in neither build of the block.
+  (see `syn/README.rst`). In the sixteen-channel build three paths into a
+  histogram bank's bin stage have 29.6 to 45.1 ps by the estimate, under the
+  60 ps mark, and 39 endpoints of the histogram pairing fail the ideal figure
+  by up to 47.8 ps: the stop buffers' valid flags from a neighbouring buffer's
+  pending pop, a compare with the start buffer's next entry, and the start
+  buffer's pending pop and its copies (`make synth`). In the two-channel build
+  four paths of a measurement context's order and result stages have 12.0 to
+  19.9 ps, and ten endpoints of those stages fail the ideal figure by up to
+  31.6 ps (`make layout-synth`). The routed two-channel layout meets the clock
+  with 80.6 ps at the slow corner. Synthesis spends the time that a fix frees
+  on area, so every round moved the latest path elsewhere, and the latest
+  paths move between runs by tens of picoseconds. The measurement result
+  stage needs a registered carry in its 60-bit add, which takes the offset a
+  clock earlier or adds a clock of mode latency, and the histogram stop
+  buffers still decide their pop from the compares and arbitration of their
+  own clock. Neither was changed.
 - `make check` now meets its aims on this eight-core machine (21.5 minutes and
   120.8 CPU-minutes in `.ci/run` on a clean clone, see Check time), but with
   less margin on the CPU aim than the groups measured alone suggested, and the
@@ -650,6 +653,30 @@ equal to its RTL (see Measured results).
   2^16-tag and short versions pass in `make check`. Only the simulator half of
   the stream target was run again; its Verilator half was last run before the
   storage change.
+- The calibration unit test's close-tag case expects every channel of its
+  M = 4 offset run to complete, but channel 5, with 30% doubled tags, can
+  legally have 2^M pairs left out first and fail with `CAL_STATUS.CLOSE`. That
+  happens on about 7% of seeds: seed 24 fails the case under the simulator,
+  with the design and the log checker in agreement. The seeds of `make check`
+  pass. The case's stimulus or its check must change; neither was changed.
+- The same test's close-pair traffic gives each event a random fraction of a
+  period plus 32 LSB of jitter either way, so a channel's tags can go back in
+  time, which capture never delivers. The design judges such a tag close only
+  to the tags before it in arrival order, and the log checker's model by the
+  distance either way, so on seeds 28 and 29 they disagree on the clock in
+  which a channel fails with `CAL_ERROR`. The traffic should keep each
+  channel's times in order; it was not changed.
+- The calibration checker's count bound (`hl_cdt_checker`) compares the line
+  counts of a finished run with the hit count that the next START has already
+  taken, although `CAL_LINE_COUNT` keeps the last run's counts until the next
+  run begins. A run with a smaller K after a finished run with a larger K
+  trips it falsely. The held-swap cases of the calibration unit test, which
+  follow the K = 24 run, begin with a calibration soft reset to step around it.
+  The checker was not changed.
+- The calibration unit judges a tag close only to the tags of the eight
+  capture cycles before it, a limit that the specification does not give. It
+  can matter only for a tag whose time was raised to the time of the tag
+  before it.
 - A table entry reaches the table only in a clock without a lookup on its
   channel. Capture never hands a channel edges in three clocks in a row, and a
   bound assertion checks this at the time computation's input in every test
