@@ -452,9 +452,14 @@ the code before the second round of timing changes and without that proof,
 with a layout, a synthesis and three design changes running beside it, took
 1,177 s and 90.7 CPU-minutes and failed on one mutant that the capture change
 had let survive (M04, since killed by a new check of the capture unit test).
-On two cores every group runs one test at a time on one thread, so the check
-should take about half its CPU time in wall time, about an hour, inside CI's
-120 minutes; no run on two cores was made.
+The run of the final code, with the reset race and held-swap tests added,
+took 1,352 s and 106.9 CPU-minutes (6,066 s user, 349 s system): 23.1
+CPU-minutes in the top-level simulator tests, 20.3 in the unit tests, 3.7 in
+the top-level Verilator tests and 5.0 in the mutants, with the Verilator half
+of the stream target running beside it on one core. On two cores every group
+runs one test at a time on one thread, so the check should take about half
+its CPU time in wall time, about an hour, inside CI's 120 minutes; no run on
+two cores was made.
 
 The largest memory peaks measured were 3.6 GB for the sixteen-channel
 Verilator build on two jobs, 2.2 GB for the two-channel build, 2.1 GB for the
@@ -513,7 +518,7 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Stream rate, 2^20 tags, write latency 100 to 400 clocks, all sixteen channels at one edge every four clocks into the histograms, coincidence counters and eight contexts | 1.0000 tags per clock (1,048,584 records in 1,048,599 clocks) under the simulator on the one-port storage, no loss, no overflow record, every bin, counter and context result equal to the model (checker peak 13.3 GB); the Verilator half passed before the storage change | 1 tag per clock | `make test-top-stream-long-sim` |
+| Stream rate, 2^20 tags, write latency 100 to 400 clocks, all sixteen channels at one edge every four clocks into the histograms, coincidence counters and eight contexts | 0.99999 tags per clock (1,048,584 tags in a write window of 1,048,599 clocks) under both simulators, no loss, no overflow record, every bin, counter and context result equal to the model; 14 min 43 s under the simulator and 48 min 35 s under Verilator with its build, checker peak 13.3 GB | 1 tag per clock, judged as at least n / (n + 61) over the write window (0.99994 at 2^20 tags) | `make test-top-stream-long` |
 | Interval accuracy, 2^18-hit calibration, offset calibration, 20,000 intervals of 10 ns to 1 us, PVT scale 0.75 | sigma 3.156 ps, mean +0.002 ps, on the one-port storage | sigma at most 6 ps, mean at most 1 ps | `make test-top-accuracy` |
 | The same at PVT scale 1.0 | sigma 4.028 ps, mean -0.294 ps | as above | `make test-top-accuracy` |
 | The same at PVT scale 1.5 | sigma 5.441 ps, mean +0.258 ps | as above | `make test-top-accuracy` |
@@ -535,19 +540,19 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
 | Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back`, `accuracy-short` and `cmp-random` (compression on: 930 tags in 434 ring records, equal to the model's encoder) pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (2 min 31 s for the four) | | `make test-gate` |
 | Line coverage of `rtl/`, three shipped builds | 99.7% (5,025 of 5,039) | 90% | `make coverage` (the counts of `make check`'s Verilator runs) |
-| Branch coverage of `rtl/` | 99.5% (1,675 of 1,684) | 90% | `make coverage` |
+| Branch coverage of `rtl/` | 99.5% (1,677 of 1,686) | 90% | `make coverage` |
 | Test plan cover points | 62 of 62 hit, the eleven compression points among them | every point | `make coverage` |
 | Mutants | 71 of 71 killed or proved equivalent: 69 killed, 2 waived as proved equivalent (M33, M37); M74 and M75, written by hand for the calibration unit's offset sums, among the killed | | `make mutants` |
-| `make check` on eight cores | 21.5 minutes (1,287 s) and 120.8 CPU-minutes (6,942 s user, 303 s system) in `.ci/run` on a clean clone, with nothing else heavy on the machine; every test, proof and mutant passed | 30 minutes, 150 CPU-minutes | `.ci/run` |
+| `make check` on eight cores | 22.5 minutes (1,352 s) and 106.9 CPU-minutes (6,066 s user, 349 s system) in `.ci/run` on a clean clone, with the Verilator half of the stream target running beside it on one core; every test, proof and mutant passed | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
-The stream target's simulator half and the accuracy target were run again on
-the one-port storage, on release 1.1 as it first landed, before this release's
-timing changes (see the known issues). The Verilator halves of the 23 tests
-that run only in `make check-full` and the Verilator half of
-`test-top-histogram` passed on that RTL too. The Verilator halves of
-`test-top-cal-reset-075`, `test-top-cal-reset-150`, `test-top-cal-drift`,
-`test-top-cal-source` and `test-top-cal-swap` passed before the storage change
-and were not run again after it.
+The stream target was run on the final RTL under both simulators. The
+accuracy target and the Verilator halves of the tests that run only in `make
+check-full` were last run on release 1.1 as it first landed, before its timing
+changes, and not on the final RTL, apart from the Verilator halves of
+`top-cal-write-swaps` and `top-reset-race`, which passed on it. The Verilator
+halves of `test-top-cal-reset-075`, `test-top-cal-reset-150`,
+`test-top-cal-drift`, `test-top-cal-source` and `test-top-cal-swap` passed
+before the storage change and were not run again after it.
 
 The proofs in `make formal` pass: capture output order and the key order of
 the two edges of one sample (both unbounded, full size), coarse assignment
@@ -640,19 +645,15 @@ equal to its RTL (see Measured results).
   clock earlier or adds a clock of mode latency, and the histogram stop
   buffers still decide their pop from the compares and arbitration of their
   own clock. Neither was changed.
-- `make check` now meets its aims on this eight-core machine (21.5 minutes and
-  120.8 CPU-minutes in `.ci/run` on a clean clone, see Check time), but with
-  less margin on the CPU aim than the groups measured alone suggested, and the
-  faster machine of an earlier landing was not used again. On two cores it
-  should take about an hour by its CPU time; no run on two cores was made.
-- The stream target and the accuracy target were run again on the one-port
-  storage, on release 1.1 as it first landed, before the timing changes of
-  this release (registered transition flags in capture, the wander unit's
-  sums in parts, the encoder's registered selects and the histogram event
-  buffers' registered heads). They were not run on the final RTL, where their
-  2^16-tag and short versions pass in `make check`. Only the simulator half of
-  the stream target was run again; its Verilator half was last run before the
-  storage change.
+- `make check` meets its aims on this eight-core machine (22.5 minutes and
+  106.9 CPU-minutes in `.ci/run` on a clean clone, see Check time). On two
+  cores it should take about an hour by its CPU time; no run on two cores was
+  made.
+- The accuracy target was last run on release 1.1 as it first landed, before
+  its timing changes (registered transition flags in capture, the wander
+  unit's sums in parts, the encoder's registered selects and the histogram
+  event buffers' registered heads), and not on the final RTL, where its short
+  version passes in `make check`. The stream target was run on the final RTL.
 - The calibration unit test's close-tag case expects every channel of its
   M = 4 offset run to complete, but channel 5, with 30% doubled tags, can
   legally have 2^M pairs left out first and fail with `CAL_STATUS.CLOSE`. That
@@ -722,9 +723,9 @@ equal to its RTL (see Measured results).
 - Bins are exact only while the bank's LOST counter is 0. A saturated bin is
   reached only in the bin proof: it needs 2^32 hits on one bin, and the host
   cannot preset a bin.
-- The stream target takes about 31 minutes under the simulator and 57 minutes
-  under Verilator on eight shared cores, most of it in the checker, which needs
-  up to 13.6 GB. Its two halves should not run at the same time on a machine
+- The stream target takes about 15 minutes under the simulator and 49 minutes
+  under Verilator with its build, on eight shared cores, and its checker needs
+  up to 13.3 GB. Its two halves should not run at the same time on a machine
   with less than 32 GB.
 - `make test-top-offset-close` uses 2^14-hit tables and 2,000 intervals, so it
   enforces the mean error target only. Its sigma (about 7.4 ps) is above the
