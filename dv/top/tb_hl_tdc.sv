@@ -483,14 +483,19 @@ module tb_hl_tdc;
     segment("main3", first, edge_now(), "exact", 1, 1);
   endtask
 
+  // Report the rate over the write window, from the first burst written to the last, and log it for the checker
+  task automatic log_stream_rate(string name, string unit, longint count);
+    longint window = u_memory.last_write_cycle - u_memory.first_write_cycle + 1;
+    real    rate = real'(count) / real'(window);
+    $display("%s: %0d %s written in %0d clocks, %.4f tags per clock (make %s)", name, count, unit, window, rate,
+             make_target);
+    $fdisplay(log_file, "G %0d RATE %.6f %0d %0d", edge_now(), rate, count, window);
+  endtask
+
   // Stream target
   task automatic test_stream();
     int     offsets [CHANNELS];
     longint first;
-    longint first_write;
-    longint last_write;
-    longint writes;
-    real    rate;
     for (int channel = 0; channel < CHANNELS; channel++) offsets[channel] = (channel < CHANNELS / 2) ? -32768 : 32767;
     poll_min = 16;
     poll_max = 32;
@@ -514,15 +519,9 @@ module tb_hl_tdc;
     segment("stream", first, edge_now(), "exact", 0, 0);
 
     // Rate over the run
-    first_write = u_memory.first_write_cycle;
-    last_write = u_memory.last_write_cycle;
-    writes = u_memory.record_writes;
-    rate = real'(writes) / real'(last_write - first_write + 1);
-    $display("stream: %0d records written in %0d clocks, %.4f tags per clock (make %s)",
-             writes, last_write - first_write + 1, rate, make_target);
+    log_stream_rate("stream", "records", u_memory.record_writes);
     if (overflow_records != 0) fail($sformatf("%0d overflow records", overflow_records));
     if (tag_records < stream_tags) fail($sformatf("%0d tags in the ring, %0d driven", tag_records, stream_tags));
-    $fdisplay(log_file, "G %0d RATE %.6f %0d %0d", edge_now(), rate, writes, last_write - first_write + 1);
   endtask
 
   // Corner cases

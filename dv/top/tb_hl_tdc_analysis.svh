@@ -608,10 +608,6 @@
   task automatic test_stream_analysis();
     int          offsets [CHANNELS];
     longint      first;
-    longint      first_write;
-    longint      last_write;
-    longint      writes;
-    real         rate;
     logic [31:0] masks [16];
     int          bins_read = 1024;
     void'($value$plusargs("STREAM_BINS=%d", bins_read));
@@ -664,16 +660,10 @@
     log_counters("stream");
     segment("stream", first, edge_now(), "exact", 0, 0);
 
-    first_write = u_memory.first_write_cycle;
-    last_write = u_memory.last_write_cycle;
-    writes = u_memory.record_writes;
-    rate = real'(writes) / real'(last_write - first_write + 1);
-    $display("stream-analysis: %0d records written in %0d clocks, %.4f tags per clock (make %s)",
-             writes, last_write - first_write + 1, rate, make_target);
+    log_stream_rate("stream-analysis", "records", u_memory.record_writes);
     check_write_latency("stream-analysis");
     if (overflow_records != 0) fail($sformatf("%0d overflow records", overflow_records));
     if (tag_records < stream_tags) fail($sformatf("%0d tags in the ring, %0d streamed", tag_records, stream_tags));
-    $fdisplay(log_file, "G %0d RATE %.6f %0d %0d", edge_now(), rate, writes, last_write - first_write + 1);
   endtask
 
   task automatic run_analysis_test(string name, output bit found);

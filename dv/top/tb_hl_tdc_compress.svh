@@ -725,9 +725,7 @@
     longint first;
     longint records;
     longint tags;
-    longint window;
     real    ratio;
-    real    rate;
     for (int channel = 0; channel < CHANNELS; channel++) offsets[channel] = (channel < CHANNELS / 2) ? -32768 : 32767;
     poll_min = 16;
     poll_max = 32;
@@ -757,15 +755,10 @@
     $display("cmp-stream: %0d tags in %0d records, compression ratio %.3f tags per record (make %s)",
              tags, records, ratio, make_target);
 
-    // Rate over the write window
-    window = u_memory.last_write_cycle - u_memory.first_write_cycle + 1;
-    rate = real'(tags) / real'(window);
-    $display("cmp-stream: %0d tags written in %0d clocks, %.4f tags per clock (make %s)", tags, window, rate,
-             make_target);
+    log_stream_rate("cmp-stream", "tags", tags);
     if (overflow_records != 0) fail($sformatf("%0d overflow records", overflow_records));
     if (tags < stream_tags) fail($sformatf("%0d tags in the ring, %0d driven", tags, stream_tags));
     $fdisplay(log_file, "G %0d RATIO %.6f", edge_now(), ratio);
-    $fdisplay(log_file, "G %0d RATE %.6f %0d %0d", edge_now(), rate, tags, window);
   endtask
 
   task automatic run_compress_test(string name, output bit found);
