@@ -453,10 +453,10 @@ with a layout, a synthesis and three design changes running beside it, took
 1,177 s and 90.7 CPU-minutes and failed on one mutant that the capture change
 had let survive (M04, since killed by a new check of the capture unit test).
 The run of the final code, with the reset race and held-swap tests added,
-took 1,352 s and 106.9 CPU-minutes (6,066 s user, 349 s system): 23.1
-CPU-minutes in the top-level simulator tests, 20.3 in the unit tests, 3.7 in
-the top-level Verilator tests and 5.0 in the mutants, with the Verilator half
-of the stream target running beside it on one core. On two cores every group
+took 1,232 s and 105.0 CPU-minutes (5,961 s user, 338 s system): 22.2
+CPU-minutes in the top-level simulator tests, 20.2 in the unit tests, 3.2 in
+the top-level Verilator tests and 5.1 in the mutants, with nothing else heavy
+on the machine. On two cores every group
 runs one test at a time on one thread, so the check should take about half
 its CPU time in wall time, about an hour, inside CI's 120 minutes; no run on
 two cores was made.
@@ -543,7 +543,7 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Branch coverage of `rtl/` | 99.5% (1,677 of 1,686) | 90% | `make coverage` |
 | Test plan cover points | 62 of 62 hit, the eleven compression points among them | every point | `make coverage` |
 | Mutants | 71 of 71 killed or proved equivalent: 69 killed, 2 waived as proved equivalent (M33, M37); M74 and M75, written by hand for the calibration unit's offset sums, among the killed | | `make mutants` |
-| `make check` on eight cores | 22.5 minutes (1,352 s) and 106.9 CPU-minutes (6,066 s user, 349 s system) in `.ci/run` on a clean clone, with the Verilator half of the stream target running beside it on one core; every test, proof and mutant passed | 30 minutes, 150 CPU-minutes | `.ci/run` |
+| `make check` on eight cores | 20.5 minutes (1,232 s) and 105.0 CPU-minutes (5,961 s user, 338 s system) in `.ci/run` on a clean clone, with nothing else heavy on the machine; every test, proof and mutant passed | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
 The stream target was run on the final RTL under both simulators. The
 accuracy target and the Verilator halves of the tests that run only in `make
@@ -645,8 +645,8 @@ equal to its RTL (see Measured results).
   clock earlier or adds a clock of mode latency, and the histogram stop
   buffers still decide their pop from the compares and arbitration of their
   own clock. Neither was changed.
-- `make check` meets its aims on this eight-core machine (22.5 minutes and
-  106.9 CPU-minutes in `.ci/run` on a clean clone, see Check time). On two
+- `make check` meets its aims on this eight-core machine (20.5 minutes and
+  105.0 CPU-minutes in `.ci/run` on a clean clone, see Check time). On two
   cores it should take about an hour by its CPU time; no run on two cores was
   made.
 - The accuracy target was last run on release 1.1 as it first landed, before
