@@ -455,10 +455,12 @@ Bursts
 ~~~~~~
 
 Records are written in INCR bursts that never cross a 256-byte block. A full
-burst is 16 beats of 32 records covering one aligned block. A burst is issued
-only when all its records fit before the tail. Up to 16 bursts can be
-outstanding. ``RING_HEAD`` advances over a burst when its write response is OKAY
-and every earlier burst has advanced it.
+burst is 16 beats of 32 records covering one aligned block. A burst is written
+as soon as its records reach the end of its block, so after a partial burst the
+rest of the block is written without a flush. A burst is issued only when all
+its records fit before the tail. Up to 16 bursts can be outstanding.
+``RING_HEAD`` advances over a burst when its write response is OKAY and every
+earlier burst has advanced it.
 
 A partial burst is written when the flush timeout expires (``FLUSH_TIMEOUT``
 clocks, not 0, after the oldest record waiting for its burst arrived) or when the
