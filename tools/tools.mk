@@ -51,6 +51,12 @@ SYNTH = mkdir -p $(4) && \
 
 SYNTH_THREADS ?= $(shell nproc)
 
+# Judge the reports of a synthesis folder against a limit: worst ideal slack
+# in ps, most endpoints failing the ideal timing, and the least estimated slack
+# in ps that every shown path must reach
+# $(call SYNTH_CHECK,output folder,build name,ideal slack,failing endpoints,mark)
+SYNTH_CHECK = python3 tools/check_synth.py $(1) --name '$(2)' --ideal $(3) --failing $(4) --mark $(5)
+
 # Versions
 TOOL_VERSIONS = $(SIM) --version; $(SYN) --version; $(PNR) -version; $(EQUIV) --version
 
