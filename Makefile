@@ -213,8 +213,22 @@ SYNTH_TOP ?= hl_tdc
 SYNTH_FILES ?= rtl/hl_tdc.f
 SYNTH_PARAMS ?=
 
+# The limit of each build that the synthesis notes state: the least worst
+# ideal slack in ps, the most endpoints failing the ideal timing, and the mark
+# in ps that every path must reach by the layout estimate
+SYNTH_LIMIT_FULL := 0 0 60
+SYNTH_LIMIT_LAYOUT := 0 0 60
+
+# Only the sixteen-channel build and the layout build have a limit
+SYNTH_BUILD_NAME = $(if $(filter hl_tdc,$(SYNTH_TOP)),$(if $(filter rtl/hl_tdc.f,$(SYNTH_FILES)),$(if $(strip $(SYNTH_PARAMS)),$(if $(filter $(strip $(SYNTH_PARAMS)),$(LAYOUT_PARAMS)),layout),full)))
+SYNTH_LIMIT = $(if $(filter full,$(SYNTH_BUILD_NAME)),$(SYNTH_LIMIT_FULL),$(if $(filter layout,$(SYNTH_BUILD_NAME)),$(SYNTH_LIMIT_LAYOUT)))
+
+synth_limit_check = $(call SYNTH_CHECK,$(1),$(2),$(word 1,$(3)),$(word 2,$(3)),$(word 3,$(3)))
+
 synth:
 	$(call SYNTH,$(SYNTH_FILES),$(SYNTH_TOP),syn/hl_tdc.sdc,$(BUILD)/synth,$(SYNTH_PARAMS))
+	$(if $(SYNTH_LIMIT),$(call synth_limit_check,$(BUILD)/synth,$(SYNTH_BUILD_NAME) build,$(SYNTH_LIMIT)),\
+		@echo "synth: the synthesis notes state no limit for this build, so its figures in $(BUILD)/synth are not judged")
 
 # Layout at the reduced size: two channels and one histogram bank, with every
 # unit. Each stage is a file target on the sources before it, so the checks of
@@ -233,6 +247,7 @@ LAYOUT_RTL := $(wildcard rtl/*.v rtl/*.f rtl/include/*) $(MACRO_MODELS) syn/hl_t
 .PHONY: pnr layout-synth equiv equiv-synth test-gate pnr-trials
 
 layout-synth: $(LAYOUT_NETLIST)
+	$(call synth_limit_check,$(LAYOUT_SYNTH),layout build,$(SYNTH_LIMIT_LAYOUT))
 
 $(LAYOUT_NETLIST): $(LAYOUT_RTL)
 	rm -rf $(LAYOUT_SYNTH)
