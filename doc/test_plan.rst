@@ -310,6 +310,17 @@ top-reset-race         A read of a setting of each unit (calibration, measuremen
                        while their reset runs
 top-reset-race-no-hst  The same races on the build without hl_hst, for the
                        calibration, measurement and wander units
+top-msr-carries        Measurement contexts on event times placed to the LSB
+                       (mirrored lines, one phase, channel offsets) after counter
+                       loads below time bit 39. Windows of 2^20 - 1, 2^20 and
+                       2^20 + 1 LSB and longer end with carries into bits 20, 22
+                       and 39, with starts one LSB inside, at and one LSB past
+                       the end. Intervals, periods and frequencies borrow across
+                       bits 20, 22, 30 and 39, over a few clocks and over 1 ms.
+                       Offsets of 2^47 - 1 and -2^47, and offsets that put a
+                       result at the top of the range, one below it and one above
+                       it, check the sums, minimum, maximum and OVERRANGE counts
+                       on all eight contexts
 top-cmp-random         Compression on with sixteen channels at about 0.7 tags per
                        clock and host flushes, an overload burst and sparse
                        traffic with long and wide deltas: the ring decoded as the
