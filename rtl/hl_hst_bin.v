@@ -36,33 +36,42 @@ module hl_hst_bin #(
   localparam integer TIME_WIDTH = `HL_TIME_WIDTH;
   localparam integer HALF = TIME_WIDTH / 2;
   localparam integer OFFSET_WIDTH = `HL_HST_OFFSET_WIDTH;
+  localparam integer TOP_OFFSET_WIDTH = OFFSET_WIDTH - HALF;
+  localparam integer PARTS = 4;
 
-  // Difference, low half
+  // Difference by parts, each part apart
   reg                     d_valid_reg;
   reg                     d_no_start_reg;
   reg                     d_tainted_reg;
-  reg  [        HALF-1:0] d_low_reg;
-  reg                     d_borrow_reg;
-  reg  [        HALF-1:0] d_stop_high_reg;
-  reg  [        HALF-1:0] d_start_high_reg;
-  wire [          HALF:0] d_low;
+  reg  [  TIME_WIDTH-1:0] d_part_reg;
+  reg  [       PARTS-2:0] d_below_reg;
+  reg  [       PARTS-2:0] d_equal_reg;
+  wire [  TIME_WIDTH-1:0] d_part;
+  wire [       PARTS-2:0] d_below;
+  wire [       PARTS-2:0] d_equal;
 
-  // Difference, high half, and offset, low half
+  // Difference borrows taken, and the offset's low half subtracted by parts
   reg                     e_valid_reg;
   reg                     e_no_start_reg;
   reg                     e_tainted_reg;
-  reg  [        HALF-1:0] e_high_reg;
-  reg  [        HALF-1:0] e_low_reg;
-  reg                     e_borrow_reg;
-  wire [          HALF:0] e_low;
+  reg  [  TIME_WIDTH-1:0] e_part_reg;
+  reg  [             1:0] e_below_reg;
+  reg                     e_equal_reg;
+  wire [       PARTS-1:0] e_borrow;
+  wire [  TIME_WIDTH-1:0] e_part;
+  wire [             1:0] e_below;
+  wire [             1:0] e_equal;
 
-  // Offset, high half
+  // Offset's high part subtracted, and the offset borrows taken
   reg                     f_valid_reg;
   reg                     f_no_start_reg;
   reg                     f_tainted_reg;
   reg                     f_negative_reg;
   reg  [  TIME_WIDTH-1:0] f_value_reg;
-  wire [          HALF:0] f_high;
+  wire [       PARTS-1:1] f_borrow;
+  wire [  TIME_WIDTH-1:0] f_value;
+  wire [TOP_OFFSET_WIDTH-1:0] f_offset;
+  wire                    f_top_zero;
 
   // Shift and range
   reg                     q_valid_reg;
@@ -77,8 +86,61 @@ module hl_hst_bin #(
   // Read-modify-write
   wire                    rmw_busy;
 
-  // Take the 58-bit modular difference in two halves
-  assign d_low = {1'b0, pair_stop[HALF-1:0]} - {1'b0, pair_start[HALF-1:0]};
+  // Take the 58-bit modular difference and then the offset by parts, each of
+  // at most 15 bits. Each half is split in two parts. A part is subtracted
+  // alone in one clock, and the borrows into the parts are found in the next
+  // clock from each part's borrow and equality, because synthesis builds every
+  // subtract as one ripple chain. The offset's low half is taken with the
+  // difference borrows and its high part a clock later, as the halves are.
+  generate
+    genvar part;
+    for (part = 0; part < PARTS; part = part + 1) begin : g_part
+      localparam integer LSB = (part % 2) * (HALF / 2 + 1) + (part / 2) * HALF;
+      localparam integer WIDTH = (part % 2 == 0) ? HALF / 2 + 1 : (part / 2 + 1) * HALF - LSB;
+
+      // Subtract the start part from the stop part
+      if (part < PARTS - 1) begin : g_borrowing
+
+        wire [WIDTH:0] difference;
+
+        assign difference = {1'b0, pair_stop[LSB+:WIDTH]} - {1'b0, pair_start[LSB+:WIDTH]};
+        assign d_part[LSB+:WIDTH] = difference[WIDTH-1:0];
+        assign d_below[part] = difference[WIDTH];
+        assign d_equal[part] = (pair_stop[LSB+:WIDTH] == pair_start[LSB+:WIDTH]);
+
+      end else begin : g_top
+
+        assign d_part[LSB+:WIDTH] = pair_stop[LSB+:WIDTH] - pair_start[LSB+:WIDTH];
+
+      end
+
+      // Pass each difference borrow to the part above
+      if (part == 0) begin : g_first
+        assign e_borrow[part] = 1'b0;
+      end else begin : g_next
+        assign e_borrow[part] = d_below_reg[part-1] || (d_equal_reg[part-1] && e_borrow[part-1]);
+      end
+
+      if (part < 2) begin : g_low
+
+        wire [WIDTH:0] remainder;
+
+        // Take the difference borrow and subtract the offset part. A part of
+        // zero that takes a borrow wraps to all ones, which never borrows.
+        assign remainder = {1'b0, d_part_reg[LSB+:WIDTH]} - {1'b0, offset[LSB+:WIDTH]} -
+                           {{WIDTH{1'b0}}, e_borrow[part]};
+        assign e_part[LSB+:WIDTH] = remainder[WIDTH-1:0];
+        assign e_below[part] = remainder[WIDTH] && !(e_borrow[part] && d_equal_reg[part]);
+        assign e_equal[part] = (remainder[WIDTH-1:0] == {WIDTH{1'b0}});
+
+      end else begin : g_high
+
+        // Take the difference borrow
+        assign e_part[LSB+:WIDTH] = d_part_reg[LSB+:WIDTH] - {{(WIDTH - 1) {1'b0}}, e_borrow[part]};
+
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -89,16 +151,12 @@ module hl_hst_bin #(
   end
 
   always @(posedge clk) begin
-    d_no_start_reg   <= pair_no_start;
-    d_tainted_reg    <= pair_tainted;
-    d_low_reg        <= d_low[HALF-1:0];
-    d_borrow_reg     <= d_low[HALF];
-    d_stop_high_reg  <= pair_stop[TIME_WIDTH-1:HALF];
-    d_start_high_reg <= pair_start[TIME_WIDTH-1:HALF];
+    d_no_start_reg <= pair_no_start;
+    d_tainted_reg  <= pair_tainted;
+    d_part_reg     <= d_part;
+    d_below_reg    <= d_below;
+    d_equal_reg    <= d_equal;
   end
-
-  // Finish the difference and subtract the offset's low half
-  assign e_low = {1'b0, d_low_reg} - {1'b0, offset[HALF-1:0]};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -111,16 +169,31 @@ module hl_hst_bin #(
   always @(posedge clk) begin
     e_no_start_reg <= d_no_start_reg;
     e_tainted_reg  <= d_tainted_reg;
-    e_high_reg     <= d_stop_high_reg - d_start_high_reg - {{(HALF - 1) {1'b0}}, d_borrow_reg};
-    e_low_reg      <= e_low[HALF-1:0];
-    e_borrow_reg   <= e_low[HALF];
+    e_part_reg     <= e_part;
+    e_below_reg    <= e_below;
+    e_equal_reg    <= e_equal[1];
   end
 
-  // Subtract the offset's high part; the extra top bit is the sign of e
-  assign f_high = {1'b0, e_high_reg} -
-                  {{(HALF + 1 - (OFFSET_WIDTH - HALF)) {1'b0}}, offset[OFFSET_WIDTH-1:HALF]} -
-                  {{HALF{1'b0}}, e_borrow_reg};
+  // Take the offset borrows of the low half
+  assign f_borrow[1] = e_below_reg[0];
+  assign f_borrow[2] = e_below_reg[1] || (e_equal_reg && e_below_reg[0]);
+  assign f_value[HALF-1:0] = {e_part_reg[HALF-1:HALF/2+1] - {{(HALF / 2 - 1) {1'b0}}, f_borrow[1]},
+                              e_part_reg[HALF/2:0]};
 
+  // Subtract the offset's high part from the third part. It borrows from the
+  // top part only when the bits above the offset are all zero, which is
+  // found apart from the subtract.
+  assign f_offset = offset[OFFSET_WIDTH-1:HALF];
+  assign f_top_zero = (e_part_reg[HALF+HALF/2:HALF+TOP_OFFSET_WIDTH] == {(HALF / 2 + 1 - TOP_OFFSET_WIDTH) {1'b0}});
+  assign f_borrow[3] = f_top_zero && ((e_part_reg[HALF+TOP_OFFSET_WIDTH-1:HALF] < f_offset) ||
+                                      ((e_part_reg[HALF+TOP_OFFSET_WIDTH-1:HALF] == f_offset) && f_borrow[2]));
+  assign f_value[HALF+HALF/2:HALF] = e_part_reg[HALF+HALF/2:HALF] -
+                                     {{(HALF / 2 + 1 - TOP_OFFSET_WIDTH) {1'b0}}, f_offset} -
+                                     {{(HALF / 2) {1'b0}}, f_borrow[2]};
+  assign f_value[TIME_WIDTH-1:HALF+HALF/2+1] = e_part_reg[TIME_WIDTH-1:HALF+HALF/2+1] -
+                                               {{(TIME_WIDTH - HALF - HALF / 2 - 2) {1'b0}}, f_borrow[3]};
+
+  // The value is negative when the top part borrows
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       f_valid_reg <= 1'b0;
@@ -132,8 +205,8 @@ module hl_hst_bin #(
   always @(posedge clk) begin
     f_no_start_reg <= e_no_start_reg;
     f_tainted_reg  <= e_tainted_reg;
-    f_negative_reg <= f_high[HALF];
-    f_value_reg    <= {f_high[HALF-1:0], e_low_reg};
+    f_negative_reg <= f_borrow[3] && (e_part_reg[TIME_WIDTH-1:HALF+HALF/2+1] == {(TIME_WIDTH - HALF - HALF / 2 - 1) {1'b0}});
+    f_value_reg    <= f_value;
   end
 
   // Shift to the bin width and check the range
@@ -183,5 +256,7 @@ module hl_hst_bin #(
   );
 
   assign busy = d_valid_reg || e_valid_reg || f_valid_reg || q_valid_reg || rmw_busy;
+
+  wire unused_low_equal = e_equal[0];
 
 endmodule
