@@ -31,8 +31,8 @@ module hl_ram_count #(
   wire [    SPAN-1:0] live_span;
 
   wire                lookup_copy_next;
-  reg                 select_reg;
   wire                read_copy;
+  wire                read_select;
   wire                write_copy;
 
   wire                copy_0_write;
@@ -128,16 +128,48 @@ module hl_ram_count #(
     end
   end
 
-  // Return the copy read. A read of both copies is selected by the lookup
-  // made in its own clock, which the caller points at the read bin.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      select_reg <= COPY_0;
-    end else if (read_enable) begin
-      select_reg <= (LOOKAHEAD != 0 && read_both) ? lookup_copy_next : read_copy;
-    end
-  end
+  // Return the copy read
+  generate
+    if (LOOKAHEAD != 0) begin : g_select_lookahead
 
-  assign rd_data = select_reg ? copy_1_rd_data : copy_0_rd_data;
+      reg select_reg;
+      reg both_read_reg;
+
+      // A read of both copies is selected by the lookup made in its own
+      // clock, which the caller points at the read bin. That lookup is the
+      // lookup register in the next clock, so it is taken from there and
+      // held from the clock after, and the table read stays off this path.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          select_reg    <= COPY_0;
+          both_read_reg <= 1'b0;
+        end else begin
+          both_read_reg <= read_enable && read_both;
+          if ((read_enable && !read_both) || both_read_reg) begin
+            select_reg <= read_copy;
+          end
+        end
+      end
+
+      assign read_select = both_read_reg ? read_copy : select_reg;
+
+    end else begin : g_select_direct
+
+      reg select_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          select_reg <= COPY_0;
+        end else if (read_enable) begin
+          select_reg <= read_copy;
+        end
+      end
+
+      assign read_select = select_reg;
+
+    end
+  endgenerate
+
+  assign rd_data = read_select ? copy_1_rd_data : copy_0_rd_data;
 
 endmodule
