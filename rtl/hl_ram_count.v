@@ -30,7 +30,6 @@ module hl_ram_count #(
   reg  [    BINS-1:0] live_reg;
   wire [    SPAN-1:0] live_span;
 
-  wire                lookup_copy_next;
   wire                read_copy;
   wire                read_select;
   wire                write_copy;
@@ -59,7 +58,8 @@ module hl_ram_count #(
   generate
     if (LOOKAHEAD != 0) begin : g_lookahead
 
-      reg lookup_copy_reg;
+      wire lookup_copy_next;
+      reg  lookup_copy_reg;
 
       // Look up the bin of the next clock's read. The table changes only at
       // the end of the clock, so this clock's write is bypassed into it.
@@ -76,7 +76,6 @@ module hl_ram_count #(
     end else begin : g_direct
 
       assign read_copy = live_span[read_bin];
-      assign lookup_copy_next = read_copy;
 
       wire unused_lookup = ^lookup_bin;
 
