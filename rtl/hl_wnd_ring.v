@@ -27,24 +27,26 @@ module hl_wnd_ring (
   localparam integer MIDDLE_LSB = LOW_WIDTH;
   localparam integer HIGH_LSB = LOW_WIDTH + MIDDLE_WIDTH;
 
+  // Parts of the append sum, 11 bits each but the top one
+  localparam integer SUM_PART = 11;
+  localparam integer SUM_PARTS = (PREFIX_WIDTH + SUM_PART - 1) / SUM_PART;
+
   reg                      append_write_reg;
   reg  [ PREFIX_WIDTH-1:0] prefix_reg;
 
-  // Append sum by parts, the upper parts for either carry
+  // Append sum by parts, each part for either carry
   wire [ PREFIX_WIDTH-1:0] value_wide;
-  wire [    LOW_WIDTH:0]   sum_low;
-  wire [ MIDDLE_WIDTH:0]   sum_middle;
-  wire [ MIDDLE_WIDTH:0]   sum_middle_carry;
-  reg  [  LOW_WIDTH-1:0]   sum_low_reg;
-  reg  [MIDDLE_WIDTH-1:0]  sum_middle_reg;
-  reg  [MIDDLE_WIDTH-1:0]  sum_middle_carry_reg;
-  reg  [  HIGH_WIDTH-1:0]  sum_high_reg;
-  reg  [  HIGH_WIDTH-1:0]  sum_high_carry_reg;
-  reg                      low_carry_reg;
-  reg                      middle_carry_reg;
-  reg                      middle_carry_carry_reg;
-  wire                     high_carry;
+  wire [ PREFIX_WIDTH-1:0] part_sum;
+  wire [ PREFIX_WIDTH-1:0] part_sum_carry;
+  wire [    SUM_PARTS-2:0] part_carry;
+  wire [    SUM_PARTS-2:0] part_propagate;
+  reg  [ PREFIX_WIDTH-1:0] sum_reg;
+  reg  [ PREFIX_WIDTH-1:0] sum_carry_reg;
+  reg  [    SUM_PARTS-2:0] carry_reg;
+  reg  [    SUM_PARTS-2:0] propagate_reg;
+  wire [    SUM_PARTS-1:0] carry_in;
   wire [ PREFIX_WIDTH-1:0] sum;
+  wire [ PREFIX_WIDTH-1:0] prefix_next;
 
   // Fetch pipeline, one state bit per clock
   reg  [        STEPS-1:0] step_reg;
@@ -107,9 +109,70 @@ module hl_wnd_ring (
 
   // Add each TE to the running prefix sum and store it a clock later. A run
   // starts by storing X_0 = 0 at position 0, which the cleared sum gives.
-  // The prefix register takes the upper parts through incrementers of its
-  // own, so that it does not hang on the write data, which drives every
-  // macro.
+  // The append clock adds the parts apart, each for either carry, and the
+  // write clock finds the carries into the parts from each part's carry and
+  // propagate and picks the parts, so that no long carry chain ends in a
+  // register or at the macros. The prefix register takes the parts through
+  // incrementers of its own, so that it does not hang on the write data,
+  // which drives every macro.
+  assign value_wide = {{(PREFIX_WIDTH - TE_WIDTH) {value[TE_WIDTH-1]}}, value};
+
+  generate
+    genvar part;
+    for (part = 0; part < SUM_PARTS; part = part + 1) begin : g_sum_part
+      localparam integer LSB = part * SUM_PART;
+      localparam integer WIDTH = (PREFIX_WIDTH - LSB < SUM_PART) ? PREFIX_WIDTH - LSB : SUM_PART;
+
+      // Add the part for a carry in of zero and of one
+      if (part < SUM_PARTS - 1) begin : g_carrying
+
+        wire [WIDTH:0] total;
+
+        assign total = {1'b0, prefix_reg[LSB+:WIDTH]} + {1'b0, value_wide[LSB+:WIDTH]};
+        assign part_sum[LSB+:WIDTH] = total[WIDTH-1:0];
+        assign part_carry[part] = total[WIDTH];
+        assign part_propagate[part] = &(prefix_reg[LSB+:WIDTH] ^ value_wide[LSB+:WIDTH]);
+
+      end else begin : g_top
+
+        assign part_sum[LSB+:WIDTH] = prefix_reg[LSB+:WIDTH] + value_wide[LSB+:WIDTH];
+
+      end
+
+      assign part_sum_carry[LSB+:WIDTH] = prefix_reg[LSB+:WIDTH] + value_wide[LSB+:WIDTH] +
+                                          {{(WIDTH - 1) {1'b0}}, 1'b1};
+
+      // Pass each carry to the part above
+      if (part == 0) begin : g_first
+        assign carry_in[part] = 1'b0;
+      end else begin : g_next
+        assign carry_in[part] = carry_reg[part-1] || (propagate_reg[part-1] && carry_in[part-1]);
+      end
+
+      // Pick the part, and count it up for the prefix
+      assign sum[LSB+:WIDTH] = carry_in[part] ? sum_carry_reg[LSB+:WIDTH] : sum_reg[LSB+:WIDTH];
+      assign prefix_next[LSB+:WIDTH] = sum_reg[LSB+:WIDTH] + {{(WIDTH - 1) {1'b0}}, carry_in[part]};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      sum_reg <= {PREFIX_WIDTH{1'b0}};
+      carry_reg <= {(SUM_PARTS - 1) {1'b0}};
+      propagate_reg <= {(SUM_PARTS - 1) {1'b0}};
+    end else if (append) begin
+      sum_reg <= part_sum;
+      carry_reg <= part_carry;
+      propagate_reg <= part_propagate;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (append) begin
+      sum_carry_reg <= part_sum_carry;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       prefix_reg <= {PREFIX_WIDTH{1'b0}};
@@ -117,52 +180,10 @@ module hl_wnd_ring (
     end else begin
       append_write_reg <= append;
       if (append_write_reg) begin
-        prefix_reg[LOW_WIDTH-1:0] <= sum_low_reg;
-        prefix_reg[HIGH_LSB-1:MIDDLE_LSB] <= sum_middle_reg + {{(MIDDLE_WIDTH - 1) {1'b0}}, low_carry_reg};
-        prefix_reg[PREFIX_WIDTH-1:HIGH_LSB] <= sum_high_reg + {{(HIGH_WIDTH - 1) {1'b0}}, high_carry};
+        prefix_reg <= prefix_next;
       end
     end
   end
-
-  // The append clock adds the three parts apart, and the write clock picks
-  // the upper parts by the carries, so that no long carry chain ends in a
-  // register or at the macros.
-  assign value_wide = {{(PREFIX_WIDTH - TE_WIDTH) {value[TE_WIDTH-1]}}, value};
-  assign sum_low = {1'b0, prefix_reg[LOW_WIDTH-1:0]} + {1'b0, value_wide[LOW_WIDTH-1:0]};
-  assign sum_middle = {1'b0, prefix_reg[HIGH_LSB-1:MIDDLE_LSB]} + {1'b0, value_wide[HIGH_LSB-1:MIDDLE_LSB]};
-  assign sum_middle_carry = {1'b0, prefix_reg[HIGH_LSB-1:MIDDLE_LSB]} + {1'b0, value_wide[HIGH_LSB-1:MIDDLE_LSB]} +
-                            {{MIDDLE_WIDTH{1'b0}}, 1'b1};
-
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      sum_low_reg <= {LOW_WIDTH{1'b0}};
-      sum_middle_reg <= {MIDDLE_WIDTH{1'b0}};
-      sum_high_reg <= {HIGH_WIDTH{1'b0}};
-      low_carry_reg <= 1'b0;
-      middle_carry_reg <= 1'b0;
-      middle_carry_carry_reg <= 1'b0;
-    end else if (append) begin
-      sum_low_reg <= sum_low[LOW_WIDTH-1:0];
-      sum_middle_reg <= sum_middle[MIDDLE_WIDTH-1:0];
-      sum_high_reg <= prefix_reg[PREFIX_WIDTH-1:HIGH_LSB] + value_wide[PREFIX_WIDTH-1:HIGH_LSB];
-      low_carry_reg <= sum_low[LOW_WIDTH];
-      middle_carry_reg <= sum_middle[MIDDLE_WIDTH];
-      middle_carry_carry_reg <= sum_middle_carry[MIDDLE_WIDTH];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (append) begin
-      sum_middle_carry_reg <= sum_middle_carry[MIDDLE_WIDTH-1:0];
-      sum_high_carry_reg <= prefix_reg[PREFIX_WIDTH-1:HIGH_LSB] + value_wide[PREFIX_WIDTH-1:HIGH_LSB] +
-                            {{(HIGH_WIDTH - 1) {1'b0}}, 1'b1};
-    end
-  end
-
-  assign high_carry = middle_carry_reg || (low_carry_reg && middle_carry_carry_reg);
-  assign sum = {high_carry ? sum_high_carry_reg : sum_high_reg,
-                low_carry_reg ? sum_middle_carry_reg : sum_middle_reg,
-                sum_low_reg};
 
   // Step the fetch: first address, two more addresses and three reads, then
   // d and its magnitude
