@@ -46,8 +46,10 @@ module hl_wnd_tdev (
   reg  [        DIGIT-1:0] factor_b_reg;
   reg                      issue_valid_reg;
   reg                      issue_last_reg;
-  reg  [  DIGIT+DIGIT/2-1:0] low_half_reg;
-  reg  [  DIGIT+DIGIT/2-1:0] high_half_reg;
+  reg  [        DIGIT-1:0] low_by_low_reg;
+  reg  [        DIGIT-1:0] high_by_low_reg;
+  reg  [        DIGIT-1:0] low_by_high_reg;
+  reg  [        DIGIT-1:0] high_by_high_reg;
   reg                      half_valid_reg;
   reg                      half_last_reg;
   reg  [      2*DIGIT-1:0] partial_reg;
@@ -169,7 +171,7 @@ module hl_wnd_tdev (
     issue_last_reg <= index_last;
   end
 
-  // Multiply in two halves of the second factor, then add them
+  // Multiply the halves of the two factors, then add the four products
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       half_valid_reg <= 1'b0;
@@ -178,10 +180,14 @@ module hl_wnd_tdev (
       half_valid_reg <= issue_valid_reg;
       partial_valid_reg <= half_valid_reg;
     end
-    low_half_reg <= factor_a_reg * factor_b_reg[DIGIT/2-1:0];
-    high_half_reg <= factor_a_reg * factor_b_reg[DIGIT-1:DIGIT/2];
+    low_by_low_reg <= factor_a_reg[DIGIT/2-1:0] * factor_b_reg[DIGIT/2-1:0];
+    high_by_low_reg <= factor_a_reg[DIGIT-1:DIGIT/2] * factor_b_reg[DIGIT/2-1:0];
+    low_by_high_reg <= factor_a_reg[DIGIT/2-1:0] * factor_b_reg[DIGIT-1:DIGIT/2];
+    high_by_high_reg <= factor_a_reg[DIGIT-1:DIGIT/2] * factor_b_reg[DIGIT-1:DIGIT/2];
     half_last_reg <= issue_last_reg;
-    partial_reg <= {{(DIGIT / 2) {1'b0}}, low_half_reg} + {high_half_reg, {(DIGIT / 2) {1'b0}}};
+    partial_reg <= {high_by_high_reg, low_by_low_reg} +
+                   {{(DIGIT / 2) {1'b0}}, high_by_low_reg, {(DIGIT / 2) {1'b0}}} +
+                   {{(DIGIT / 2) {1'b0}}, low_by_high_reg, {(DIGIT / 2) {1'b0}}};
     partial_last_reg <= half_last_reg;
   end
 
