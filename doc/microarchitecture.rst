@@ -966,6 +966,20 @@ the grant. The high half, which the bin only registers in its first clock, is
 selected in the next clock from the registered grant and the first registers
 of the buffers.
 
+The bin stage of a bank (``hl_hst_bin``) forms the pair's 58-bit modular
+difference less the bank offset in three clocks and shifts it to the bin width
+in a fourth. Each half of the times is split into parts of 15 and 14 bits, and
+no subtract is wider than one part. The first clock subtracts the start's
+parts from the stop's, each part apart, and registers each part's borrow and
+whether its two operands are equal. The second clock finds the borrow into
+each part from these flags, takes it from the part, and subtracts the
+offset's low half part by part in the same way. The third clock takes those
+borrows and subtracts the offset's high part from the third part. The top
+part takes a borrow only when the third part's bits above the offset's are
+zero, which is found beside that subtract. The offset's low half is therefore
+read in the second clock and its high part in the third, as with a plain
+subtract by halves.
+
 The bins of a bank are counted by ``hl_hst_rmw`` in ``hl_ram_count``, which
 holds two copies of every bin in one-port macros (one bin per word,
 ``fakeram7_2048x39``, eight per copy) and a live-value table of one flip-flop
@@ -1003,7 +1017,9 @@ before, so the copy they read does not matter.
 
 A host read arrives only while the bank is idle, so no write-back competes
 with it. It reads both copies in its request clock and the table bit looked up
-in the same clock selects the data. ``read_done`` therefore still follows the
+in the same clock selects the data. That bit is taken from the lookup register
+in the next clock and held in the select register from the clock after, so the
+table read ends only at the lookup register. ``read_done`` therefore still follows the
 request by two clocks. The ``hit`` and ``saturated`` outputs to the bank
 counters are set in cycle ``h + 3``, and ``busy`` is set from ``h + 1`` to
 ``h + 4``.
@@ -1055,13 +1071,15 @@ clock, and the push copies it into ``front_entry_reg`` for the expiry test. A
 pop cannot change the front unless it empties the deque, and then the pushed
 value becomes the front.
 
-No carry chain in the ring is longer than 22 bits. The 64-bit sums are split
-into parts of 22, 21 and 21 bits. In the append clock each part of the prefix
-sum is added apart, and the two upper parts are also added with a carry in. In
-the write clock the upper parts are picked by the carries, so the write data is
-a multiplexer on registers. The prefix register takes its upper parts through
-incrementers of its own, because the write data net drives all 32 macros. The
-fetch forms ``inner = X2 - X1``, ``outer = X3 - X0``, ``3 inner``, ``d`` and
+No carry chain in the ring is longer than 22 bits. The append sum is split
+into parts of 11 bits (9 at the top). In the append clock each part of the
+prefix sum is added apart, with and without a carry in, and the part's carry
+out and propagate (every bit of the two operands differs) are registered. In
+the write clock the carry into each part is found from these flags, and the
+parts are picked by those carries, so the write data is a multiplexer on
+registers. The prefix register takes its parts through incrementers of its
+own, because the write data net drives all 32 macros. The fetch arithmetic is
+split into parts of 22, 21 and 21 bits. The fetch forms ``inner = X2 - X1``, ``outer = X3 - X0``, ``3 inner``, ``d`` and
 ``-d`` with each part one clock after the part below it (steps 4 to 8), and
 picks the magnitude by the sign of ``d`` in step 9, the clock of the done
 pulse. The square unit takes the magnitude in the next clock.
@@ -1088,7 +1106,9 @@ longer than 12 bits. The ring takes TE from a copy that is loaded in the last
 clock of ``TE``, so its append sums do not hang on the TE register, which also
 feeds the deques and the snapshot.
 
-In ``hl_wnd_tdev`` each column of a product is kept as its low digit and a
+In ``hl_wnd_tdev`` each 16 x 16 digit product is formed from the four 8 x 8
+products of the digits' halves, which are registered and added in the next
+clock. Each column of a product is kept as its low digit and a
 24-bit high part. The carry out of the low digit is added into the high part a
 clock later, and when the column is emitted it is added into the low digit of
 the next column instead, so no add of the column is wider than 24 bits.
