@@ -978,7 +978,9 @@ borrows and subtracts the offset's high part from the third part. The top
 part takes a borrow only when the third part's bits above the offset's are
 zero, which is found beside that subtract. The offset's low half is therefore
 read in the second clock and its high part in the third, as with a plain
-subtract by halves.
+subtract by halves. The fourth clock also registers whether the result is a
+bin hit, apart from the flags it is sorted from, because the hit selects the
+bin of the table lookup.
 
 The bins of a bank are counted by ``hl_hst_rmw`` in ``hl_ram_count``, which
 holds two copies of every bin in one-port macros (one bin per word,

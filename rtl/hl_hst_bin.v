@@ -80,8 +80,9 @@ module hl_hst_bin #(
   reg                     q_negative_reg;
   reg                     q_over_reg;
   reg  [    BIN_BITS-1:0] q_bin_reg;
+  reg                     q_hit_reg;
   wire [  TIME_WIDTH-1:0] q_value;
-  wire                    q_hit;
+  wire                    q_over;
 
   // Read-modify-write
   wire                    rmw_busy;
@@ -211,12 +212,17 @@ module hl_hst_bin #(
 
   // Shift to the bin width and check the range
   assign q_value = f_value_reg >> shift;
+  assign q_over  = |q_value[TIME_WIDTH-1:BIN_BITS];
 
+  // Sort a bin hit a clock ahead too, because it selects the bin of the table
+  // lookup in the RAM stage, a wide multiplexer
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       q_valid_reg <= 1'b0;
+      q_hit_reg   <= 1'b0;
     end else begin
       q_valid_reg <= f_valid_reg;
+      q_hit_reg   <= f_valid_reg && !f_tainted_reg && !f_no_start_reg && !f_negative_reg && !q_over;
     end
   end
 
@@ -224,7 +230,7 @@ module hl_hst_bin #(
     q_no_start_reg <= f_no_start_reg;
     q_tainted_reg  <= f_tainted_reg;
     q_negative_reg <= f_negative_reg;
-    q_over_reg     <= |q_value[TIME_WIDTH-1:BIN_BITS];
+    q_over_reg     <= q_over;
     q_bin_reg      <= q_value[BIN_BITS-1:0];
   end
 
@@ -233,7 +239,6 @@ module hl_hst_bin #(
   assign no_start  = q_valid_reg && !q_tainted_reg && q_no_start_reg;
   assign underflow = q_valid_reg && !q_tainted_reg && !q_no_start_reg && q_negative_reg;
   assign overflow  = q_valid_reg && !q_tainted_reg && !q_no_start_reg && !q_negative_reg && q_over_reg;
-  assign q_hit     = q_valid_reg && !q_tainted_reg && !q_no_start_reg && !q_negative_reg && !q_over_reg;
 
   hl_hst_rmw #(
       .BINS(BINS)
@@ -242,7 +247,7 @@ module hl_hst_bin #(
       .rst_n       (rst_n),
       .flush       (flush),
       .clear_start (clear_start),
-      .hit_valid   (q_hit),
+      .hit_valid   (q_hit_reg),
       .hit_bin     (q_bin_reg),
       .read_request(read_request),
       .read_bin    (read_bin),
