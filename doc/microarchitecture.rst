@@ -1017,13 +1017,13 @@ the earlier write-back has updated it, and take the copy without that count.
 Hits one to three clocks apart are forwarded from the results in flight as
 before, so the copy they read does not matter.
 
-A host read arrives only while the bank is idle, so no write-back competes
-with it. It reads both copies in its request clock and the table bit looked up
-in the same clock selects the data. That bit is taken from the lookup register
-in the next clock and held in the select register from the clock after, so the
-table read ends only at the lookup register. ``read_done`` therefore still follows the
-request by two clocks. The ``hit`` and ``saturated`` outputs to the bank
-counters are set in cycle ``h + 3``, and ``busy`` is set from ``h + 1`` to
+A host read arrives only while the bank is idle, so no write-back competes with
+it. It reads both copies in its request clock and the table bit looked up in
+the same clock selects the data. That bit is taken from the lookup register in
+the next clock and held in the select register from the clock after, so the
+table read ends only at the lookup register. ``read_done`` therefore still
+follows the request by two clocks. The ``hit`` and ``saturated`` outputs to the
+bank counters are set in cycle ``h + 3``, and ``busy`` is set from ``h + 1`` to
 ``h + 4``.
 
 hl_wnd
@@ -1073,18 +1073,19 @@ clock, and the push copies it into ``front_entry_reg`` for the expiry test. A
 pop cannot change the front unless it empties the deque, and then the pushed
 value becomes the front.
 
-No carry chain in the ring is longer than 22 bits. The append sum is split
-into parts of 11 bits (9 at the top). In the append clock each part of the
-prefix sum is added apart, with and without a carry in, and the part's carry
-out and propagate (every bit of the two operands differs) are registered. In
-the write clock the carry into each part is found from these flags, and the
-parts are picked by those carries, so the write data is a multiplexer on
-registers. The prefix register takes its parts through incrementers of its
-own, because the write data net drives all 32 macros. The fetch arithmetic is
-split into parts of 22, 21 and 21 bits. The fetch forms ``inner = X2 - X1``, ``outer = X3 - X0``, ``3 inner``, ``d`` and
-``-d`` with each part one clock after the part below it (steps 4 to 8), and
-picks the magnitude by the sign of ``d`` in step 9, the clock of the done
-pulse. The square unit takes the magnitude in the next clock.
+No carry chain in the ring is longer than 22 bits. The append sum is split into
+parts of 11 bits (9 at the top). In the append clock each part of the prefix
+sum is added apart, with and without a carry in, and the part's carry out and
+propagate (every bit of the two operands differs) are registered. In the write
+clock the carry into each part is found from these flags, and the parts are
+picked by those carries, so the write data is a multiplexer on registers. The
+prefix register takes its parts through incrementers of its own, because the
+write data net drives all 32 macros. The fetch arithmetic is split into parts
+of 22, 21 and 21 bits. The fetch forms ``inner = X2 - X1``, ``outer = X3 -
+X0``, ``3 inner``, ``d`` and ``-d`` with each part one clock after the part
+below it (steps 4 to 8), and picks the magnitude by the sign of ``d`` in step
+9, the clock of the done pulse. The square unit takes the magnitude in the next
+clock.
 
 The engine takes its own sums in slices of 16 bits, one slice per clock, and
 the carry or borrow between slices waits in a register. The unwrap takes three
@@ -1110,10 +1111,10 @@ feeds the deques and the snapshot.
 
 In ``hl_wnd_tdev`` each 16 x 16 digit product is formed from the four 8 x 8
 products of the digits' halves, which are registered and added in the next
-clock. Each column of a product is kept as its low digit and a
-24-bit high part. The carry out of the low digit is added into the high part a
-clock later, and when the column is emitted it is added into the low digit of
-the next column instead, so no add of the column is wider than 24 bits.
+clock. Each column of a product is kept as its low digit and a 24-bit high
+part. The carry out of the low digit is added into the high part a clock later,
+and when the column is emitted it is added into the low digit of the next
+column instead, so no add of the column is wider than 24 bits.
 
 ``hl_wnd_sampler`` adds the window boundaries in two parts, split at bit 37,
 above every bit that twice tau0 can reach. The first two ends take the first
