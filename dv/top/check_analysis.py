@@ -11,9 +11,11 @@ from hl_model import histogram, measure, timing  # noqa: E402
 from hl_model.histogram import BankCounters, BankSettings, BusEvent, CounterSettings  # noqa: E402
 from hl_model.records import TIME_MASK, time_before  # noqa: E402
 
-TESTS = ("analysis", "histogram", "stream-analysis", "hst-bounds", "errors-analysis", "hst-storage")
+TESTS = ("analysis", "histogram", "stream-analysis", "hst-bounds", "errors-analysis", "hst-storage", "hst-pairing")
+# Tests whose banks are checked with their buffers, LOST included
+BUFFERED_TESTS = ("hst-pairing",)
 # Tests whose bank reads must cover every bin the model fills
-WHOLE_READ_TESTS = ("histogram", "stream-analysis", "hst-storage")
+WHOLE_READ_TESTS = ("histogram", "stream-analysis", "hst-storage", "hst-pairing")
 PERIOD = 4096
 # Clocks from the AXI4-Lite handshake of a write to the clock in which the unit acts on it
 FORWARD_MIN = 0
@@ -28,6 +30,14 @@ HST_BASE = 0x02000
 CO_BASE = 0x02800
 BIN_BASE = 0x40000
 COUNTER_NAMES = ["hits", "underflow", "overflow", "saturated", "lost", "no_start"]
+# Bank buffers: stops per stop channel, events of the start channel
+STOP_BUFFER = 8
+START_BUFFER = 16
+# Latest decision of an event that waits for nothing but the horizon, in clocks after it reaches the unit: the
+# horizon passes it within 4, and the rest is allowed for the bank's own stages
+DECIDE_LATEST = 16
+# Clocks of doubt about the clock in which a buffer entry is freed against one that arrives
+BUFFER_MARGIN = 1
 
 
 def handles(test_name):
@@ -64,6 +74,8 @@ class Checker:
                       key=lambda entry: (entry.sample + entry.held, entry.channel))
         self.bus = [BusEvent(time=entry.time, channel=entry.channel, falling=entry.falling, order=number)
                     for number, entry in enumerate(tags)]
+        # Clock in which each bus event reaches the units, less a constant
+        self.arrival = [entry.sample + entry.held + timing.lane_delay(entry.offset) for entry in tags]
         report.note(f"analysis: {len(self.bus)} tags on the analysis bus")
         self.by_time = sorted(self.bus, key=lambda event: event.time)
         self.times = [event.time for event in self.by_time]
@@ -102,6 +114,7 @@ class Checker:
         self.co_lost = 0
         self.bank_results = defaultdict(int)
         self.single_bin_stops = 0
+        self.pairing = defaultdict(int)
 
     def window(self, first, last):
         """Bus events with first <= time <= last, a superset of what a rule on that span takes.
@@ -302,8 +315,11 @@ class Checker:
             stops = [event for kind, event in histogram.bank_order(
                 histogram.interval_events(self.window(opened, closed), opened, closed), run["settings"], opened)
                 if kind == "stop"]
-            histogram.run_bank(self.window(opened, closed), run["settings"], opened, closed, self.bank_bins[bank],
-                               self.bank_counters[bank])
+            if self.test in BUFFERED_TESTS:
+                self.buffered_bank(bank, self.window(opened, closed), run["settings"], opened, closed)
+            else:
+                histogram.run_bank(self.window(opened, closed), run["settings"], opened, closed, self.bank_bins[bank],
+                                   self.bank_counters[bank])
             run["opened"], run["closed"] = opened, closed
             self.bank_run[bank] = None
             self.bank_done[bank] = run
@@ -348,6 +364,141 @@ class Checker:
             self.report.error("analysis", f"bank {bank}: {outside} hits in bins not read back")
         elif outside:
             self.report.note(f"analysis: bank {bank}: {outside} hits in bins not read back")
+
+    def buffered_bank(self, bank, events, settings, opened, closed):
+        """One run interval of a bank with its buffers: the stops that find their buffer full and the starts that
+        find theirs full, from the clocks in which the events reach the unit and the binning rate of one stop per
+        clock. An event that fits or not depending on timing the specification leaves open is an error of the
+        stimulus."""
+        order = histogram.bank_order(histogram.interval_events(events, opened, closed), settings, opened)
+        arrival = {event.order: self.arrival[event.order] for _, event in order}
+        lost = set()
+        for _ in range(4):
+            results = self.bank_results_with(order, settings, lost)
+            earliest, latest = {}, {}
+            early = late = None
+            early_hit = None
+            for (kind, event), result in zip(order, results):
+                early = max(arrival[event.order], early if early is not None else arrival[event.order])
+                if result == "hits" and early_hit is not None:
+                    early = max(early, early_hit + 1)
+                if result == "hits":
+                    early_hit = early
+                late = max(arrival[event.order] + DECIDE_LATEST, late + 1 if late is not None else 0)
+                earliest[event.order] = max(earliest.get(event.order, early), early)
+                latest[event.order] = max(latest.get(event.order, late), late)
+            found, limits, doubtful = self.buffer_losses(order, settings, arrival, earliest, latest)
+            if found == lost:
+                break
+            lost = found
+        else:
+            self.report.error("analysis", f"bank {bank}: the buffer losses do not settle")
+        for text in doubtful:
+            self.report.error("analysis", f"bank {bank}: {text}")
+        results = self.bank_results_with(order, settings, lost)
+        counters = self.bank_counters[bank]
+        bins = self.bank_bins[bank]
+        start = None
+        for (kind, event), result in zip(order, results):
+            if kind == "start":
+                if event.order not in lost:
+                    start = event
+                continue
+            index = None
+            if result == "hits":
+                index = histogram.bin_of(start.time, event.time, settings.offset, settings.shift)[1]
+                if bins.get(index, 0) == histogram.BIN_MAX:
+                    result = "saturated"
+            if result == "hits":
+                bins[index] = bins.get(index, 0) + 1
+                if index == 0:
+                    self.pairing["a hit in bin 0"] += 1
+                if index == histogram.BINS - 1:
+                    self.pairing["a hit in the last bin"] += 1
+            counters.add(result)
+            if result == "no_start":
+                self.pairing["a stop with no start"] += 1
+            if result in ("underflow", "overflow"):
+                self.pairing[f"a stop in {result}"] += 1
+            if result not in ("hits", "underflow", "overflow"):
+                continue
+            difference = (event.time - start.time) & TIME_MASK
+            if difference == 0 and event.channel != start.channel:
+                self.pairing["a stop at the time of its start"] += 1
+            if settings.is_start(event):
+                self.pairing["an edge binned and then taken as the start"] += 1
+            if 0 < difference < 64:
+                self.pairing["a stop just after its start"] += 1
+            if (event.time ^ start.time) >> 29 and difference < 1 << 26:
+                self.pairing["a pair across a multiple of 2^29 LSB"] += 1
+            if abs(difference - (1 << 24)) < 128:
+                self.pairing["a difference within 128 LSB of 2^24"] += 1
+        # Stops a little before a later start, so binned against the one before it
+        stops = [event for kind, event in order if kind == "stop"]
+        starts = sorted(event.time for kind, event in order if kind == "start")
+        for event in stops:
+            position = bisect.bisect_right(starts, event.time)
+            if position < len(starts) and 0 < (starts[position] - event.time) & TIME_MASK < 64:
+                self.pairing["a stop just before a start"] += 1
+        for name, count in limits.items():
+            self.pairing[name] += count
+        self.pairing["lost stops"] += counters.lost
+        self.report.note(f"analysis: bank {bank} buffers: {len(lost)} events found a full buffer, "
+                         + ", ".join(f"{name} {count}" for name, count in sorted(limits.items())))
+
+    @staticmethod
+    def bank_results_with(order, settings, lost):
+        """The result of every item of the decision order with the given events lost: a start that found its
+        buffer full leaves every stop binned against the start kept before it in LOST."""
+        results = []
+        start = None
+        tainted = False
+        for kind, event in order:
+            if kind == "start":
+                if event.order in lost:
+                    tainted = True
+                else:
+                    start, tainted = event.time, False
+                results.append("start")
+                continue
+            if event.order in lost or tainted:
+                results.append("lost")
+            elif start is None:
+                results.append("no_start")
+            else:
+                results.append(histogram.bin_of(start, event.time, settings.offset, settings.shift)[0])
+        return results
+
+    @staticmethod
+    def buffer_losses(order, settings, arrival, earliest, latest):
+        """Events that find their buffer full, in the order they reach the unit."""
+        entries = {}
+        for _, event in order:
+            entries[event.order] = event
+        lost = set()
+        kept = defaultdict(list)
+        limits = defaultdict(int)
+        doubtful = []
+        for number in sorted(entries, key=lambda number: (arrival[number], number)):
+            event = entries[number]
+            start_channel = event.channel == settings.start_channel
+            buffer = "start" if start_channel else event.channel
+            size = START_BUFFER if start_channel else STOP_BUFFER
+            here = arrival[number]
+            surely = sum(1 for other in kept[buffer] if earliest[other] > here + BUFFER_MARGIN)
+            maybe = sum(1 for other in kept[buffer] if latest[other] >= here - BUFFER_MARGIN)
+            if maybe < size:
+                kept[buffer].append(number)
+                if surely == size - 1:
+                    limits[f"{'start' if start_channel else 'stop'} buffer filled to {size}"] += 1
+            elif surely >= size:
+                lost.add(number)
+                limits[f"{'start' if start_channel else 'stop'} past a full buffer"] += 1
+            else:
+                doubtful.append(f"the event of channel {event.channel} at 0x{event.time:x} finds {surely} to {maybe} "
+                                f"of {size} entries in its buffer, so whether it is lost is not decided")
+                kept[buffer].append(number)
+        return lost, limits, doubtful
 
     def lossy_block(self, bank, run, first, last, values):
         """A run beyond the binning rate: OPEN and CLOSE exact, LOST above 0, and the counters add up
@@ -597,5 +748,20 @@ def coverage(checker, test, report):
             missing.append("a coincidence edge lost at a full buffer")
         report.note(f"analysis: {checker.host_runs} runs ended by the host, {checker.early_stops} before their "
                     f"start time, {checker.co_lost} coincidence edges lost")
+    if test == "hst-pairing":
+        for case in ("a stop with no start", "a stop at the time of its start", "a stop just before a start",
+                     "a stop just after its start", "an edge binned and then taken as the start",
+                     "a stop in underflow", "a stop in overflow", "a hit in bin 0", "a hit in the last bin",
+                     "a pair across a multiple of 2^29 LSB", "a difference within 128 LSB of 2^24",
+                     f"start buffer filled to {START_BUFFER}", f"stop buffer filled to {STOP_BUFFER}",
+                     "start past a full buffer", "stop past a full buffer"):
+            if not checker.pairing.get(case):
+                missing.append(case)
+        for bank in sorted(set(range(4)) - checker.banks_with_hits):
+            missing.append(f"hit in bank {bank}")
+        if not checker.co_counts[0]:
+            missing.append("coincidence of all sixteen channels in window 0")
+        report.note("analysis: pairing cases " + ", ".join(f"{name} {count}" for name, count in
+                                                          sorted(checker.pairing.items())))
     for case in missing:
         report.error("coverage", f"{test}: the run has no {case}")
