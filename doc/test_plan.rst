@@ -258,6 +258,21 @@ top-hst-storage        Every bank with a stop in every clock on three stop
                        Every bin and counter against the model, and the checker
                        counts each case from the model and fails a bank with
                        fewer than a quarter of the phase's clocks
+top-hst-pairing        Every bank on mirrored lines, so that edges at one instant
+                       have equal times: every channel at one instant on one or
+                       both edges and in two consecutive clocks, stops a few tap
+                       delays either side of their starts, three starts before
+                       a stop, starts alone and stops before the first start.
+                       Then a burst into one bank behind 77 stops that hold it
+                       busy, with 17 starts, 9 stops on one channel and 8 on
+                       another, and stops after the dropped start. Then pairs
+                       across the 58-bit wrap and differences at both ends of
+                       the bin range and near 2^24 LSB, with the coincidence
+                       counters at windows 0 and 3000. The checker finds the
+                       lost events from the clocks in which they reach the unit
+                       and the binning rate, fails an event whose loss those
+                       leave open, and compares every bin read, counter and
+                       ``LOST`` with the model
 top-table-load         Host table loads and swaps with every channel streaming:
                        one channel loaded twice at the capture limit, the freed
                        version written at once after each swap (its held
