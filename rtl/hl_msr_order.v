@@ -45,12 +45,43 @@ module hl_msr_order (
   localparam integer HIGH_PART = TIME_WIDTH - LOW_PART - MIDDLE_PART;
   localparam integer MIDDLE_LSB = LOW_PART;
   localparam integer HIGH_LSB = LOW_PART + MIDDLE_PART;
-  localparam [TIME_WIDTH-NEAR-1:0] HIGH_ONE = 1;
+  localparam integer OPEN_SPLIT = NEAR / 2;
+  localparam integer UPPER = TIME_WIDTH - NEAR;
+  localparam integer UPPER_SPLIT = UPPER / 2;
+  localparam [UPPER_SPLIT:0] UPPER_LOW_ONE = 1;
+  localparam [UPPER-UPPER_SPLIT-1:0] UPPER_HIGH_ONE = 1;
   localparam integer SIGN_WIDTH = NEAR;
   localparam integer SIGN_PART_WIDTH = 8;
   localparam integer SIGN_LOW_PARTS = 2;
 
   `include "hl_sign.vh"
+
+  // Add two times and a carry in three parts side by side. Each upper part is
+  // formed both with and without the carry of the part below, so no carry runs
+  // further than 20 bits. A part with a carry in is taken as a minus the
+  // complement of b, which is a + b + 1. The carry is a constant at every use,
+  // so only one low part is built.
+  function [TIME_WIDTH-1:0] split_sum;
+    input [TIME_WIDTH-1:0] a;
+    input [TIME_WIDTH-1:0] b;
+    input                  carry;
+    reg   [LOW_PART:0]     low;
+    reg   [MIDDLE_PART:0]  middle_plain;
+    reg   [MIDDLE_PART:0]  middle_carried;
+    reg   [MIDDLE_PART:0]  middle;
+    reg   [HIGH_PART-1:0]  high_plain;
+    reg   [HIGH_PART-1:0]  high_carried;
+    begin
+      low = carry ? {1'b1, a[LOW_PART-1:0]} - {1'b0, ~b[LOW_PART-1:0]} :
+                    {1'b0, a[LOW_PART-1:0]} + {1'b0, b[LOW_PART-1:0]};
+      middle_plain = {1'b0, a[HIGH_LSB-1:MIDDLE_LSB]} + {1'b0, b[HIGH_LSB-1:MIDDLE_LSB]};
+      middle_carried = {1'b1, a[HIGH_LSB-1:MIDDLE_LSB]} - {1'b0, ~b[HIGH_LSB-1:MIDDLE_LSB]};
+      high_plain = a[TIME_WIDTH-1:HIGH_LSB] + b[TIME_WIDTH-1:HIGH_LSB];
+      high_carried = a[TIME_WIDTH-1:HIGH_LSB] - ~b[TIME_WIDTH-1:HIGH_LSB];
+      middle = low[LOW_PART] ? middle_carried : middle_plain;
+      split_sum = {middle[MIDDLE_PART] ? high_carried : high_plain, middle[MIDDLE_PART-1:0], low[LOW_PART-1:0]};
+    end
+  endfunction
 
   // Host markers
   reg                   running_reg;
@@ -102,19 +133,19 @@ module hl_msr_order (
   reg  [      NEAR-1:0] pick_time;
   wire                  pick_any;
   wire                  opens;
+  wire [  OPEN_SPLIT:0] open_low;
+  wire [NEAR-OPEN_SPLIT:0] open_middle_plain;
+  wire [NEAR-OPEN_SPLIT:0] open_middle_carried;
+  wire [NEAR-OPEN_SPLIT:0] open_middle;
+  wire [   UPPER_SPLIT:0] upper_low_up;
+  wire [   UPPER_SPLIT:0] upper_low_down;
+  wire [UPPER-UPPER_SPLIT-1:0] upper_high;
+  wire [     UPPER-1:0] upper_up;
+  wire [     UPPER-1:0] upper_down;
+  wire [     UPPER-1:0] open_upper;
   wire [TIME_WIDTH-1:0] open_time;
-  wire [        NEAR:0] open_low;
-  wire [TIME_WIDTH-NEAR-1:0] open_high;
-  wire [TIME_WIDTH-NEAR-1:0] open_high_up;
-  wire [TIME_WIDTH-NEAR-1:0] open_high_down;
   wire [TIME_WIDTH-1:0] far_end_next;
   wire [TIME_WIDTH-1:0] far_distance_next;
-  wire [    LOW_PART:0] far_low_difference;
-  wire [ MIDDLE_PART:0] far_middle_difference;
-  wire [ MIDDLE_PART:0] far_middle_borrowed;
-  wire [ MIDDLE_PART:0] far_middle;
-  wire [HIGH_PART-1:0]  far_high_difference;
-  wire [HIGH_PART-1:0]  far_high_borrowed;
   wire                  far_near;
 
   // Gather the five sources in the order taken at equal times
@@ -247,38 +278,34 @@ module hl_msr_order (
       host_stop_reg <= host_stop_next;
       host_time_reg <= host_time_next;
       stop_after_start_reg <= stop_after_start_next;
-      start_time_reg <= horizon + START_LEAD;
+      start_time_reg <= split_sum(horizon, START_LEAD, 1'b0);
       window_open_reg <= window_open_next;
       window_near_reg <= window_near_next;
       window_end_reg <= window_end_next;
     end
   end
 
-  // Rebuild the full open time of a long window and follow its end against
-  // the horizon. The signed difference is added to the low bits, and the
-  // carry and the sign then pick the high bits of the horizon, one up or one
-  // down, so no carry runs the full width.
-  assign open_low = {1'b0, far_horizon_reg[NEAR-1:0]} + {1'b0, far_diff_reg};
-  assign open_high_up = far_horizon_reg[TIME_WIDTH-1:NEAR] + HIGH_ONE;
-  assign open_high_down = far_horizon_reg[TIME_WIDTH-1:NEAR] - HIGH_ONE;
-  assign open_high = far_diff_reg[NEAR-1] ? (open_low[NEAR] ? far_horizon_reg[TIME_WIDTH-1:NEAR] : open_high_down) :
-                                            (open_low[NEAR] ? open_high_up : far_horizon_reg[TIME_WIDTH-1:NEAR]);
-  assign open_time = {open_high, open_low[NEAR-1:0]};
-  assign far_end_next = far_open_reg + {{(TIME_WIDTH - WINDOW) {1'b0}}, window_length};
+  // Rebuild the open time of a long window. The signed difference is added to
+  // the low bits in two parts, and their carry and the sign then pick the upper
+  // bits of the horizon, one up or one down, each stepped in two halves. The
+  // sign only picks at the end, because its fan-out is large.
+  assign open_low = {1'b0, far_horizon_reg[OPEN_SPLIT-1:0]} + {1'b0, far_diff_reg[OPEN_SPLIT-1:0]};
+  assign open_middle_plain = {1'b0, far_horizon_reg[NEAR-1:OPEN_SPLIT]} + {1'b0, far_diff_reg[NEAR-1:OPEN_SPLIT]};
+  assign open_middle_carried = {1'b1, far_horizon_reg[NEAR-1:OPEN_SPLIT]} - {1'b0, ~far_diff_reg[NEAR-1:OPEN_SPLIT]};
+  assign open_middle = open_low[OPEN_SPLIT] ? open_middle_carried : open_middle_plain;
+  assign upper_low_up = {1'b0, far_horizon_reg[NEAR+UPPER_SPLIT-1:NEAR]} + UPPER_LOW_ONE;
+  assign upper_low_down = {1'b0, far_horizon_reg[NEAR+UPPER_SPLIT-1:NEAR]} - UPPER_LOW_ONE;
+  assign upper_high = far_horizon_reg[TIME_WIDTH-1:NEAR+UPPER_SPLIT];
+  assign upper_up = {upper_low_up[UPPER_SPLIT] ? upper_high + UPPER_HIGH_ONE : upper_high, upper_low_up[UPPER_SPLIT-1:0]};
+  assign upper_down = {upper_low_down[UPPER_SPLIT] ? upper_high - UPPER_HIGH_ONE : upper_high,
+                       upper_low_down[UPPER_SPLIT-1:0]};
+  assign open_upper = far_diff_reg[NEAR-1] ? (open_middle[NEAR-OPEN_SPLIT] ? far_horizon_reg[TIME_WIDTH-1:NEAR] : upper_down) :
+                                             (open_middle[NEAR-OPEN_SPLIT] ? upper_up : far_horizon_reg[TIME_WIDTH-1:NEAR]);
+  assign open_time = {open_upper, open_middle[NEAR-OPEN_SPLIT-1:0], open_low[OPEN_SPLIT-1:0]};
 
-  // Subtract the horizon in three parts side by side, each upper part both
-  // with and without the borrow of the part below, so no carry runs further
-  // than 20 bits. Bit MIDDLE_PART of a middle difference is its borrow out.
-  assign far_low_difference = {1'b0, far_end_reg[LOW_PART-1:0]} - {1'b0, horizon[LOW_PART-1:0]};
-  assign far_middle_difference = {1'b0, far_end_reg[HIGH_LSB-1:MIDDLE_LSB]} -
-                                 {1'b0, horizon[HIGH_LSB-1:MIDDLE_LSB]};
-  assign far_middle_borrowed = {1'b0, far_end_reg[HIGH_LSB-1:MIDDLE_LSB]} +
-                               {1'b1, ~horizon[HIGH_LSB-1:MIDDLE_LSB]};
-  assign far_high_difference = far_end_reg[TIME_WIDTH-1:HIGH_LSB] - horizon[TIME_WIDTH-1:HIGH_LSB];
-  assign far_high_borrowed = far_end_reg[TIME_WIDTH-1:HIGH_LSB] + ~horizon[TIME_WIDTH-1:HIGH_LSB];
-  assign far_middle = far_low_difference[LOW_PART] ? far_middle_borrowed : far_middle_difference;
-  assign far_distance_next = {far_middle[MIDDLE_PART] ? far_high_borrowed : far_high_difference,
-                              far_middle[MIDDLE_PART-1:0], far_low_difference[LOW_PART-1:0]};
+  // Add the window length and follow the end against the horizon
+  assign far_end_next = split_sum(far_open_reg, {{(TIME_WIDTH - WINDOW) {1'b0}}, window_length}, 1'b0);
+  assign far_distance_next = split_sum(far_end_reg, ~horizon, 1'b1);
   assign far_near = far_distance_reg[TIME_WIDTH-1] ||
                     (far_distance_reg[TIME_WIDTH-2:FAR_LOG2] == {(TIME_WIDTH - 1 - FAR_LOG2) {1'b0}});
 
