@@ -52,7 +52,10 @@ module hl_msr_context #(
   localparam integer DELAY_WIDTH = `HL_MSR_SNAPSHOT_DELAY_WIDTH;
   localparam [DELAY_WIDTH-1:0] DELAY_START = `HL_MSR_SNAPSHOT_DELAY;
   localparam [DELAY_WIDTH-1:0] DELAY_ONE = 1;
-  localparam [EVENT_COUNT_WIDTH-1:0] EVENT_COUNT_ONE = 1;
+  localparam integer END_SPLIT = NEAR / 2;
+  localparam integer LOST_SPLIT = EVENT_COUNT_WIDTH / 2;
+  localparam [LOST_SPLIT-1:0] LOST_LOW_ONE = 1;
+  localparam [EVENT_COUNT_WIDTH-LOST_SPLIT-1:0] LOST_HIGH_ONE = 1;
   localparam [PERIODS_WIDTH-1:0] PERIODS_ONE = 1;
   localparam [WINDOW_WIDTH-1:0] WINDOW_ONE = 1;
   localparam [COUNT_WIDTH-1:0] LIMIT_MAX = `HL_MSR_LIMIT_MAX;
@@ -96,6 +99,10 @@ module hl_msr_context #(
   wire                     start_lane_event;
   wire                     stop_lane_event;
   wire                     ready_lane_event;
+  wire [      END_SPLIT:0] ready_end_low;
+  wire [NEAR-END_SPLIT-1:0] ready_end_high_plain;
+  wire [NEAR-END_SPLIT-1:0] ready_end_high_carried;
+  wire [         NEAR-1:0] ready_end;
 
   // Role buffers
   wire                     start_full;
@@ -115,6 +122,8 @@ module hl_msr_context #(
   wire                     ready_pop;
   reg  [EVENT_COUNT_WIDTH-1:0] lost_reg;
   wire                     lost;
+  wire                     lost_low_full;
+  wire                     lost_full;
 
   // Ordered events
   wire                     event_valid;
@@ -200,6 +209,16 @@ module hl_msr_context #(
   assign ready_lane_event = run_use_ready_reg && bus_valid[run_ready_channel_reg] &&
                             (run_ready_both_reg || (bus_falling[run_ready_channel_reg] == run_ready_falling_reg));
 
+  // Add the end of a short window in two parts, the upper formed for both
+  // carries of the lower, because the lane select takes a third of the clock
+  // ahead of the sum. The time minus the complement of the length is their sum
+  // plus one.
+  assign ready_end_low = {1'b0, ready_lane_time[END_SPLIT-1:0]} + {1'b0, run_window_reg[END_SPLIT-1:0]};
+  assign ready_end_high_plain = ready_lane_time[NEAR-1:END_SPLIT] + run_window_reg[NEAR-1:END_SPLIT];
+  assign ready_end_high_carried = ready_lane_time[NEAR-1:END_SPLIT] - ~run_window_reg[NEAR-1:END_SPLIT];
+  assign ready_end = {ready_end_low[END_SPLIT] ? ready_end_high_carried : ready_end_high_plain,
+                      ready_end_low[END_SPLIT-1:0]};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       start_push_reg <= 1'b0;
@@ -214,8 +233,7 @@ module hl_msr_context #(
       stop_push_reg <= stop_lane_event;
       stop_push_time_reg <= stop_lane_time;
       ready_push_reg <= ready_lane_event;
-      ready_push_data_reg <= {ready_lane_time + run_window_reg[NEAR-1:0],
-                              bus_falling[run_ready_channel_reg], ready_lane_time};
+      ready_push_data_reg <= {ready_end, bus_falling[run_ready_channel_reg], ready_lane_time};
     end
   end
 
@@ -266,11 +284,18 @@ module hl_msr_context #(
   assign lost = (start_push_reg && start_full) || (stop_push_reg && stop_full) ||
                 (ready_push_reg && ready_full);
 
+  // Step the count in two halves, the upper only where the lower is full
+  assign lost_low_full = &lost_reg[LOST_SPLIT-1:0];
+  assign lost_full = lost_low_full && (&lost_reg[EVENT_COUNT_WIDTH-1:LOST_SPLIT]);
+
   always @(posedge clk) begin
     if (!rst_n || start_command) begin
       lost_reg <= {EVENT_COUNT_WIDTH{1'b0}};
-    end else if (lost && running && !(&lost_reg)) begin
-      lost_reg <= lost_reg + EVENT_COUNT_ONE;
+    end else if (lost && running && !lost_full) begin
+      lost_reg[LOST_SPLIT-1:0] <= lost_reg[LOST_SPLIT-1:0] + LOST_LOW_ONE;
+      if (lost_low_full) begin
+        lost_reg[EVENT_COUNT_WIDTH-1:LOST_SPLIT] <= lost_reg[EVENT_COUNT_WIDTH-1:LOST_SPLIT] + LOST_HIGH_ONE;
+      end
     end
   end
 
