@@ -872,7 +872,8 @@ eight contexts (``hl_msr_context``) then works alone:
 
 * Role selection picks each role's lane and edge with the settings copied at the
   run start, and keeps the low 22 bits of the time (plus the end of a short
-  window for the ready role).
+  window for the ready role). The end is added in two 11-bit parts, the upper
+  formed for both carries of the lower, because the lane select comes first.
 * Three role buffers (``hl_msr_buffer``) of 16 entries and a head register hold
   the events until the horizon passes them.
 * ``hl_msr_order`` takes one event per clock, the earliest released head of the
@@ -880,7 +881,15 @@ eight contexts (``hl_msr_context``) then works alone:
   window end, with that order on equal times. Times are compared on 22 bits,
   which is exact because every buffered time lies within 2^21 LSB of the
   horizon. A window of 2^20 LSB or more joins the comparison only once a
-  pipelined 58-bit distance to the horizon shows it near.
+  pipelined 58-bit distance to the horizon shows it near. The pipeline rebuilds
+  the open time from the horizon, adds the window length and subtracts the
+  horizon, one clock each. The run's start time (the horizon plus the start
+  lead), the window end and the distance are each added in parts of 20, 19 and
+  19 bits, every upper part formed for both carries of the part below, so the
+  carries only pick and no carry runs further than 20 bits. The open time adds
+  the difference to the low 22 bits in two parts, and their carry and the sign
+  then pick the upper bits of the horizon, one up or one down, each stepped in
+  two halves of 18 bits.
 * ``hl_msr_mode`` applies the mode's rules to the ordered events in one clock,
   rebuilds the full time from the horizon, pairs it with the reference time,
   subtracts the offset, and admits results until the limit (five stages). The
