@@ -43,9 +43,14 @@ module hl_msr_mode (
   localparam integer COUNT_WIDTH = `HL_MSR_COUNT_WIDTH;
   localparam integer EVENT_COUNT_WIDTH = `HL_MSR_EVENT_COUNT_WIDTH;
   localparam integer HIGH_WIDTH = TIME_WIDTH - NEAR;
-  localparam [HIGH_WIDTH-1:0] HIGH_ONE = 1;
+  localparam integer HIGH_HALF = HIGH_WIDTH / 2;
+  localparam integer TOTAL_HALF = TOTAL_WIDTH / 2;
+  localparam integer PART = 20;
+  localparam integer MIDDLE_WIDTH = 18;
+  localparam integer MIDDLE_END = NEAR + MIDDLE_WIDTH;
+  localparam [HIGH_HALF-1:0] HIGH_HALF_ONE = 1;
+  localparam [TOTAL_HALF-1:0] TOTAL_HALF_ONE = 1;
   localparam [PERIODS_WIDTH-1:0] PERIODS_ONE = 1;
-  localparam [TOTAL_WIDTH-1:0] TOTAL_ONE = 1;
   localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
   localparam [EVENT_COUNT_WIDTH-1:0] EVENT_COUNT_ONE = 1;
 
@@ -86,6 +91,8 @@ module hl_msr_mode (
   wire                     mode_total_level;
   wire                     mode_total_window;
   wire                     total_full;
+  wire                     total_carry;
+  wire [  TOTAL_WIDTH-1:0] total_increment;
 
   // Stage 1: operation, time distance from the horizon
   reg                      op_valid_1_reg;
@@ -111,6 +118,8 @@ module hl_msr_mode (
   reg  [   HIGH_WIDTH-1:0] time_down_2_reg;
   reg                      carry_up_2_reg;
   reg                      carry_down_2_reg;
+  reg                      low_carry_2_reg;
+  reg                      distance_sign_2_reg;
   reg  [  TOTAL_WIDTH-1:0] total_2_reg;
 
   // Stage 3: reference time
@@ -121,7 +130,13 @@ module hl_msr_mode (
   reg                      op_result_3_reg;
   reg                      op_difference_3_reg;
   reg  [   TIME_WIDTH-1:0] time_3_reg;
-  reg  [   TIME_WIDTH-1:0] reference_3_reg;
+  reg  [TIME_WIDTH-MIDDLE_END-1:0] reference_high_3_reg;
+  reg  [         NEAR-1:0] raw_low_3_reg;
+  reg                      raw_low_borrow_3_reg;
+  reg  [MIDDLE_WIDTH-1:0]  raw_middle_3_reg;
+  reg                      raw_middle_borrow_3_reg;
+  reg  [MIDDLE_WIDTH-1:0]  raw_middle_borrowed_3_reg;
+  reg                      raw_middle_borrowed_borrow_3_reg;
   reg  [  TOTAL_WIDTH-1:0] total_3_reg;
 
   // Stage 4: raw result
@@ -157,9 +172,39 @@ module hl_msr_mode (
   wire                     take_result;
   wire                     limit_reached;
   wire [           NEAR:0] low_time;
+  wire [HIGH_WIDTH-HIGH_HALF-1:0] base_upper;
+  wire [    HIGH_HALF-1:0] base_lower;
+  wire                     up_carry;
+  wire                     down_borrow;
+  wire [   HIGH_WIDTH-1:0] time_up;
+  wire [   HIGH_WIDTH-1:0] time_down;
   wire [   HIGH_WIDTH-1:0] high_time;
   wire [   TIME_WIDTH-1:0] time_2;
+  wire [           NEAR:0] raw_low;
+  wire [   MIDDLE_WIDTH:0] middle_high;
+  wire [   MIDDLE_WIDTH:0] middle_high_borrowed;
+  wire [   MIDDLE_WIDTH:0] middle_up;
+  wire [   MIDDLE_WIDTH:0] middle_up_borrowed;
+  wire [   MIDDLE_WIDTH:0] middle_down;
+  wire [   MIDDLE_WIDTH:0] middle_down_borrowed;
+  wire                     middle_up_pick;
+  wire                     middle_down_pick;
+  wire                     middle_high_pick;
+  wire [   MIDDLE_WIDTH:0] raw_middle;
+  wire [   MIDDLE_WIDTH:0] raw_middle_borrowed;
+  wire [MIDDLE_WIDTH-1:0]  raw_middle_picked;
+  wire                     raw_middle_borrow;
+  wire [TIME_WIDTH-MIDDLE_END-1:0] raw_high;
+  wire [   TIME_WIDTH-1:0] raw_difference;
+  wire [ SIGNED_WIDTH-1:0] raw_wide;
   wire [ SIGNED_WIDTH-1:0] offset_wide;
+  wire [           PART:0] result_low;
+  wire [           PART:0] result_middle;
+  wire [           PART:0] result_middle_borrowed;
+  wire [SIGNED_WIDTH-2*PART-1:0] result_high;
+  wire [SIGNED_WIDTH-2*PART-1:0] result_high_borrowed;
+  wire                     result_middle_borrow;
+  wire [ SIGNED_WIDTH-1:0] result_difference;
 
   assign source_window = event_source == `HL_MSR_SOURCE_WINDOW;
   assign source_host = event_source == `HL_MSR_SOURCE_HOST;
@@ -173,6 +218,12 @@ module hl_msr_mode (
   assign mode_total_level = mode == `HL_MSR_MODE_TOTAL_LEVEL;
   assign mode_total_window = mode == `HL_MSR_MODE_TOTAL_WINDOW;
   assign total_full = &total_reg;
+
+  // Increment the total by halves, the upper half taking the carry from an AND of the lower
+  assign total_carry = &total_reg[TOTAL_HALF-1:0];
+  assign total_increment = {total_reg[TOTAL_WIDTH-1:TOTAL_HALF] +
+                            {{(TOTAL_WIDTH - TOTAL_HALF - 1) {1'b0}}, total_carry},
+                            total_reg[TOTAL_HALF-1:0] + TOTAL_HALF_ONE};
 
   // Apply the rules of the mode to each event in time order
   always @* begin
@@ -268,7 +319,7 @@ module hl_msr_mode (
           end
         end
         if ((mode_total_level || mode_total_window) && gate_open_reg && !total_full) begin
-          total_next = total_reg + TOTAL_ONE;
+          total_next = total_increment;
         end
       end
     end
@@ -329,6 +380,14 @@ module hl_msr_mode (
   // clock in one stage.
   assign low_time = {1'b0, base_1_reg[NEAR-1:0]} + {1'b0, distance_1_reg};
 
+  // Step the upper bits by halves, with the carry and borrow of the lower half from an AND and a NOR
+  assign base_upper = base_1_reg[TIME_WIDTH-1:NEAR+HIGH_HALF];
+  assign base_lower = base_1_reg[NEAR+HIGH_HALF-1:NEAR];
+  assign up_carry = &base_lower;
+  assign down_borrow = ~|base_lower;
+  assign time_up = {base_upper + {{(HIGH_WIDTH - HIGH_HALF - 1) {1'b0}}, up_carry}, base_lower + HIGH_HALF_ONE};
+  assign time_down = {base_upper - {{(HIGH_WIDTH - HIGH_HALF - 1) {1'b0}}, down_borrow}, base_lower - HIGH_HALF_ONE};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       op_valid_2_reg <= 1'b0;
@@ -343,6 +402,8 @@ module hl_msr_mode (
       time_down_2_reg <= {HIGH_WIDTH{1'b0}};
       carry_up_2_reg <= 1'b0;
       carry_down_2_reg <= 1'b0;
+      low_carry_2_reg <= 1'b0;
+      distance_sign_2_reg <= 1'b0;
       total_2_reg <= {TOTAL_WIDTH{1'b0}};
     end else begin
       op_valid_2_reg <= op_valid_1_reg;
@@ -353,10 +414,12 @@ module hl_msr_mode (
       op_count_2_reg <= op_count_1_reg;
       time_low_2_reg <= low_time[NEAR-1:0];
       time_high_2_reg <= base_1_reg[TIME_WIDTH-1:NEAR];
-      time_up_2_reg <= base_1_reg[TIME_WIDTH-1:NEAR] + HIGH_ONE;
-      time_down_2_reg <= base_1_reg[TIME_WIDTH-1:NEAR] - HIGH_ONE;
+      time_up_2_reg <= time_up;
+      time_down_2_reg <= time_down;
       carry_up_2_reg <= low_time[NEAR] && !distance_1_reg[NEAR-1];
       carry_down_2_reg <= !low_time[NEAR] && distance_1_reg[NEAR-1];
+      low_carry_2_reg <= low_time[NEAR];
+      distance_sign_2_reg <= distance_1_reg[NEAR-1];
       total_2_reg <= total_1_reg;
     end
   end
@@ -366,6 +429,30 @@ module hl_msr_mode (
   assign time_2 = {high_time, time_low_2_reg};
 
   // Stage 3: pair the time with the reference it ends, then take it as the new one
+  // Subtract the low 22 bits of the reference here, and the next 18 bits for
+  // either borrow, so that stage 4 is left the top 18 bits and a pick. The
+  // next 18 bits are subtracted from each of the three upper values and picked
+  // after by AND and OR, from a carry and sign of their own, because the pick
+  // of the full time drives 36 bits and is late. Synthesis would move a
+  // multiplexer of the differences to their input.
+  assign raw_low = {1'b0, time_low_2_reg} - {1'b0, reference_reg[NEAR-1:0]};
+  assign middle_high = {1'b0, time_high_2_reg[MIDDLE_WIDTH-1:0]} - {1'b0, reference_reg[MIDDLE_END-1:NEAR]};
+  assign middle_high_borrowed = {1'b0, time_high_2_reg[MIDDLE_WIDTH-1:0]} + {1'b0, ~reference_reg[MIDDLE_END-1:NEAR]};
+  assign middle_up = {1'b0, time_up_2_reg[MIDDLE_WIDTH-1:0]} - {1'b0, reference_reg[MIDDLE_END-1:NEAR]};
+  assign middle_up_borrowed = {1'b0, time_up_2_reg[MIDDLE_WIDTH-1:0]} + {1'b0, ~reference_reg[MIDDLE_END-1:NEAR]};
+  assign middle_down = {1'b0, time_down_2_reg[MIDDLE_WIDTH-1:0]} - {1'b0, reference_reg[MIDDLE_END-1:NEAR]};
+  assign middle_down_borrowed = {1'b0, time_down_2_reg[MIDDLE_WIDTH-1:0]} +
+                                {1'b0, ~reference_reg[MIDDLE_END-1:NEAR]};
+  assign middle_up_pick = low_carry_2_reg && !distance_sign_2_reg;
+  assign middle_down_pick = !low_carry_2_reg && distance_sign_2_reg;
+  assign middle_high_pick = low_carry_2_reg == distance_sign_2_reg;
+  assign raw_middle = ({(MIDDLE_WIDTH + 1) {middle_up_pick}} & middle_up) |
+                      ({(MIDDLE_WIDTH + 1) {middle_down_pick}} & middle_down) |
+                      ({(MIDDLE_WIDTH + 1) {middle_high_pick}} & middle_high);
+  assign raw_middle_borrowed = ({(MIDDLE_WIDTH + 1) {middle_up_pick}} & middle_up_borrowed) |
+                               ({(MIDDLE_WIDTH + 1) {middle_down_pick}} & middle_down_borrowed) |
+                               ({(MIDDLE_WIDTH + 1) {middle_high_pick}} & middle_high_borrowed);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       reference_reg <= {TIME_WIDTH{1'b0}};
@@ -375,7 +462,13 @@ module hl_msr_mode (
       op_result_3_reg <= 1'b0;
       op_difference_3_reg <= 1'b0;
       time_3_reg <= {TIME_WIDTH{1'b0}};
-      reference_3_reg <= {TIME_WIDTH{1'b0}};
+      reference_high_3_reg <= {(TIME_WIDTH - MIDDLE_END) {1'b0}};
+      raw_low_3_reg <= {NEAR{1'b0}};
+      raw_low_borrow_3_reg <= 1'b0;
+      raw_middle_3_reg <= {MIDDLE_WIDTH{1'b0}};
+      raw_middle_borrow_3_reg <= 1'b0;
+      raw_middle_borrowed_3_reg <= {MIDDLE_WIDTH{1'b0}};
+      raw_middle_borrowed_borrow_3_reg <= 1'b0;
       total_3_reg <= {TOTAL_WIDTH{1'b0}};
     end else begin
       if (op_capture_2_reg) begin
@@ -387,12 +480,26 @@ module hl_msr_mode (
       op_result_3_reg <= op_difference_2_reg || op_count_2_reg;
       op_difference_3_reg <= op_difference_2_reg;
       time_3_reg <= time_2;
-      reference_3_reg <= reference_reg;
+      reference_high_3_reg <= reference_reg[TIME_WIDTH-1:MIDDLE_END];
+      raw_low_3_reg <= raw_low[NEAR-1:0];
+      raw_low_borrow_3_reg <= raw_low[NEAR];
+      raw_middle_3_reg <= raw_middle[MIDDLE_WIDTH-1:0];
+      raw_middle_borrow_3_reg <= raw_middle[MIDDLE_WIDTH];
+      raw_middle_borrowed_3_reg <= raw_middle_borrowed[MIDDLE_WIDTH-1:0];
+      raw_middle_borrowed_borrow_3_reg <= !raw_middle_borrowed[MIDDLE_WIDTH];
       total_3_reg <= total_2_reg;
     end
   end
 
   // Stage 4: raw result, a time difference or a count
+  // The borrow of the low part picks the middle part, and the top bits take the
+  // borrow of the middle part in.
+  assign raw_middle_picked = raw_low_borrow_3_reg ? raw_middle_borrowed_3_reg : raw_middle_3_reg;
+  assign raw_middle_borrow = raw_low_borrow_3_reg ? raw_middle_borrowed_borrow_3_reg : raw_middle_borrow_3_reg;
+  assign raw_high = time_3_reg[TIME_WIDTH-1:MIDDLE_END] - reference_high_3_reg -
+                    {{(TIME_WIDTH - MIDDLE_END - 1) {1'b0}}, raw_middle_borrow};
+  assign raw_difference = {raw_high, raw_middle_picked, raw_low_3_reg};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       op_valid_4_reg <= 1'b0;
@@ -408,15 +515,32 @@ module hl_msr_mode (
       op_result_4_reg <= op_result_3_reg;
       time_4_reg <= time_3_reg;
       if (op_difference_3_reg) begin
-        raw_4_reg <= time_3_reg - reference_3_reg;
+        raw_4_reg <= raw_difference;
       end else begin
         raw_4_reg <= {{(TIME_WIDTH - TOTAL_WIDTH) {1'b0}}, total_3_reg};
       end
     end
   end
 
-  // Stage 5: subtract the offset
+  // Stage 5: subtract the offset in parts of 20 bits
+  // Each upper part is formed without and with a borrow, as a - b and a + ~b,
+  // and the borrow out of the part below picks one by AND and OR. Synthesis
+  // folds a multiplexer of the two into one subtract with a borrow in, which is
+  // the long chain again.
+  assign raw_wide = {{(SIGNED_WIDTH - TIME_WIDTH) {1'b0}}, raw_4_reg};
   assign offset_wide = {{(SIGNED_WIDTH - OFFSET_WIDTH) {offset[OFFSET_WIDTH-1]}}, offset};
+  assign result_low = {1'b0, raw_wide[PART-1:0]} - {1'b0, offset_wide[PART-1:0]};
+  assign result_middle = {1'b0, raw_wide[2*PART-1:PART]} - {1'b0, offset_wide[2*PART-1:PART]};
+  assign result_middle_borrowed = {1'b0, raw_wide[2*PART-1:PART]} + {1'b0, ~offset_wide[2*PART-1:PART]};
+  assign result_high = raw_wide[SIGNED_WIDTH-1:2*PART] - offset_wide[SIGNED_WIDTH-1:2*PART];
+  assign result_high_borrowed = raw_wide[SIGNED_WIDTH-1:2*PART] + ~offset_wide[SIGNED_WIDTH-1:2*PART];
+  assign result_middle_borrow = (result_low[PART] && !result_middle_borrowed[PART]) ||
+                                (!result_low[PART] && result_middle[PART]);
+  assign result_difference = {({(SIGNED_WIDTH - 2 * PART) {result_middle_borrow}} & result_high_borrowed) |
+                              ({(SIGNED_WIDTH - 2 * PART) {!result_middle_borrow}} & result_high),
+                              ({PART{result_low[PART]}} & result_middle_borrowed[PART-1:0]) |
+                              ({PART{!result_low[PART]}} & result_middle[PART-1:0]),
+                              result_low[PART-1:0]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -432,7 +556,7 @@ module hl_msr_mode (
       op_run_stop_5_reg <= op_run_stop_4_reg;
       op_result_5_reg <= op_result_4_reg;
       time_5_reg <= time_4_reg;
-      result_5_reg <= {{(SIGNED_WIDTH - TIME_WIDTH) {1'b0}}, raw_4_reg} - offset_wide;
+      result_5_reg <= result_difference;
     end
   end
 
