@@ -18,9 +18,12 @@ module hl_msr_square (
   localparam integer PART_WIDTH = LIMB_WIDTH + HALF_WIDTH;
   localparam integer PRODUCT_WIDTH = HALF_WIDTH + QUARTER_WIDTH;
   localparam integer PARTS = 12;
-  localparam [VALUE_WIDTH-1:0] VALUE_ONE = 1;
+  localparam integer VALUE_HALF = VALUE_WIDTH / 2;
+  localparam [VALUE_HALF-1:0] VALUE_HALF_ONE = 1;
 
   reg  [VALUE_WIDTH-1:0] magnitude_reg;
+  wire                   low_zero;
+  wire [VALUE_WIDTH-1:0] negated;
   reg  [     WIDTH-1:0] sum_reg;
   reg  [     WIDTH-1:0] carry_reg;
 
@@ -55,12 +58,17 @@ module hl_msr_square (
     end
   endfunction
 
+  // Negate by halves, the upper half taking the carry from a NOR of the lower
+  assign low_zero = ~|value[VALUE_HALF-1:0];
+  assign negated = {~value[VALUE_WIDTH-1:VALUE_HALF] + {{(VALUE_WIDTH - VALUE_HALF - 1) {1'b0}}, low_zero},
+                    ~value[VALUE_HALF-1:0] + VALUE_HALF_ONE};
+
   // Take the magnitude, at most 2^47
   always @(posedge clk) begin
     if (!rst_n) begin
       magnitude_reg <= {VALUE_WIDTH{1'b0}};
     end else if (value[VALUE_WIDTH-1]) begin
-      magnitude_reg <= ~value + VALUE_ONE;
+      magnitude_reg <= negated;
     end else begin
       magnitude_reg <= value;
     end
