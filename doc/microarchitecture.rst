@@ -886,13 +886,29 @@ eight contexts (``hl_msr_context``) then works alone:
   subtracts the offset, and admits results until the limit (five stages). The
   full time is rebuilt in two steps. Stage 2 adds the 22-bit distance to the low
   bits of the base time and registers the upper 36 bits with their increment and
-  decrement, and stage 3 picks one of the three by the carry and the sign.
+  decrement, and stage 3 picks one of the three by the carry and the sign. The
+  difference to the reference is split over stages 3 and 4. Stage 3 registers
+  the low 22 bits with their borrow and the next 18 bits for either borrow in.
+  It subtracts these 18 bits from each of the three upper values and picks the
+  result after the subtraction, by a carry and sign registered for that pick
+  alone. Stage 4 picks the middle part by the low borrow and subtracts the top
+  18 bits with the borrow of the middle part. Stage 5 subtracts the offset in
+  three 20-bit parts, each upper part formed for either borrow in and picked by
+  the borrow of the part below. Increments and decrements of 36 and 48 bits are
+  built in halves, the upper half taking its carry from an AND or a NOR of the
+  lower half.
 * ``hl_msr_acc`` accumulates count, minimum and maximum in one clock, the sum
   in three 24-bit chunks and the sum of squares in five, each chunk a clock
-  behind the one below with a registered carry. ``hl_msr_square`` registers the
-  magnitude and forms its square from twelve 16 x 8 products. Each product is
-  taken as four 8 x 4 products in one stage and summed in the next, and the
-  twelve sums are reduced to two carry-save vectors in the third.
+  behind the one below with a registered carry. Each chunk is added in two
+  halves, the upper half formed for either carry and picked by the carry of the
+  lower half, and a chunk of the sum of squares first reduces its three words
+  and two-bit carry to two vectors with carry-save adders. The minimum and
+  maximum take the split compare on 49 bits (three 12-bit parts whose carry
+  picks one of two top differences). ``hl_msr_square`` registers the
+  magnitude, negated in halves, and forms its square from twelve 16 x 8
+  products. Each product is taken as four 8 x 4 products in one stage and
+  summed in the next, and the twelve sums are reduced to two carry-save vectors
+  in the third.
 * ``hl_msr_regs`` holds the settings, status and snapshot of one context. The
   snapshot is copied 16 clocks after the run's last admission.
 
