@@ -17,6 +17,7 @@ PATH_LINE = re.compile(
 )
 ENDPOINT_LINE = re.compile(r"^Endpoint (\S+), slack ([-0-9.]+), from (\S+)$")
 ENDPOINT_HEADER = "Endpoints that miss the clock by the ideal timing"
+NO_ENDPOINT = "no path is found"
 ESTIMATE_SHOWN = 4
 
 
@@ -48,10 +49,11 @@ def failing_endpoints(folder):
     lines = read(folder, "at_risk.txt").splitlines()
     if ENDPOINT_HEADER not in lines:
         raise ReportError("at_risk.txt: no list of endpoints that fail the ideal timing")
+    listed = [line for line in lines[lines.index(ENDPOINT_HEADER) + 1:] if line.strip()]
+    if listed == [NO_ENDPOINT]:
+        return []
     endpoints = []
-    for line in lines[lines.index(ENDPOINT_HEADER) + 1:]:
-        if not line.strip():
-            continue
+    for line in listed:
         match = ENDPOINT_LINE.match(line)
         if not match:
             raise ReportError(f"at_risk.txt: unparsed line: {line}")
