@@ -20,8 +20,8 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # horizons that every measurement context and histogram bank reads, and the
 # pending pops and start counts that pick the outputs of the histogram event
 # buffers get copies
-SYNTH_COPIES := *u_rmw.write_* *u_msr.horizon_4_reg* *u_hst.horizon_2_reg* *fifo.pending_reg* \
-	*u_start_fifo.valid_reg*
+SYNTH_COPIES := *u_rmw.write_* *u_msr.horizon_4_reg* *u_hst.horizon_2_reg* *u_fifo.pending_reg* \
+	*u_start_fifo.g_head_register.*
 
 REQUIRED_TOOLS := verilator slang sby yosys-abc python3 gcc shuf
 

@@ -97,6 +97,8 @@ module hl_hst_pair #(
   wire [         CHANNELS-1:0] grant_now;
   wire [         CHANNELS-1:0] grant_later;
   wire [         CHANNELS-1:0] grant;
+  wire [         CHANNELS-1:0] above_now;
+  wire [         CHANNELS-1:0] above_later;
   wire [         CHANNELS-1:0] above_next;
   wire                         any_grant;
   wire                         other_request;
@@ -191,8 +193,9 @@ module hl_hst_pair #(
                     (event_falling[channel] ? stop_falling : stop_rising);
 
       hl_hst_fifo #(
-          .DEPTH(STOP_DEPTH),
-          .WIDTH(TIME_WIDTH)
+          .DEPTH          (STOP_DEPTH),
+          .WIDTH          (TIME_WIDTH),
+          .REGISTERED_HEAD(1)
       ) u_stop_fifo (
           .clk       (clk),
           .rst_n     (rst_n),
@@ -255,13 +258,15 @@ module hl_hst_pair #(
       assign first_now[channel] = request_now[channel] && !(|(request_now & BELOW));
       assign first_masked_later[channel] = masked_later[channel] && !(|(masked_later & BELOW));
       assign first_later[channel] = later_request[channel] && !(|(later_request & BELOW));
-      assign above_next[channel] = |(grant & BELOW);
+      assign above_now[channel] = (|masked_now) ? (|(masked_now & BELOW)) : (|(request_now & BELOW));
+      assign above_later[channel] = (|masked_later) ? (|(masked_later & BELOW)) : (|(later_request & BELOW));
     end
   endgenerate
 
   assign grant_now   = (|masked_now) ? first_masked_now : first_now;
   assign grant_later = (|masked_later) ? first_masked_later : first_later;
   assign grant       = grant_now | ({CHANNELS{retire}} & grant_later);
+  assign above_next  = retire ? above_later : above_now;
   assign any_grant   = |request;
 
   always @(posedge clk) begin
