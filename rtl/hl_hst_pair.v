@@ -37,12 +37,31 @@ module hl_hst_pair #(
   localparam integer ENTRY_START = TIME_WIDTH + 1;
   localparam integer ENTRY_STOP = TIME_WIDTH;
   localparam integer STOP_LOW_WIDTH = TIME_WIDTH / 2;
-  localparam integer SIGN_WIDTH = NEAR_WIDTH;
-  localparam integer SIGN_PART_WIDTH = 8;
-  localparam integer SIGN_LOW_PARTS = 2;
   localparam [CHANNELS-1:0] LANE_ONE = 1;
 
-  `include "hl_sign.vh"
+  // Sign of a - b over NEAR_WIDTH bits. The borrow into the top bit comes
+  // from a tree of bit compares, because synthesis builds a compare operator
+  // as a ripple chain, which is too slow on the path from the heads to the
+  // pops.
+  function earlier;
+    input [NEAR_WIDTH-1:0] a;
+    input [NEAR_WIDTH-1:0] b;
+    reg   [NEAR_WIDTH-2:0] less;
+    reg   [NEAR_WIDTH-2:0] equal;
+    integer                span;
+    integer                position;
+    begin
+      less  = ~a[NEAR_WIDTH-2:0] & b[NEAR_WIDTH-2:0];
+      equal = ~(a[NEAR_WIDTH-2:0] ^ b[NEAR_WIDTH-2:0]);
+      for (span = 1; span < NEAR_WIDTH - 1; span = span * 2) begin
+        for (position = NEAR_WIDTH - 2; position >= span; position = position - 1) begin
+          less[position]  = less[position] || (equal[position] && less[position-span]);
+          equal[position] = equal[position] && equal[position-span];
+        end
+      end
+      earlier = a[NEAR_WIDTH-1] ^ b[NEAR_WIDTH-1] ^ less[NEAR_WIDTH-2];
+    end
+  endfunction
 
   // Start channel buffer
   wire                         start_lane_start;
@@ -219,9 +238,9 @@ module hl_hst_pair #(
       // bit per lane and not the limits that feed every lane's compares. A
       // clock that retires the first start also drains a stop that lies
       // before the second one, so a start costs no drain clock.
-      assign before_head = sign_negative(head_data[NEAR_WIDTH-1:0], head_time[NEAR_WIDTH-1:0], 1'b0);
-      assign before_next = sign_negative(head_data[NEAR_WIDTH-1:0], start_next[NEAR_WIDTH-1:0], 1'b0);
-      assign before_horizon = sign_negative(head_data[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0], 1'b0);
+      assign before_head = earlier(head_data[NEAR_WIDTH-1:0], head_time[NEAR_WIDTH-1:0]);
+      assign before_next = earlier(head_data[NEAR_WIDTH-1:0], start_next[NEAR_WIDTH-1:0]);
+      assign before_horizon = earlier(head_data[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0]);
       assign before_limit = start_head_valid ? before_head : before_horizon;
       assign before_later_limit = start_next_valid ? before_next : before_horizon;
       assign stop_head_valid[channel] = head_valid;
@@ -313,7 +332,7 @@ module hl_hst_pair #(
   end
 
   // Retire the first start once settled and no waiting stop comes before it
-  assign head_settled = sign_negative(head_time[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0], 1'b0);
+  assign head_settled = earlier(head_time[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0]);
   assign retire = start_head_valid && head_start && !head_stop && head_settled && !other_request;
 
   // Find the grant of a start channel stop from the stop requests alone. A
