@@ -92,7 +92,7 @@ module hl_hst_pair #(
 
   // Order against the first unretired start
   wire [         CHANNELS-1:0] later_request;
-  wire                         pair_tainted_next;
+  wire                         later_tainted;
   wire                         head_settled;
   wire                         retire;
 
@@ -118,15 +118,15 @@ module hl_hst_pair #(
   wire [         CHANNELS-1:0] grant;
   wire [         CHANNELS-1:0] above_now;
   wire [         CHANNELS-1:0] above_later;
-  wire [         CHANNELS-1:0] above_next;
   wire                         any_grant;
+  wire                         any_now;
+  wire                         any_later;
   wire                         other_request;
   wire [         CHANNELS-1:0] below_start;
   wire                         start_wins;
   wire                         start_granted;
   reg  [   STOP_LOW_WIDTH-1:0] grant_time_now;
   reg  [   STOP_LOW_WIDTH-1:0] grant_time_later;
-  wire [   STOP_LOW_WIDTH-1:0] grant_time;
   reg  [         CHANNELS-1:0] stop_grant_reg;
   reg                          start_grant_reg;
   reg  [TIME_WIDTH-STOP_LOW_WIDTH-1:0] granted_high;
@@ -285,14 +285,20 @@ module hl_hst_pair #(
   assign grant_now   = (|masked_now) ? first_masked_now : first_now;
   assign grant_later = (|masked_later) ? first_masked_later : first_later;
   assign grant       = grant_now | ({CHANNELS{retire}} & grant_later);
-  assign above_next  = retire ? above_later : above_now;
+  assign any_now     = |request_now;
+  assign any_later   = |later_request;
   assign any_grant   = |request;
 
+  // Pick the pointer by the retire last
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       above_reg <= {CHANNELS{1'b1}};
-    end else if (any_grant) begin
-      above_reg <= above_next;
+    end else if (retire) begin
+      if (any_later) begin
+        above_reg <= above_later;
+      end
+    end else if (any_now) begin
+      above_reg <= above_now;
     end
   end
 
@@ -313,8 +319,6 @@ module hl_hst_pair #(
       end
     end
   end
-
-  assign grant_time = grant_time_now | ({STOP_LOW_WIDTH{retire}} & grant_time_later);
 
   always @(posedge clk) begin
     stop_grant_reg  <= grant & ~start_lane;
@@ -347,8 +351,7 @@ module hl_hst_pair #(
   // A stop binned against the start before a dropped start may belong to the
   // dropped one, so it is marked for LOST
   assign base_tainted = base_tainted_reg || (start_head_valid ? head_dropped : drop_pending_reg);
-  assign pair_tainted_next = retire ? (start_next_valid ? start_next[ENTRY_DROPPED] : drop_pending_reg) :
-                                      base_tainted;
+  assign later_tainted = start_next_valid ? start_next[ENTRY_DROPPED] : drop_pending_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush || restart) begin
@@ -411,12 +414,21 @@ module hl_hst_pair #(
     end
   end
 
+  // Pick the pair by the retire last. A retiring clock has no request of
+  // its own, so only the stops after the retired start can be granted in it.
   always @(posedge clk) begin
-    if (any_grant) begin
-      pair_stop_reg     <= grant_time;
-      pair_start_reg    <= retire ? head_time : base_time_reg;
-      pair_no_start_reg <= !retire && !base_valid_reg;
-      pair_tainted_reg  <= pair_tainted_next;
+    if (retire) begin
+      if (any_later) begin
+        pair_stop_reg     <= grant_time_later;
+        pair_start_reg    <= head_time;
+        pair_no_start_reg <= 1'b0;
+        pair_tainted_reg  <= later_tainted;
+      end
+    end else if (any_now) begin
+      pair_stop_reg     <= grant_time_now;
+      pair_start_reg    <= base_time_reg;
+      pair_no_start_reg <= !base_valid_reg;
+      pair_tainted_reg  <= base_tainted;
     end
   end
 
