@@ -17,9 +17,9 @@ SYNTH_CELL_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nl
 SYNTH_MACRO_LIBS := $(foreach cell,$(MACRO_CELLS),$(PLATFORM)/lib/NLDM/$(cell).lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # Registers that drive the write pins of a whole bank of RAM macros, the
-# horizons that every measurement context and histogram bank reads, and the
-# pending pops and start counts that pick the outputs of the histogram event
-# buffers get copies
+# horizons that every measurement context and histogram bank reads, the
+# pending pops of the coincidence step buffers and the head and next entries
+# of each bank's start buffer get copies
 SYNTH_COPIES := *u_rmw.write_* *u_msr.horizon_4_reg* *u_hst.horizon_2_reg* *u_fifo.pending_reg* \
 	*u_start_fifo.g_head_register.*
 

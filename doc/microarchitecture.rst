@@ -913,8 +913,13 @@ those that lie before the first waiting start. A clock that retires a start
 also takes a stop that lies before the second start, so a start costs no clock
 of its own. The stops before the second start have a round robin of their own,
 and the retire picks its grant and stop time at the end, because the retire
-waits for every stop request. Times in the buffers are compared on their low
-24 bits.
+waits for every stop request. The pair registers and the round robin's pointer
+are loaded the same way: each has a value for a clock that retires and one for
+a clock that does not, and the retire selects between them last. The pointer
+is formed from the requests and not from the grant. Times in the buffers are
+compared on their low 24 bits. The borrow into the top bit of each compare
+comes from a tree of bit compares, because synthesis builds a compare operator
+as a ripple chain.
 
 Each stop buffer's head is compared with the first waiting start, the second
 waiting start and the horizon. The valid flags of the start buffer's first two
@@ -940,20 +945,21 @@ buffer is refused unless the same clock pops. The slot at the read pointer is
 read by comparing the pointer with every slot number, so no value of the
 pointer can read outside the slots.
 
-The start buffer of a bank and the step buffers of the coincidence unit are
-built with ``REGISTERED_HEAD`` set. They load a head and a next register in
-the clock of the pop with the entries that the pending flag will select in the
+The buffers of a bank and the step buffers of the coincidence unit are built
+with ``REGISTERED_HEAD`` set. They load a head and a next register in the
+clock of the pop with the entries that the pending flag will select in the
 next clock, so the compares that read them start at a register and not at the
 pending flag's multiplexer. Their pop selects the inputs of these registers as
-well. The stop buffers keep the multiplexer, because their pop is the grant of
-the round robin, which is known last. The outputs are the same in every clock
-either way.
+well. The outputs are the same in every clock either way. Synthesis copies the
+start buffer's head and next registers, which feed the compares of every stop
+buffer. The pending flags of a bank's buffers are not copied, because each
+copy would add a load to the pop, which ends the path through the round robin.
 
 The step buffers of the coincidence unit order their heads against every
-other lane's second entry and the horizon with the split compare of the
-pairing (two 8-bit parts whose carry picks one of two top differences), in
-place of a 24-bit subtraction, because that compare decides the pop that loads
-the head register.
+other lane's second entry and the horizon with a split compare (two 8-bit
+parts whose carry picks one of two top differences), in place of a 24-bit
+subtraction, because that compare decides the pop that loads the head
+register.
 
 The coincidence unit registers the drops of its step buffers before it adds
 them to ``CO_LOST``, so the late pop of a step buffer ends at a register and
