@@ -37,12 +37,31 @@ module hl_hst_pair #(
   localparam integer ENTRY_START = TIME_WIDTH + 1;
   localparam integer ENTRY_STOP = TIME_WIDTH;
   localparam integer STOP_LOW_WIDTH = TIME_WIDTH / 2;
-  localparam integer SIGN_WIDTH = NEAR_WIDTH;
-  localparam integer SIGN_PART_WIDTH = 8;
-  localparam integer SIGN_LOW_PARTS = 2;
   localparam [CHANNELS-1:0] LANE_ONE = 1;
 
-  `include "hl_sign.vh"
+  // Sign of a - b over NEAR_WIDTH bits. The borrow into the top bit comes
+  // from a tree of bit compares, because synthesis builds a compare operator
+  // as a ripple chain, which is too slow on the path from the heads to the
+  // pops.
+  function earlier;
+    input [NEAR_WIDTH-1:0] a;
+    input [NEAR_WIDTH-1:0] b;
+    reg   [NEAR_WIDTH-2:0] less;
+    reg   [NEAR_WIDTH-2:0] equal;
+    integer                span;
+    integer                position;
+    begin
+      less  = ~a[NEAR_WIDTH-2:0] & b[NEAR_WIDTH-2:0];
+      equal = ~(a[NEAR_WIDTH-2:0] ^ b[NEAR_WIDTH-2:0]);
+      for (span = 1; span < NEAR_WIDTH - 1; span = span * 2) begin
+        for (position = NEAR_WIDTH - 2; position >= span; position = position - 1) begin
+          less[position]  = less[position] || (equal[position] && less[position-span]);
+          equal[position] = equal[position] && equal[position-span];
+        end
+      end
+      earlier = a[NEAR_WIDTH-1] ^ b[NEAR_WIDTH-1] ^ less[NEAR_WIDTH-2];
+    end
+  endfunction
 
   // Start channel buffer
   wire                         start_lane_start;
@@ -73,7 +92,7 @@ module hl_hst_pair #(
 
   // Order against the first unretired start
   wire [         CHANNELS-1:0] later_request;
-  wire                         pair_tainted_next;
+  wire                         later_tainted;
   wire                         head_settled;
   wire                         retire;
 
@@ -97,15 +116,17 @@ module hl_hst_pair #(
   wire [         CHANNELS-1:0] grant_now;
   wire [         CHANNELS-1:0] grant_later;
   wire [         CHANNELS-1:0] grant;
-  wire [         CHANNELS-1:0] above_next;
+  wire [         CHANNELS-1:0] above_now;
+  wire [         CHANNELS-1:0] above_later;
   wire                         any_grant;
+  wire                         any_now;
+  wire                         any_later;
   wire                         other_request;
   wire [         CHANNELS-1:0] below_start;
   wire                         start_wins;
   wire                         start_granted;
   reg  [   STOP_LOW_WIDTH-1:0] grant_time_now;
   reg  [   STOP_LOW_WIDTH-1:0] grant_time_later;
-  wire [   STOP_LOW_WIDTH-1:0] grant_time;
   reg  [         CHANNELS-1:0] stop_grant_reg;
   reg                          start_grant_reg;
   reg  [TIME_WIDTH-STOP_LOW_WIDTH-1:0] granted_high;
@@ -191,8 +212,9 @@ module hl_hst_pair #(
                     (event_falling[channel] ? stop_falling : stop_rising);
 
       hl_hst_fifo #(
-          .DEPTH(STOP_DEPTH),
-          .WIDTH(TIME_WIDTH)
+          .DEPTH          (STOP_DEPTH),
+          .WIDTH          (TIME_WIDTH),
+          .REGISTERED_HEAD(1)
       ) u_stop_fifo (
           .clk       (clk),
           .rst_n     (rst_n),
@@ -216,9 +238,9 @@ module hl_hst_pair #(
       // bit per lane and not the limits that feed every lane's compares. A
       // clock that retires the first start also drains a stop that lies
       // before the second one, so a start costs no drain clock.
-      assign before_head = sign_negative(head_data[NEAR_WIDTH-1:0], head_time[NEAR_WIDTH-1:0], 1'b0);
-      assign before_next = sign_negative(head_data[NEAR_WIDTH-1:0], start_next[NEAR_WIDTH-1:0], 1'b0);
-      assign before_horizon = sign_negative(head_data[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0], 1'b0);
+      assign before_head = earlier(head_data[NEAR_WIDTH-1:0], head_time[NEAR_WIDTH-1:0]);
+      assign before_next = earlier(head_data[NEAR_WIDTH-1:0], start_next[NEAR_WIDTH-1:0]);
+      assign before_horizon = earlier(head_data[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0]);
       assign before_limit = start_head_valid ? before_head : before_horizon;
       assign before_later_limit = start_next_valid ? before_next : before_horizon;
       assign stop_head_valid[channel] = head_valid;
@@ -255,20 +277,28 @@ module hl_hst_pair #(
       assign first_now[channel] = request_now[channel] && !(|(request_now & BELOW));
       assign first_masked_later[channel] = masked_later[channel] && !(|(masked_later & BELOW));
       assign first_later[channel] = later_request[channel] && !(|(later_request & BELOW));
-      assign above_next[channel] = |(grant & BELOW);
+      assign above_now[channel] = (|masked_now) ? (|(masked_now & BELOW)) : (|(request_now & BELOW));
+      assign above_later[channel] = (|masked_later) ? (|(masked_later & BELOW)) : (|(later_request & BELOW));
     end
   endgenerate
 
   assign grant_now   = (|masked_now) ? first_masked_now : first_now;
   assign grant_later = (|masked_later) ? first_masked_later : first_later;
   assign grant       = grant_now | ({CHANNELS{retire}} & grant_later);
+  assign any_now     = |request_now;
+  assign any_later   = |later_request;
   assign any_grant   = |request;
 
+  // Pick the pointer by the retire last
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       above_reg <= {CHANNELS{1'b1}};
-    end else if (any_grant) begin
-      above_reg <= above_next;
+    end else if (retire) begin
+      if (any_later) begin
+        above_reg <= above_later;
+      end
+    end else if (any_now) begin
+      above_reg <= above_now;
     end
   end
 
@@ -290,8 +320,6 @@ module hl_hst_pair #(
     end
   end
 
-  assign grant_time = grant_time_now | ({STOP_LOW_WIDTH{retire}} & grant_time_later);
-
   always @(posedge clk) begin
     stop_grant_reg  <= grant & ~start_lane;
     start_grant_reg <= |(grant & start_lane);
@@ -308,7 +336,7 @@ module hl_hst_pair #(
   end
 
   // Retire the first start once settled and no waiting stop comes before it
-  assign head_settled = sign_negative(head_time[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0], 1'b0);
+  assign head_settled = earlier(head_time[NEAR_WIDTH-1:0], horizon[NEAR_WIDTH-1:0]);
   assign retire = start_head_valid && head_start && !head_stop && head_settled && !other_request;
 
   // Find the grant of a start channel stop from the stop requests alone. A
@@ -323,8 +351,7 @@ module hl_hst_pair #(
   // A stop binned against the start before a dropped start may belong to the
   // dropped one, so it is marked for LOST
   assign base_tainted = base_tainted_reg || (start_head_valid ? head_dropped : drop_pending_reg);
-  assign pair_tainted_next = retire ? (start_next_valid ? start_next[ENTRY_DROPPED] : drop_pending_reg) :
-                                      base_tainted;
+  assign later_tainted = start_next_valid ? start_next[ENTRY_DROPPED] : drop_pending_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush || restart) begin
@@ -387,12 +414,21 @@ module hl_hst_pair #(
     end
   end
 
+  // Pick the pair by the retire last. A retiring clock has no request of
+  // its own, so only the stops after the retired start can be granted in it.
   always @(posedge clk) begin
-    if (any_grant) begin
-      pair_stop_reg     <= grant_time;
-      pair_start_reg    <= retire ? head_time : base_time_reg;
-      pair_no_start_reg <= !retire && !base_valid_reg;
-      pair_tainted_reg  <= pair_tainted_next;
+    if (retire) begin
+      if (any_later) begin
+        pair_stop_reg     <= grant_time_later;
+        pair_start_reg    <= head_time;
+        pair_no_start_reg <= 1'b0;
+        pair_tainted_reg  <= later_tainted;
+      end
+    end else if (any_now) begin
+      pair_stop_reg     <= grant_time_now;
+      pair_start_reg    <= base_time_reg;
+      pair_no_start_reg <= !base_valid_reg;
+      pair_tainted_reg  <= base_tainted;
     end
   end
 
