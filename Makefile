@@ -18,10 +18,11 @@ SYNTH_MACRO_LIBS := $(foreach cell,$(MACRO_CELLS),$(PLATFORM)/lib/NLDM/$(cell).l
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # Registers that drive the write pins of a whole bank of RAM macros, the
 # horizons that every measurement context and histogram bank reads, the
-# pending pops of the coincidence step buffers and the head and next entries
-# of each bank's start buffer get copies
+# pending pops of the coincidence step buffers, the head and next entries of
+# each bank's start buffer and the magnitude that every digit product of a
+# context's square reads get copies
 SYNTH_COPIES := *u_rmw.write_* *u_msr.horizon_4_reg* *u_hst.horizon_2_reg* *u_fifo.pending_reg* \
-	*u_start_fifo.g_head_register.*
+	*u_start_fifo.g_head_register.* *u_square.magnitude_reg*
 
 REQUIRED_TOOLS := verilator slang sby yosys-abc python3 gcc shuf
 
