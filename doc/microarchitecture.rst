@@ -1051,6 +1051,15 @@ follows the request by two clocks. The ``hit`` and ``saturated`` outputs to the
 bank counters are set in cycle ``h + 3``, and ``busy`` is set from ``h + 1`` to
 ``h + 4``.
 
+The count in cycle ``h + 3`` is split into four parts of 8 bits. Every value
+that it can start from (the registered RAM data and the three forwarded
+results) is held with three flags that say whether its low 8, 16 and 24 bits
+are all ones. The flags are chosen with the value, and each part adds its
+carry from them, so no carry runs through the parts below. The flags of a new
+result are taken from the value it was counted from: its low ``n`` bits are
+all ones when those of the old value were all ones except bit 0, or when the
+count is saturated.
+
 hl_wnd
 ~~~~~~
 

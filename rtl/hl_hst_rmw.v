@@ -28,6 +28,9 @@ module hl_hst_rmw #(
   localparam integer PAIR_BITS = BIN_BITS - 1;
   localparam [PAIR_BITS:0] PAIR_COUNT = PAIRS[PAIR_BITS:0];
   localparam [PAIR_BITS:0] ONE_PAIR = 1;
+  localparam integer PARTS = (VALUE_WIDTH % 4 == 0) ? 4 : 2;
+  localparam integer PART_WIDTH = VALUE_WIDTH / PARTS;
+  localparam [PART_WIDTH-1:0] PART_ONE = 1;
 
   // Lookup of the copy, a clock ahead of the RAM read
   reg                    l_valid_reg;
@@ -44,10 +47,14 @@ module hl_hst_rmw #(
   reg                    m_match_1_reg;
   reg                    m_match_2_reg;
   reg                    m_match_3_reg;
+  reg  [      PARTS-2:0] m_ones_reg;
   wire [VALUE_WIDTH-1:0] m_stored;
   wire [VALUE_WIDTH-1:0] m_current;
+  wire [      PARTS-2:0] m_current_ones;
   wire                   m_full;
   wire [VALUE_WIDTH-1:0] m_next;
+  wire [      PARTS-2:0] m_next_ones;
+  wire [      PARTS-2:0] ram_rd_ones;
 
   // Results of the last three hits, the first one being written
   reg                    w1_valid_reg;
@@ -57,6 +64,9 @@ module hl_hst_rmw #(
   reg  [   BIN_BITS-1:0] w2_bin_reg;
   reg  [VALUE_WIDTH-1:0] w2_value_reg;
   reg  [VALUE_WIDTH-1:0] w3_value_reg;
+  reg  [      PARTS-2:0] w1_ones_reg;
+  reg  [      PARTS-2:0] w2_ones_reg;
+  reg  [      PARTS-2:0] w3_ones_reg;
 
   // RAM ports
   wire [   BIN_BITS-1:0] ram_lookup_bin;
@@ -125,9 +135,25 @@ module hl_hst_rmw #(
     end
   end
 
+  // Flag the all-ones low parts of every value held for the count, so that
+  // each part of the count carries in from a register and not from a chain
+  // through the parts below.
+  genvar part;
+  generate
+    for (part = 0; part < PARTS - 1; part = part + 1) begin : g_ones
+      assign ram_rd_ones[part] = &ram_rd_data[(part+1)*PART_WIDTH-1:0];
+      if ((part + 1) * PART_WIDTH > 1) begin : g_wide
+        assign m_next_ones[part] = m_full || (&m_current[(part+1)*PART_WIDTH-1:1] && !m_current[0]);
+      end else begin : g_bit
+        assign m_next_ones[part] = m_full || !m_current[0];
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
     m_bin_reg     <= r_bin_reg;
     m_value_reg   <= ram_rd_data;
+    m_ones_reg    <= ram_rd_ones;
     m_match_1_reg <= m_valid_reg && (m_bin_reg == r_bin_reg);
     m_match_2_reg <= w1_valid_reg && (w1_bin_reg == r_bin_reg);
     m_match_3_reg <= w2_valid_reg && (w2_bin_reg == r_bin_reg);
@@ -138,8 +164,28 @@ module hl_hst_rmw #(
   assign m_current = m_match_1_reg ? w1_value_reg :
                      m_match_2_reg ? w2_value_reg :
                      m_match_3_reg ? w3_value_reg : m_stored;
-  assign m_full = &m_current;
-  assign m_next = m_full ? m_current : m_current + {{(VALUE_WIDTH - 1) {1'b0}}, 1'b1};
+  assign m_current_ones = m_match_1_reg ? w1_ones_reg :
+                          m_match_2_reg ? w2_ones_reg :
+                          m_match_3_reg ? w3_ones_reg : m_ones_reg;
+  assign m_full = m_current_ones[PARTS-2] && (&m_current[VALUE_WIDTH-1:VALUE_WIDTH-PART_WIDTH]);
+
+  generate
+    for (part = 0; part < PARTS; part = part + 1) begin : g_count
+      wire carry;
+      wire [PART_WIDTH-1:0] value;
+      wire [PART_WIDTH-1:0] counted;
+
+      if (part == 0) begin : g_first
+        assign carry = 1'b1;
+      end else begin : g_upper
+        assign carry = m_current_ones[part-1];
+      end
+
+      assign value = m_current[part*PART_WIDTH+:PART_WIDTH];
+      assign counted = carry ? value + PART_ONE : value;
+      assign m_next[part*PART_WIDTH+:PART_WIDTH] = m_full ? value : counted;
+    end
+  endgenerate
 
   assign hit = m_valid_reg && !m_full;
   assign saturated = m_valid_reg && m_full;
@@ -160,6 +206,9 @@ module hl_hst_rmw #(
     w2_bin_reg   <= w1_bin_reg;
     w2_value_reg <= w1_value_reg;
     w3_value_reg <= w2_value_reg;
+    w1_ones_reg  <= m_next_ones;
+    w2_ones_reg  <= w1_ones_reg;
+    w3_ones_reg  <= w2_ones_reg;
   end
 
   // Count the clear down from the last pair of bins. It starts on request and

@@ -4,8 +4,8 @@
 # any bin in every clock, host reads, clears and soft resets free as the bank
 # drives them. One watched bin, free but constant, carries a shadow count;
 # every write of it and every read of it must match. The harness also states
-# the copy and table invariants that make the proof inductive. Unbounded
-# proof by k-induction at depth 16, a few seconds.
+# the copy, table and all-ones flag invariants that make the proof inductive.
+# Unbounded proof by k-induction at depth 16, a few seconds.
 
 [options]
 timeout 1800

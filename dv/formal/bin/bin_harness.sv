@@ -180,6 +180,39 @@ module bin_harness #(
     end
   end
 
+  // Check the all-ones flags of the low parts of the values that a count can
+  // start from, where the value may be taken
+  localparam int PARTS = (VALUE_WIDTH % 4 == 0) ? 4 : 2;
+  localparam int PART_WIDTH = VALUE_WIDTH / PARTS;
+  logic w3_taken_reg = 1'b0;
+
+  function automatic logic [PARTS-2:0] ones_of(input logic [VALUE_WIDTH-1:0] value);
+    logic [VALUE_WIDTH-1:0] mask;
+    for (int part = 0; part < PARTS - 1; part++) begin
+      mask = (VALUE_WIDTH'(1) << ((part + 1) * PART_WIDTH)) - VALUE_WIDTH'(1);
+      ones_of[part] = ((value & mask) == mask);
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    w3_taken_reg <= rst_n && u_rmw.w2_valid_reg;
+  end
+
+  always_comb begin
+    if (!first_step) begin
+      assert (u_rmw.m_ones_reg == ones_of(u_rmw.m_value_reg));
+      if (u_rmw.w1_valid_reg) begin
+        assert (u_rmw.w1_ones_reg == ones_of(u_rmw.w1_value_reg));
+      end
+      if (u_rmw.w2_valid_reg) begin
+        assert (u_rmw.w2_ones_reg == ones_of(u_rmw.w2_value_reg));
+      end
+      if (w3_taken_reg) begin
+        assert (u_rmw.w3_ones_reg == ones_of(u_rmw.w3_value_reg));
+      end
+    end
+  end
+
   // Strengthen the induction: the value of the watched bin's last finished
   // write-back, the progress of the clear, and the count against the hits in
   // flight
