@@ -1060,6 +1060,11 @@ result are taken from the value it was counted from: its low ``n`` bits are
 all ones when those of the old value were all ones except bit 0, or when the
 count is saturated.
 
+The histogram registers (``hl_hst_regs``) decode the unit address in the clock
+of ``unit_request`` and register the decode. The request is taken a clock
+later at the earliest and the address is held until the answer, so the reads,
+writes and snapshot loads of the access all use the registered decode.
+
 hl_wnd
 ~~~~~~
 

@@ -108,6 +108,18 @@ module hl_hst_regs #(
   wire                            bin_bank_idle;
   wire                            bin_read;
   wire [HST_BANKS-1:0]            bank_select;
+  wire                            counter_area;
+  reg                             bin_space_reg;
+  reg                             bin_bank_present_reg;
+  reg                             bank_present_reg;
+  reg                             coinc_space_reg;
+  reg  [HST_BANKS-1:0]            bank_hit_reg;
+  reg                             counter_area_reg;
+  reg                             counter_high_reg;
+  reg  [4:0]                      counter_index_reg;
+  reg                             mask_area_reg;
+  reg                             count_area_reg;
+  reg  [COUNTERS-1:0]             coinc_hit_reg;
 
   // Settings
   reg  [HST_BANKS*CHANNEL_WIDTH-1:0] start_channel_reg;
@@ -188,16 +200,48 @@ module hl_hst_regs #(
   assign count_area     = (coinc_offset[10:7] == COUNT_AREA) && (coinc_offset[1:0] == 2'b00);
   assign coinc_counter  = mask_area ? coinc_offset[5:2] : coinc_offset[6:3];
   assign coinc_hit      = {{(COUNTERS - 1) {1'b0}}, 1'b1} << coinc_counter;
+  assign counter_area   = (bank_offset >= `HL_HB_COUNTER_BASE) && (bank_offset <= `HL_HB_COUNTER_LAST);
+
+  // Register the decode with the request. The address is held until the
+  // answer and a request is taken a clock after its pulse at the earliest,
+  // so every use below sees the address of its own access.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bin_space_reg        <= 1'b0;
+      bin_bank_present_reg <= 1'b0;
+      bank_present_reg     <= 1'b0;
+      coinc_space_reg      <= 1'b0;
+      bank_hit_reg         <= {HST_BANKS{1'b0}};
+      counter_area_reg     <= 1'b0;
+      counter_high_reg     <= 1'b0;
+      counter_index_reg    <= 5'd0;
+      mask_area_reg        <= 1'b0;
+      count_area_reg       <= 1'b0;
+      coinc_hit_reg        <= {COUNTERS{1'b0}};
+    end else if (unit_request) begin
+      bin_space_reg        <= bin_space;
+      bin_bank_present_reg <= bin_bank_present;
+      bank_present_reg     <= bank_present;
+      coinc_space_reg      <= coinc_space;
+      bank_hit_reg         <= bank_hit;
+      counter_area_reg     <= counter_area;
+      counter_high_reg     <= counter_offset[2];
+      counter_index_reg    <= counter_index;
+      mask_area_reg        <= mask_area;
+      count_area_reg       <= count_area;
+      coinc_hit_reg        <= coinc_hit;
+    end
+  end
 
   // Pick the addressed bank's counter
   always @(*) begin
     block_counters = {(BANK_COUNTERS * COUNTER_WIDTH) {1'b0}};
     for (index = 0; index < HST_BANKS; index = index + 1) begin
-      if (bank_hit[index]) begin
+      if (bank_hit_reg[index]) begin
         block_counters = bank_counters[index*BANK_COUNTERS*COUNTER_WIDTH+:BANK_COUNTERS*COUNTER_WIDTH];
       end
     end
-    case (counter_index)
+    case (counter_index_reg)
       5'd0: bank_counter = block_counters[0*COUNTER_WIDTH+:COUNTER_WIDTH];
       5'd1: bank_counter = block_counters[1*COUNTER_WIDTH+:COUNTER_WIDTH];
       5'd2: bank_counter = block_counters[2*COUNTER_WIDTH+:COUNTER_WIDTH];
@@ -210,7 +254,7 @@ module hl_hst_regs #(
   assign coinc_idle = !coinc_running && !coinc_busy;
   assign bank_select = {{(HST_BANKS - 1) {1'b0}}, 1'b1} << bin_bank;
   assign bin_bank_idle = |(bank_select & bank_idle);
-  assign bin_read = take && bin_space && !unit_write && bin_bank_present && bin_bank_idle;
+  assign bin_read = take && bin_space_reg && !unit_write && bin_bank_present_reg && bin_bank_idle;
 
   // Merge the written bytes into the old value
   genvar byte_index;
@@ -231,9 +275,9 @@ module hl_hst_regs #(
     coinc_set = 1'b0;
     coinc_stop = 1'b0;
     coinc_zero = 1'b0;
-    if (take && unit_write && bank_present) begin
+    if (take && unit_write && bank_present_reg) begin
       for (index = 0; index < HST_BANKS; index = index + 1) begin
-        if (bank_hit[index]) begin
+        if (bank_hit_reg[index]) begin
           if (bank_offset == `HL_HB_CTRL && unit_write_strobe[0]) begin
             run_set[index] = bank_idle[index] && unit_write_data[`HL_HB_RUN];
             run_clear[index] = bank_running[index] && !unit_write_data[`HL_HB_RUN];
@@ -243,7 +287,7 @@ module hl_hst_regs #(
         end
       end
     end
-    if (take && unit_write && coinc_space) begin
+    if (take && unit_write && coinc_space_reg) begin
       coinc_set = (coinc_offset == `HL_CO_CTRL) && unit_write_strobe[0] && unit_write_data[0] && coinc_idle;
       coinc_stop = (coinc_offset == `HL_CO_CTRL) && unit_write_strobe[0] && !unit_write_data[0] && coinc_running;
       coinc_zero = (coinc_offset == `HL_CO_COMMAND) && unit_write_strobe[0] && unit_write_data[0] && coinc_idle;
@@ -261,9 +305,9 @@ module hl_hst_regs #(
       shift_reg         <= {(HST_BANKS * SHIFT_WIDTH) {1'b0}};
       window_reg        <= {WINDOW_WIDTH{1'b0}};
       coinc_mask_reg    <= {(COUNTERS * MASK_WIDTH) {1'b0}};
-    end else if (take && unit_write && bank_present) begin
+    end else if (take && unit_write && bank_present_reg) begin
       for (index = 0; index < HST_BANKS; index = index + 1) begin
-        if (bank_hit[index] && bank_idle[index]) begin
+        if (bank_hit_reg[index] && bank_idle[index]) begin
           case (bank_offset)
             `HL_HB_CTRL: begin
               if (unit_write_strobe[0]) begin
@@ -290,12 +334,12 @@ module hl_hst_regs #(
           endcase
         end
       end
-    end else if (take && unit_write && coinc_space && coinc_idle) begin
+    end else if (take && unit_write && coinc_space_reg && coinc_idle) begin
       if (coinc_offset == `HL_CO_WINDOW) begin
         window_reg <= (window_reg & ~write_mask[WINDOW_WIDTH-1:0]) | written[WINDOW_WIDTH-1:0];
       end
       for (index = 0; index < COUNTERS; index = index + 1) begin
-        if (mask_area && coinc_hit[index]) begin
+        if (mask_area_reg && coinc_hit_reg[index]) begin
           coinc_mask_reg[index*MASK_WIDTH+:MASK_WIDTH] <=
               (coinc_mask_reg[index*MASK_WIDTH+:MASK_WIDTH] & ~write_mask[MASK_WIDTH-1:0]) |
               {written[`HL_CO_FALLING:`HL_CO_RISING], written[CHANNELS-1:0]};
@@ -343,11 +387,11 @@ module hl_hst_regs #(
     read_error = 1'b0;
     snapshot_load = 1'b0;
     snapshot_value = {DATA_WIDTH{1'b0}};
-    if (bin_space) begin
+    if (bin_space_reg) begin
       read_error = 1'b1;
-    end else if (bank_present) begin
+    end else if (bank_present_reg) begin
       for (index = 0; index < HST_BANKS; index = index + 1) begin
-        if (bank_hit[index]) begin
+        if (bank_hit_reg[index]) begin
           case (bank_offset)
             `HL_HB_CTRL: begin
               read_value[`HL_HB_RUN]                          = bank_running[index];
@@ -377,8 +421,8 @@ module hl_hst_regs #(
             end
             `HL_HB_OPEN_HI, `HL_HB_CLOSE_HI: read_value = snapshot_reg;
             default: begin
-              if (bank_offset >= `HL_HB_COUNTER_BASE && bank_offset <= `HL_HB_COUNTER_LAST) begin
-                if (counter_offset[2]) begin
+              if (counter_area_reg) begin
+                if (counter_high_reg) begin
                   read_value = snapshot_reg;
                 end else begin
                   read_value = bank_counter[DATA_WIDTH-1:0];
@@ -392,7 +436,7 @@ module hl_hst_regs #(
           endcase
         end
       end
-    end else if (coinc_space) begin
+    end else if (coinc_space_reg) begin
       case (coinc_offset)
         `HL_CO_CTRL: read_value[0] = coinc_running;
         `HL_CO_WINDOW: read_value[WINDOW_WIDTH-1:0] = window_reg;
@@ -418,13 +462,13 @@ module hl_hst_regs #(
         end
         `HL_CO_OPEN_HI, `HL_CO_CLOSE_HI, `HL_CO_LOST_HI: read_value = snapshot_reg;
         default: begin
-          read_error = !(mask_area || count_area);
+          read_error = !(mask_area_reg || count_area_reg);
           for (index = 0; index < COUNTERS; index = index + 1) begin
-            if (mask_area && coinc_hit[index]) begin
+            if (mask_area_reg && coinc_hit_reg[index]) begin
               read_value[CHANNELS-1:0] = coinc_mask_reg[index*MASK_WIDTH+:CHANNELS];
               read_value[`HL_CO_FALLING:`HL_CO_RISING] = coinc_mask_reg[index*MASK_WIDTH+CHANNELS+:2];
             end
-            if (count_area && coinc_hit[index]) begin
+            if (count_area_reg && coinc_hit_reg[index]) begin
               if (coinc_offset[2]) begin
                 read_value = snapshot_reg;
               end else begin
@@ -474,7 +518,7 @@ module hl_hst_regs #(
       end
     end else if (take) begin
       done_reg  <= 1'b1;
-      error_reg <= unit_write ? (bin_space || !(bank_present || coinc_space) || read_error) : read_error;
+      error_reg <= unit_write ? (bin_space_reg || !(bank_present_reg || coinc_space_reg) || read_error) : read_error;
       data_reg  <= unit_write ? {DATA_WIDTH{1'b0}} : read_value;
     end else begin
       done_reg  <= 1'b0;
@@ -487,7 +531,7 @@ module hl_hst_regs #(
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       snapshot_reg <= {DATA_WIDTH{1'b0}};
-    end else if (take && !unit_write && snapshot_load && !bin_space) begin
+    end else if (take && !unit_write && snapshot_load && !bin_space_reg) begin
       snapshot_reg <= snapshot_value;
     end
   end
