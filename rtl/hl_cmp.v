@@ -285,6 +285,7 @@ module hl_cmp #(
   wire head_pair;
   wire pair_tag_full;
   wire rest_valid;
+  wire rest_queued;
   wire rest_record_0_valid;
 
   assign head_pair = head_valid_reg && head_record_0_valid_reg && head_record_1_valid_reg;
@@ -294,6 +295,12 @@ module hl_cmp #(
   // What is left of the head: its flagged tag when that did not fit, and its release
   assign rest_valid = head_pair && (held_count_reg != HELD_NONE) && (pair_tag_full || head_release);
   assign rest_record_0_valid = pair_tag_full;
+
+  // A new release request reaches the head only in a clock that takes nothing and has no tail,
+  // when no queue load can happen. The loads therefore test the rest without it, which keeps
+  // the DMA's release off their wide enables.
+  assign rest_queued = head_pair && (held_count_reg != HELD_NONE) &&
+                       (pair_tag_full || (head_valid_reg && head_release_reg));
 
   // Take the longest run of steps whose records fit the two output slots, as the rest
   // decision gives it
@@ -372,9 +379,9 @@ module hl_cmp #(
   assign tail_report = tail_report_reg || (release_held && !take);
 
   assign to_head_from_rest = rest_valid;
-  assign to_head_from_tail = !rest_valid && tail_valid_reg;
-  assign to_head_from_input = !rest_valid && !tail_valid_reg && take;
-  assign to_tail_from_input = take && (rest_valid || tail_valid_reg);
+  assign to_head_from_tail = !rest_queued && tail_valid_reg;
+  assign to_head_from_input = !rest_queued && !tail_valid_reg && take;
+  assign to_tail_from_input = take && (rest_queued || tail_valid_reg);
   assign slot_count_next = {1'b0, rest_valid} + {1'b0, tail_valid_reg} + {1'b0, take};
 
   always @(posedge clk) begin
@@ -425,23 +432,30 @@ module hl_cmp #(
     end
   end
 
+  // Only the first record moves up from the rest, so only it waits for the release
   always @(posedge clk) begin
     if (to_head_from_rest) begin
       head_record_0_reg <= rest_record_0;
       head_tag_0_reg <= rest_tag_0;
     end else if (to_head_from_tail) begin
       head_record_0_reg <= tail_record_0_reg;
-      head_record_1_reg <= tail_record_1_reg;
       head_tag_0_reg <= tail_tag_0_reg;
+    end else if (to_head_from_input) begin
+      head_record_0_reg <= in_0_record;
+      head_tag_0_reg <= in_tag_0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (to_head_from_tail) begin
+      head_record_1_reg <= tail_record_1_reg;
       head_tag_1_reg <= tail_tag_1_reg;
       head_delta_reg <= tail_delta_reg;
       head_short_reg <= tail_short_reg;
       head_long_reg <= tail_long_reg;
       head_stamp_reg <= tail_stamp_reg;
     end else if (to_head_from_input) begin
-      head_record_0_reg <= in_0_record;
       head_record_1_reg <= in_1_record;
-      head_tag_0_reg <= in_tag_0;
       head_tag_1_reg <= in_tag_1;
       head_delta_reg <= in_delta;
       head_short_reg <= in_short;
