@@ -604,6 +604,12 @@ timeout, none while a flush is still pending and none while stopped on an
 error. A flush on an idle encoder in plain mode is applied at once, as
 before.
 
+A new ``release_held`` can only join the head entry in a clock that takes no
+entry and has an empty tail, and no entry moves into the head in such a clock.
+The load enables of the head and tail are therefore decided without it, and it
+reaches only the select of the head's first record, which moves up when the
+head stays for a second clock.
+
 When ``compress`` falls the encoder releases its held tags after the entries
 already taken, and ``in_ready`` stays low until it is idle, so no plain record
 passes a coded one. When ``compress`` rises the next entry taken carries a flag
