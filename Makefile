@@ -19,10 +19,11 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # Registers that drive the write pins of a whole bank of RAM macros, the
 # horizons that every measurement context and histogram bank reads, the
 # pending pops of the coincidence step buffers, the head and next entries of
-# each bank's start buffer and the magnitude that every digit product of a
-# context's square reads get copies
+# each bank's start buffer, the magnitude that every digit product of a
+# context's square reads and the flush that joins the reset of every channel
+# register get copies
 SYNTH_COPIES := *u_rmw.write_* *u_msr.horizon_4_reg* *u_hst.horizon_2_reg* *u_fifo.pending_reg* \
-	*u_start_fifo.g_head_register.* *u_square.magnitude_reg*
+	*u_start_fifo.g_head_register.* *u_square.magnitude_reg* *u_reset.flush_reg*
 
 REQUIRED_TOOLS := verilator slang sby yosys-abc python3 gcc shuf
 
