@@ -3,7 +3,8 @@
 
 Reads the reports that tools/synth.tcl writes into a synthesis folder and fails
 when the build misses its limit: the worst ideal slack, the count of endpoints
-that fail the ideal timing, and the count of estimated paths under the mark.
+that fail the ideal timing, and the least slack of the estimated paths. It also
+lists the estimated paths under the at-risk mark.
 """
 
 import argparse
@@ -85,10 +86,10 @@ def main():
                         help="least worst ideal slack in ps")
     parser.add_argument("--failing", type=int, required=True,
                         help="most endpoints that may fail the ideal timing")
-    parser.add_argument("--mark", type=float, required=True,
-                        help="least estimated slack in ps")
-    parser.add_argument("--under-mark", type=int, default=0,
-                        help="most estimated paths that may be under the mark")
+    parser.add_argument("--estimate", type=float, required=True,
+                        help="least slack in ps of every estimated path")
+    parser.add_argument("--mark", type=float, default=60,
+                        help="estimated slack in ps under which a path is listed as at risk")
     args = parser.parse_args()
 
     try:
@@ -105,32 +106,32 @@ def main():
         return 1
 
     under = [path for path in paths if path[0] < args.mark]
+    missed = [path for path in paths if path[0] < args.estimate]
     kinds = {}
     for slack, kind, _, _ in paths:
         kinds.setdefault(kind, []).append(slack)
-    cut = [kind for kind, slacks in kinds.items()
-           if len(slacks) >= ESTIMATE_SHOWN and max(slacks) < args.mark]
+    cut = [kind for kind, slacks in kinds.items() if len(slacks) >= ESTIMATE_SHOWN and max(slacks) < args.mark]
 
     print(f"check-synth: {args.name}: worst ideal slack {worst:.1f} ps (limit {args.ideal:g}), "
           f"{len(endpoints)} endpoints failing (limit {args.failing}), "
-          f"{len(under)} estimated paths under {args.mark:g} ps (limit {args.under_mark}), "
-          f"least estimated slack {paths[0][0]:.1f} ps")
+          f"least estimated slack {paths[0][0]:.1f} ps (limit {args.estimate:g})")
     for slack, endpoint in endpoints[:10]:
         print(f"check-synth:   ideal {slack:9.3f}  {endpoint}")
     if len(endpoints) > 10:
         print(f"check-synth:   and {len(endpoints) - 10} more, see {args.folder}/at_risk.txt")
+    print(f"check-synth: {args.name}: {len(under)} shown estimated paths under the mark of {args.mark:g} ps")
     for slack, kind, start, end in under:
         print(f"check-synth:   estimate {slack:9.3f}  {kind}  {start} -> {end}")
+    for kind in cut:
+        print(f"check-synth:   {kind}: every shown path is under the mark, so more may be hidden")
 
     failures = []
     if worst < args.ideal:
         failures.append(f"worst ideal slack {worst:.1f} ps is under {args.ideal:g} ps")
     if len(endpoints) > args.failing:
         failures.append(f"{len(endpoints)} endpoints fail the ideal timing, more than {args.failing}")
-    if len(under) > args.under_mark:
-        failures.append(f"{len(under)} estimated paths are under {args.mark:g} ps, more than {args.under_mark}")
-    elif cut and args.under_mark > 0:
-        failures.append(f"every shown path of {', '.join(cut)} is under the mark, so the count is unknown")
+    if missed:
+        failures.append(f"{len(missed)} estimated paths are under {args.estimate:g} ps")
     for failure in failures:
         print(f"check-synth: {args.name}: FAILED: {failure}")
     if failures:

@@ -52,10 +52,11 @@ SYNTH = mkdir -p $(4) && \
 SYNTH_THREADS ?= $(shell nproc)
 
 # Judge the reports of a synthesis folder against a limit: worst ideal slack
-# in ps, most endpoints failing the ideal timing, and the least estimated slack
-# in ps that every shown path must reach
-# $(call SYNTH_CHECK,output folder,build name,ideal slack,failing endpoints,mark)
-SYNTH_CHECK = python3 tools/check_synth.py $(1) --name '$(2)' --ideal $(3) --failing $(4) --mark $(5)
+# in ps, most endpoints failing the ideal timing, and the least slack in ps of
+# every estimated path. Paths under the mark of SYNTH_MARK (60 ps) are listed.
+# $(call SYNTH_CHECK,output folder,build name,ideal slack,failing endpoints,estimated slack)
+SYNTH_CHECK = python3 tools/check_synth.py $(1) --name '$(2)' --ideal $(3) --failing $(4) --estimate $(5) \
+	--mark $(or $(SYNTH_MARK),60)
 
 # Versions
 TOOL_VERSIONS = $(SIM) --version; $(SYN) --version; $(PNR) -version; $(EQUIV) --version
