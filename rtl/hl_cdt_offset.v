@@ -114,6 +114,11 @@ module hl_cdt_offset #(
   reg  [                     31:0] close_count_reg;
   reg  [                      5:0] left_now;
   reg  [                      5:0] left_now_reg;
+  wire [                      8:0] close_low_sum;
+  wire [                     23:0] close_high_step;
+  wire                             close_high_full;
+  wire                             close_saturate;
+  wire [                     31:0] close_count_next;
   wire [             CHANNELS-1:0] left_counted;
   wire [             CHANNELS-1:0] fail_now;
   wire [          COUNT_WIDTH-1:0] count_last;
@@ -466,6 +471,16 @@ module hl_cdt_offset #(
     end
   end
 
+  // Add the count to the low byte, and step the upper bits by its carry from
+  // their increment and all-ones test formed beside it, so no carry runs the
+  // full 32 bits. The counter saturates when the byte carries out of all ones.
+  assign close_low_sum = {1'b0, close_count_reg[7:0]} + {3'd0, left_now_reg};
+  assign close_high_step = close_count_reg[31:8] + 24'd1;
+  assign close_high_full = &close_count_reg[31:8];
+  assign close_saturate = close_low_sum[8] && close_high_full;
+  assign close_count_next = close_saturate ? 32'hFFFF_FFFF :
+                            {close_low_sum[8] ? close_high_step : close_count_reg[31:8], close_low_sum[7:0]};
+
   // Register the channels' count ahead of the 32-bit add
   always @(posedge clk) begin
     if (!rst_n || start) begin
@@ -474,8 +489,7 @@ module hl_cdt_offset #(
       fail_event_reg <= 1'b0;
     end else begin
       left_now_reg <= left_now;
-      close_count_reg <= ({1'b0, close_count_reg} + {27'd0, left_now_reg} > 33'hFFFF_FFFF) ? 32'hFFFF_FFFF
-                         : close_count_reg + {26'd0, left_now_reg};
+      close_count_reg <= close_count_next;
       fail_event_reg <= |fail_now;
     end
   end
