@@ -133,6 +133,13 @@ set_design_rules -same_polarity
 
 read_sdc [env_or SYNTH_SDC syn/hl_tdc.sdc]
 
+# Buffer every net past the fan-out limit, so the ideal timing sees the trees
+# that layout builds and not one gate driving every load
+set fanout_limit [env_or SYNTH_MAX_FANOUT 0]
+if {$fanout_limit > 0} {
+  set_max_fanout $fanout_limit [current_design]
+}
+
 # Aim every path at 95% of the period, so the layout keeps a margin past the estimate
 set_layout_estimate -figures {aim 0.95}
 

@@ -46,6 +46,7 @@ SYNTH = mkdir -p $(4) && \
 	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
 	SYNTH_THREADS='$(SYNTH_THREADS)' \
 	SYNTH_COPIES='$(SYNTH_COPIES)' \
+	SYNTH_MAX_FANOUT='$(SYNTH_MAX_FANOUT)' \
 	SYNTH_STAGES='$(6)' \
 	$(SYN) tools/synth.tcl 2>&1 | tee $(4)/synth.log
 
