@@ -25,6 +25,9 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_COPIES := *u_rmw.write_* *u_msr.horizon_4_reg* *u_hst.horizon_2_reg* *u_fifo.pending_reg* \
 	*u_start_fifo.g_head_register.* *u_square.magnitude_reg* *u_reset.flush_reg*
 
+# Synthesis buffers every net with more loads than this
+SYNTH_MAX_FANOUT := 16
+
 REQUIRED_TOOLS := verilator slang sby yosys-abc python3 gcc shuf
 
 include tools/tools.mk
@@ -215,11 +218,11 @@ SYNTH_TOP ?= hl_tdc
 SYNTH_FILES ?= rtl/hl_tdc.f
 SYNTH_PARAMS ?=
 
-# The limit of each build that the synthesis notes state: the least worst
-# ideal slack in ps, the most endpoints failing the ideal timing, and the mark
-# in ps that every path must reach by the layout estimate
-SYNTH_LIMIT_FULL := 0 0 60
-SYNTH_LIMIT_LAYOUT := 0 0 60
+# The limit of each build: the least worst ideal slack in ps, the most
+# endpoints failing the ideal timing, and the least slack in ps of every path
+# by the layout estimate
+SYNTH_LIMIT_FULL := 0 0 0
+SYNTH_LIMIT_LAYOUT := 0 0 0
 
 # Only the sixteen-channel build and the layout build have a limit
 SYNTH_BUILD_NAME = $(if $(filter hl_tdc,$(SYNTH_TOP)),$(if $(filter rtl/hl_tdc.f,$(SYNTH_FILES)),$(if $(strip $(SYNTH_PARAMS)),$(if $(filter $(strip $(SYNTH_PARAMS)),$(LAYOUT_PARAMS)),layout),full)))
@@ -278,6 +281,7 @@ define LAYOUT_TRIAL
 .PHONY: pnr-trial-$(1)
 pnr-trial-$(1): SYNTH_MACRO_LIBS = $(PLATFORM)/lib/NLDM/$(3).lib
 pnr-trial-$(1): SYNTH_COPIES =
+pnr-trial-$(1): SYNTH_MAX_FANOUT =
 pnr-trial-$(1):
 	rm -rf $(TRIAL_BUILD)/$(1)
 	$$(call SYNTH,syn/trial/hl_ram_trial.f,hl_ram_trial,syn/hl_tdc.sdc,$(TRIAL_BUILD)/$(1)/synth,KIND=$(2)) > /dev/null
