@@ -36,8 +36,8 @@ module hl_chq_count_fifo (
   reg                         merge_valid_reg;
   reg     [POINTER_WIDTH-1:0] merge_pointer_reg;
   reg     [      LOW_WIDTH:0] merge_low_reg;
-  reg     [   HIGH_WIDTH-1:0] merge_high_reg;
-  reg     [   HIGH_WIDTH-1:0] merge_run_high_reg;
+  reg     [     HIGH_WIDTH:0] merge_high_reg;
+  reg     [     HIGH_WIDTH:0] merge_high_carried_reg;
   wire    [     HIGH_WIDTH:0] merge_high_sum;
   wire    [        WIDTH-1:0] merged_count;
 
@@ -66,9 +66,9 @@ module hl_chq_count_fifo (
     end
   end
 
-  // Add a run to the newest count over two clocks, low half first. A pop
-  // cannot reach the newest entry in that time, because a merge only happens
-  // while the FIFO is full and the older entries leave one per clock at most.
+  // Add a run to the newest count over two clocks. A pop cannot reach the
+  // newest entry in that time, because a merge only happens while the FIFO is
+  // full and the older entries leave one per clock at most.
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       merge_valid_reg   <= 1'b0;
@@ -81,17 +81,19 @@ module hl_chq_count_fifo (
     end
   end
 
+  // Add both halves in the first clock, the upper half with and without the
+  // carry of the lower, so the second clock only picks and saturates
   always @(posedge clk) begin
     if (merge) begin
       merge_low_reg <= {1'b0, newest_count_reg[LOW_WIDTH-1:0]} + {1'b0, run_count[LOW_WIDTH-1:0]};
-      merge_high_reg <= newest_count_reg[WIDTH-1:LOW_WIDTH];
-      merge_run_high_reg <= run_count[WIDTH-1:LOW_WIDTH];
+      merge_high_reg <= {1'b0, newest_count_reg[WIDTH-1:LOW_WIDTH]} + {1'b0, run_count[WIDTH-1:LOW_WIDTH]};
+      merge_high_carried_reg <= {1'b0, newest_count_reg[WIDTH-1:LOW_WIDTH]} +
+                                {1'b0, run_count[WIDTH-1:LOW_WIDTH]} + {{HIGH_WIDTH{1'b0}}, 1'b1};
     end
   end
 
   // Saturate on a carry out of the top
-  assign merge_high_sum = {1'b0, merge_high_reg} + {1'b0, merge_run_high_reg}
-                          + {{HIGH_WIDTH{1'b0}}, merge_low_reg[LOW_WIDTH]};
+  assign merge_high_sum = merge_low_reg[LOW_WIDTH] ? merge_high_carried_reg : merge_high_reg;
   assign merged_count = merge_high_sum[HIGH_WIDTH] ? {WIDTH{1'b1}}
                         : {merge_high_sum[HIGH_WIDTH-1:0], merge_low_reg[LOW_WIDTH-1:0]};
 
