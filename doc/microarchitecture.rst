@@ -334,6 +334,11 @@ earliest in the clock after that, and two prefetch slots in front of the
 storage let the merge pop every clock. At the proof size of four entries a word
 holds two entries, so the four-entry queue still spans two words.
 
+A run of losses that finds the count FIFO full is added to its newest count
+over two clocks. The first clock adds both halves, the upper half with and
+without the carry of the lower, and the second picks the upper half by that
+carry and saturates.
+
 hl_crs
 ~~~~~~
 
@@ -1286,7 +1291,9 @@ comparison is exact. The pairing stages then carry the close bit of the channel
 tag and of each reference slot. A pair with either bit set goes to a per-channel
 left-out counter instead of the sum, the channel fails at its ``2^M``-th left-out
 pair, and a 32-bit counter adds the left-out pairs of every channel, saturating,
-one clock after they are counted. The delay adds eight clocks to the pairing,
+one clock after they are counted. The counter adds them to its low byte and
+steps its upper bits by that byte's carry, from an increment and an all-ones
+test formed beside the add. The delay adds eight clocks to the pairing,
 and the time-out margin grows from 56 to 64 clocks.
 
 Each channel judges the reach of every reference slot a clock ahead, on the
