@@ -473,8 +473,9 @@ measured.
 
 
 `make synth` synthesizes the sixteen-channel build for the ASAP7 slow corner at
-480 MHz, and `make pnr` places and routes the build with two channels and one
-histogram bank (see `syn/README.rst`). The tools, their versions and the step
+480 MHz, `make layout-synth` the build with two channels and one histogram
+bank, and each fails when its build misses the limit that `syn/README.rst`
+gives for it. `make pnr` places and routes the two-channel build. The tools, their versions and the step
 each one runs are listed in `tools/README.rst`.
 
 Some runs are kept out of `make check` for their run time. Each has its own
@@ -494,7 +495,8 @@ make target:
 | `make test-cdt-long` | The K = 24 calibration unit run under the simulator |
 | `make formal-split` | The proofs that splitting hl_reg, hl_cdt and hl_dma into files changed no logic, and that the pairing of the histogram banks with the retiring clock's round robin apart equals its version before (read the files before and after each change from the git history) |
 | `make formal-msr-near` | The proof that removing the window-near clears left hl_msr_order unchanged (reads the earlier file from the git history) |
-| `make synth` | Synthesis of the sixteen-channel build |
+| `make synth` | Synthesis of the sixteen-channel build, judged against its limit |
+| `make layout-synth` | Synthesis of the two-channel, one-bank build, judged against its limit |
 | `make pnr` | Synthesis and layout of the two-channel, one-bank build, and its figures |
 | `make pnr-trials` | Layout trials of one memory macro each, through the layout's settings (see `syn/README.rst`) |
 | `make equiv` | Equivalence of the routed netlist and its RTL |
@@ -532,24 +534,29 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Compressed stream target, 2^20 tags at one tag per clock, write latency 100 to 400 clocks | Verilator half: 1,048,578 tags in 356,966 ring records, 2.937 tags per record, no loss, no overflow record, the ring decoded equal to the model's plain stream and bit for bit equal to the model's encoder (on the RTL before the second round of timing changes, which left the stream writer alone); the simulator half gave 356,964 records before this release's encoder changes | no loss; at least 2.5 tags per record | `make test-top-cmp-stream-long-verilator`, `make test-top-cmp-stream-long-sim` |
 | Compressed stream, 2^16 tags at one tag per clock | 2.937 tags per record under both simulators, no loss, no overflow record | at least 2.5 tags per record | `make test-top-cmp-stream` |
 | Ring held full for 10,000 clocks at one tag per clock, compression on | every loss reported with its exact count, no loss after the release | | `make test-top-cmp-held-full` |
-| Sixteen-channel build, slow corner | 523,824 um2, 1,491,632 cells, 325,659 flops, 161 macros; 134 ps to spare by the layout estimate, three paths under the 60 ps mark (29.6 to 45.1 ps, a histogram bank's bin stage); worst ideal slack -47.8 ps, 39 endpoints of the histogram pairing failing it (see `syn/README.rst`) | 480 MHz | `make synth` |
-| Two-channel, one-bank build, slow corner | 156,965 um2, 433,360 cells, 43 macros; 116 ps to spare by the layout estimate, four paths under the 60 ps mark (12.0 to 19.9 ps, a measurement context's order and result stages); worst ideal slack -31.6 ps on ten endpoints of those stages | 480 MHz | `make layout-synth` |
+| Sixteen-channel build, slow corner | 531,186 um2, 1,586,459 cells, 330,640 flops, 161 macros; 107 ps to spare by the layout estimate, the latest paths under the 60 ps mark (3.3 to 48.0 ps); worst ideal slack -65.0 ps, 86 endpoints failing it, all reset paths into one measurement context's accumulator (see `syn/README.rst`); misses the limit of `make synth` | 480 MHz; ideal slack at least 0 with no endpoint failing, estimated slack at least 0, and the synthesis notes' 60 ps mark | `make synth` |
+| Two-channel, one-bank build, slow corner | 160,130 um2, 463,559 cells, 108,142 flops, 43 macros; 109 ps to spare by the layout estimate, the latest paths under the 60 ps mark (5.2 to 51.0 ps); worst ideal slack +57.7 ps, no endpoint failing; within the limit of `make layout-synth` | as above | `make layout-synth` |
 | Stream encoder and stream writer alone, slow corner | `hl_cmp` 430.5 um2, 742 flops, 286 ps to spare by the layout estimate, worst ideal slack +245 ps; `hl_dma` 3,616.2 um2, 3,504 flops, 200 ps to spare, worst ideal slack +254 ps; no path under the 60 ps mark in either | 480 MHz | `make synth SYNTH_TOP=hl_cmp`, `make synth SYNTH_TOP=hl_dma` |
-| Layout of the two-channel, one-bank build | every net routed, 0 router violations, final GDS written; setup +80.6 ps (WC) and +985.6 ps (BC); hold +37.0 ps (WC) and +19.4 ps (BC); 541,636 cells, 43 macros, 167,915 um2 of cells at 42.5% utilization; 13 min 37 s from the RTL on four threads | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
-| Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 212,026 between the netlist and its copy-free form; 4 min 13 s, 14.5 GB | | `make equiv` |
+| Layout of the two-channel, one-bank build | every net routed, 0 router violations, final GDS written; setup +307.5 ps (WC) and +1,055.4 ps (BC); hold +45.7 ps (WC) and +16.8 ps (BC); 545,236 cells, 43 macros, 169,377 um2 of cells at 42.1% utilization; the flow took 7 min 21 s from the synthesized netlist to the final GDS on four threads, with other runs beside it | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
+| Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 212,373 between the netlist and its copy-free form; 3 min 9 s, 14.6 GB, with the gate-level tests beside it | | `make equiv` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
-| Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back`, `accuracy-short` and `cmp-random` (compression on: 930 tags in 434 ring records, equal to the model's encoder) pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (2 min 31 s for the four) | | `make test-gate` |
+| Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back`, `accuracy-short` and `cmp-random` (compression on: 930 tags in 434 ring records, equal to the model's encoder) pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (2 min 54 s for the four, with the equivalence check beside them) | | `make test-gate` |
 | Line coverage of `rtl/`, three shipped builds | 99.7% (5,025 of 5,039) | 90% | `make coverage` (the counts of `make check`'s Verilator runs) |
 | Branch coverage of `rtl/` | 99.5% (1,677 of 1,686) | 90% | `make coverage` |
 | Test plan cover points | 62 of 62 hit, the eleven compression points among them | every point | `make coverage` |
 | Mutants | 71 of 71 killed or proved equivalent: 69 killed, 2 waived as proved equivalent (M33, M37); M74 and M75, written by hand for the calibration unit's offset sums, among the killed | | `make mutants` |
 | `make check` on eight cores | 20.5 minutes (1,232 s) and 105.0 CPU-minutes (5,961 s user, 338 s system) in `.ci/run` on a clean clone, with nothing else heavy on the machine; every test, proof and mutant passed | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
-The stream target was run on the final RTL under both simulators. The
+The stream target was run under both simulators on the RTL before the second
+round of timing repairs, which changed the histogram, measurement, wander,
+calibration, channel queue and encoder structures named in `syn/README.rst`
+without changing their behaviour, and not on the final RTL. The
 accuracy target and the Verilator halves of the tests that run only in `make
 check-full` were last run on release 1.1 as it first landed, before its timing
 changes, and not on the final RTL, apart from the Verilator halves of
-`top-cal-write-swaps` and `top-reset-race`, which passed on it. The Verilator
+`top-cal-write-swaps` and `top-reset-race`, which passed on the RTL before the
+second round, and of `top-hst-pairing` and `top-msr-carries`, which passed on
+that RTL too. The Verilator
 halves of `test-top-cal-reset-075`, `test-top-cal-reset-150`,
 `test-top-cal-drift`, `test-top-cal-source` and `test-top-cal-swap` passed
 before the storage change and were not run again after it.
@@ -628,23 +635,34 @@ equal to its RTL (see Measured results).
   two copies of every bin and a live-value table of 16,384 flip-flops per bank,
   so the sixteen-channel build grew from 297,650 to 520,255 um2 and from
   1,091,528 to 1,472,896 cells (`make synth`).
-- Synthesis still shows paths at risk after two rounds of structural fixes
-  (see `syn/README.rst`). In the sixteen-channel build three paths into a
-  histogram bank's bin stage have 29.6 to 45.1 ps by the estimate, under the
-  60 ps mark, and 39 endpoints of the histogram pairing fail the ideal figure
-  by up to 47.8 ps: the stop buffers' valid flags from a neighbouring buffer's
-  pending pop, a compare with the start buffer's next entry, and the start
-  buffer's pending pop and its copies (`make synth`). In the two-channel build
-  four paths of a measurement context's order and result stages have 12.0 to
-  19.9 ps, and ten endpoints of those stages fail the ideal figure by up to
-  31.6 ps (`make layout-synth`). The routed two-channel layout meets the clock
-  with 80.6 ps at the slow corner. Synthesis spends the time that a fix frees
-  on area, so every round moved the latest path elsewhere, and the latest
-  paths move between runs by tens of picoseconds. The measurement result
-  stage needs a registered carry in its 60-bit add, which takes the offset a
-  clock earlier or adds a clock of mode latency, and the histogram stop
-  buffers still decide their pop from the compares and arbitration of their
-  own clock. Neither was changed.
+- The sixteen-channel build misses the limit of `make synth`: 86 endpoints
+  fail the ideal figure by up to 65.0 ps, all reset paths from the `rst_n`
+  port, with its input delay of 20% of the period, through the buffer trees
+  that synthesis builds for the reset, into the accumulator of one
+  measurement context (`make synth`). They appear because synthesis now
+  buffers every net past 16 loads, which took the unbuffered wide nets out of
+  the ideal figure. The reset is buffered in layout, where the two-channel
+  build meets the clock with 307.5 ps at the slow corner. Across the runs of
+  this round the sixteen-channel ideal figure moved between +0.1 ps (no
+  endpoint failing, on an earlier commit of the round with the fan-out limit)
+  and -102.0 ps as unrelated changes moved the latest path, so the issue's
+  lesser aim (at most 34.7 ps short on at most three endpoints) is missed
+  too. The two-channel build is within its limit (`make layout-synth`).
+- Neither build meets the 60 ps mark of the synthesis notes by the estimate,
+  which is why the limits of `make synth` and `make layout-synth` ask only
+  that no path fails the estimate. In the sixteen-channel build the latest
+  paths run from the merge's rollover input count to the last channel
+  queue's prefetch entries (3.3 to 8.4 ps) and from the reset port (29.7 to
+  48.0 ps). In the two-channel build they run from the register block's unit
+  address to a histogram bank's table lookup (5.2 ps) and its snapshot
+  (48.4 ps), in the wander sampler's window test (29.4 ps) and to a bank's open
+  flag (51.0 ps). Two rounds of structural changes (see `syn/README.rst`)
+  mended every path that earlier runs named, and each round moved the latest
+  paths to structures that no change had touched, because synthesis spends
+  the time that a change frees on area. The estimate shows four paths of each
+  kind, so more may be under the mark.
+- Synthesis is not part of `make check`, so a change can move these figures
+  without failing the check.
 - `make check` meets its aims on this eight-core machine (20.5 minutes and
   105.0 CPU-minutes in `.ci/run` on a clean clone, see Check time). On two
   cores it should take about an hour by its CPU time; no run on two cores was
@@ -653,7 +671,8 @@ equal to its RTL (see Measured results).
   its timing changes (registered transition flags in capture, the wander
   unit's sums in parts, the encoder's registered selects and the histogram
   event buffers' registered heads), and not on the final RTL, where its short
-  version passes in `make check`. The stream target was run on the final RTL.
+  version passes in `make check`. The stream target was last run before the
+  second round of timing repairs.
 - The calibration unit test's close-tag case expects every channel of its
   M = 4 offset run to complete, but channel 5, with 30% doubled tags, can
   legally have 2^M pairs left out first and fail with `CAL_STATUS.CLOSE`. That
