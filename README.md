@@ -452,11 +452,12 @@ the code before the second round of timing changes and without that proof,
 with a layout, a synthesis and three design changes running beside it, took
 1,177 s and 90.7 CPU-minutes and failed on one mutant that the capture change
 had let survive (M04, since killed by a new check of the capture unit test).
-The run of the final code, with the reset race and held-swap tests added,
-took 1,232 s and 105.0 CPU-minutes (5,961 s user, 338 s system): 22.2
-CPU-minutes in the top-level simulator tests, 20.2 in the unit tests, 3.2 in
-the top-level Verilator tests and 5.1 in the mutants, with nothing else heavy
-on the machine. On two cores every group
+The run of the final code, with the histogram pairing and measurement carries
+tests added, took 909 s and 89.2 CPU-minutes (5,139 s user, 213 s system): 22.7
+CPU-minutes in the top-level simulator tests, 17.4 in the unit tests, 3.0 in
+the top-level Verilator tests, 17.7 in the three top-level Verilator builds
+(548 s of wall) and 3.8 in the mutants, with nothing else heavy on the
+machine. On two cores every group
 runs one test at a time on one thread, so the check should take about half
 its CPU time in wall time, about an hour, inside CI's 120 minutes; no run on
 two cores was made.
@@ -541,11 +542,11 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 212,373 between the netlist and its copy-free form; 3 min 9 s, 14.6 GB, with the gate-level tests beside it | | `make equiv` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
 | Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back`, `accuracy-short` and `cmp-random` (compression on: 930 tags in 434 ring records, equal to the model's encoder) pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (2 min 54 s for the four, with the equivalence check beside them) | | `make test-gate` |
-| Line coverage of `rtl/`, three shipped builds | 99.7% (5,025 of 5,039) | 90% | `make coverage` (the counts of `make check`'s Verilator runs) |
-| Branch coverage of `rtl/` | 99.5% (1,677 of 1,686) | 90% | `make coverage` |
+| Line coverage of `rtl/`, three shipped builds | 99.7% (5,171 of 5,187) | 90% | `make coverage` (the counts of `make check`'s Verilator runs) |
+| Branch coverage of `rtl/` | 99.4% (1,709 of 1,720) | 90% | `make coverage` |
 | Test plan cover points | 62 of 62 hit, the eleven compression points among them | every point | `make coverage` |
-| Mutants | 71 of 71 killed or proved equivalent: 69 killed, 2 waived as proved equivalent (M33, M37); M74 and M75, written by hand for the calibration unit's offset sums, among the killed | | `make mutants` |
-| `make check` on eight cores | 20.5 minutes (1,232 s) and 105.0 CPU-minutes (5,961 s user, 338 s system) in `.ci/run` on a clean clone, with nothing else heavy on the machine; every test, proof and mutant passed | 30 minutes, 150 CPU-minutes | `.ci/run` |
+| Mutants | 71 of 71 killed or proved equivalent: 69 killed, 2 waived as proved equivalent (M33, M37; M33's proof ran on the histogram registers before their address decode was registered, and on the current module it did not end within 15 minutes); M74 and M75, written by hand for the calibration unit's offset sums, among the killed | | `make mutants` |
+| `make check` on eight cores | 15.2 minutes (909 s) and 89.2 CPU-minutes (5,139 s user, 213 s system) in `.ci/run` on a clean clone, with nothing else heavy on the machine; every test, proof and mutant passed | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
 The stream target was run under both simulators on the RTL before the second
 round of timing repairs, which changed the histogram, measurement, wander,
@@ -663,8 +664,8 @@ equal to its RTL (see Measured results).
   kind, so more may be under the mark.
 - Synthesis is not part of `make check`, so a change can move these figures
   without failing the check.
-- `make check` meets its aims on this eight-core machine (20.5 minutes and
-  105.0 CPU-minutes in `.ci/run` on a clean clone, see Check time). On two
+- `make check` meets its aims on this eight-core machine (15.2 minutes and
+  89.2 CPU-minutes in `.ci/run` on a clean clone, see Check time). On two
   cores it should take about an hour by its CPU time; no run on two cores was
   made.
 - The accuracy target was last run on release 1.1 as it first landed, before
