@@ -512,7 +512,7 @@ Place and route runs on the build with two channels and one histogram bank
 about 1.5 million cells, far past the 40,000 cells at which the requirements let
 a block be laid out at a reduced size, and the two-channel build is the
 smallest that still has a merge tree and a pair of channels for the histograms
-and coincidence counters. Even so it has about 418,500 cells after synthesis,
+and coincidence counters. Even so it has about 463,600 cells after synthesis,
 because the calibration, measurement, histogram and wander units do not scale
 with the channel count. The sixteen-channel build is synthesized and timed by
 `make synth`.
