@@ -509,7 +509,7 @@ make target:
 
 Place and route runs on the build with two channels and one histogram bank
 (`CHANNELS = 2`, `HST_BANKS = 1`), with every unit present. The full block has
-about 1.5 million cells, far past the 40,000 cells at which the requirements let
+about 1.6 million cells, far past the 40,000 cells at which the requirements let
 a block be laid out at a reduced size, and the two-channel build is the
 smallest that still has a merge tree and a pair of channels for the histograms
 and coincidence counters. Even so it has about 463,600 cells after synthesis,
