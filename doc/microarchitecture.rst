@@ -109,6 +109,47 @@ two presented keys as one subtract over ``{time, source}``, built from 16-bit
 parts, and a second compare with the operands swapped drives only the pop
 decisions, so the 177-bit select and the pops do not share a net.
 
+Resets
+------
+
+``rst_n`` comes from a port with a large input delay and reaches nearly every
+register, so its buffer tree is deep. A register whose reset joins the
+module's own clear or flush would add a second tree behind the first, and
+such paths miss the clock. Every module therefore resets its registers in one
+of two ways:
+
+=================  ==============================================  ==================================
+Reset              Registers                                       Examples
+=================  ==============================================  ==================================
+``rst_n``          Valid bits, pointers, states, timers and        ``in_valid_reg``, a FIFO's count,
+                   counters that run on their own, everything      the clear engine's address, the
+                   that leaves its reset value in the clock after  port handshake
+                   reset, and everything read without a valid
+``data_rst_n_reg`` Accumulators, counts, sums, extremes and        A context's sums and extremes, a
+                   payloads that keep both rules below             counter, a queue's held record
+=================  ==============================================  ==================================
+
+``data_rst_n_reg`` is the module's own ``rst_n`` registered once, with no reset
+of its own. It holds a register in reset for one clock longer than ``rst_n``
+and lets it take one more step in the clock in which ``rst_n`` falls. A
+register takes ``data_rst_n_reg`` only where neither can be seen:
+
+1. While every register of the module holds its reset value, its next value
+   is its reset value, whatever the module's inputs. A valid input may
+   enable it only if it comes from a register that the same reset holds.
+2. Every register, output or port that reads it, in this module or another,
+   does so only under a condition that is false in the clock after an edge at
+   which the module's ``rst_n`` is low.
+
+A register that keeps both rules holds its reset value in the clock after
+reset anyway, and the step that it takes as ``rst_n`` falls is never read. The
+same holds where a module's ``rst_n`` is already joined with a soft reset, as
+in a measurement context. The path from the port then ends at the ``rst_n``
+registers and at one ``data_rst_n_reg`` per module, and every wide join of a
+data reset with a clear starts at registers. Synthesis may merge the
+``data_rst_n_reg`` of several modules, which are equal after the first clock
+of the reset.
+
 Unit ports
 ----------
 
