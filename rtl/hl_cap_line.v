@@ -28,6 +28,8 @@ module hl_cap_line (
   localparam integer FALLING = 1;
   localparam integer GUARD_CODES = (1 << `HL_GUARD_WIDTH) - 1;
 
+  reg                                  data_rst_n_reg;
+
   // Input stage
   reg  [                 `HL_TAPS-1:0] tap_reg;
   reg  [           `HL_CODE_WIDTH-1:0] window_reg;
@@ -68,6 +70,11 @@ module hl_cap_line (
 
   genvar tap;
   genvar polarity;
+
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
 
   // Register the taps
   always @(posedge clk) begin
@@ -197,19 +204,26 @@ module hl_cap_line (
   // Pass the sample valid along the search
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      above_window_reg <= {POLARITIES{1'b0}};
       search_valid_reg <= 1'b0;
       miss_reg <= {POLARITIES{1'b0}};
       found_valid_reg <= 1'b0;
       lowest_found_reg <= {POLARITIES{1'b0}};
       cal_hit_reg <= {POLARITIES{1'b0}};
     end else begin
-      above_window_reg <= above_window_next;
       search_valid_reg <= filtered_valid_reg;
       miss_reg <= miss_next;
       found_valid_reg <= search_valid_reg;
       lowest_found_reg <= {POLARITIES{found_valid_reg}} & lowest_found;
       cal_hit_reg <= cal_hit_next;
+    end
+  end
+
+  // Flag transitions above the full window
+  always @(posedge clk) begin
+    if (!data_rst_n_reg || flush) begin
+      above_window_reg <= {POLARITIES{1'b0}};
+    end else begin
+      above_window_reg <= above_window_next;
     end
   end
 
