@@ -28,6 +28,7 @@ module hl_msr_acc (
   localparam [VALUE_WIDTH-1:0] VALUE_MIN = {1'b1, {(VALUE_WIDTH - 1) {1'b0}}};
   localparam [HALF-1:0] HALF_ONE = 1;
 
+  reg                      data_rst_n_reg;
   reg                      clear_reg;
   reg                      in_valid_reg;
   reg  [  VALUE_WIDTH-1:0] in_value_reg;
@@ -150,15 +151,27 @@ module hl_msr_acc (
     end
   endfunction
 
-  // Register the input, with an idle clock adding zero
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
+
+  // Register the clear and the valid
   always @(posedge clk) begin
     if (!rst_n) begin
       clear_reg <= 1'b0;
       in_valid_reg <= 1'b0;
-      in_value_reg <= {VALUE_WIDTH{1'b0}};
     end else begin
       clear_reg <= clear;
       in_valid_reg <= valid;
+    end
+  end
+
+  // Register the value, with an idle clock adding zero
+  always @(posedge clk) begin
+    if (!data_rst_n_reg) begin
+      in_value_reg <= {VALUE_WIDTH{1'b0}};
+    end else begin
       in_value_reg <= valid ? value : {VALUE_WIDTH{1'b0}};
     end
   end
@@ -170,7 +183,7 @@ module hl_msr_acc (
                                        {in_value_reg[VALUE_WIDTH-1], in_value_reg}, 1'b0);
 
   always @(posedge clk) begin
-    if (!rst_n || clear_reg) begin
+    if (!data_rst_n_reg || clear_reg) begin
       count_reg <= {COUNT_WIDTH{1'b0}};
       minimum_reg <= VALUE_MAX;
       maximum_reg <= VALUE_MIN;
@@ -200,7 +213,7 @@ module hl_msr_acc (
   assign sum_2_next = (sum_sign_2_reg == sum_carry_1_reg) ? sum_2_reg : (sum_carry_1_reg ? sum_2_up : sum_2_down);
 
   always @(posedge clk) begin
-    if (!rst_n || clear_reg) begin
+    if (!data_rst_n_reg || clear_reg) begin
       sum_0_reg <= {CHUNK{1'b0}};
       sum_carry_0_reg <= 1'b0;
       sum_high_1_reg <= {CHUNK{1'b0}};
@@ -232,7 +245,7 @@ module hl_msr_acc (
 
   // Delay the upper chunks of both vectors, one clock per chunk
   always @(posedge clk) begin
-    if (!rst_n || clear_reg) begin
+    if (!data_rst_n_reg || clear_reg) begin
       skew_1_reg <= {8 * CHUNK{1'b0}};
       skew_2_reg <= {6 * CHUNK{1'b0}};
       skew_3_reg <= {4 * CHUNK{1'b0}};
@@ -257,7 +270,7 @@ module hl_msr_acc (
                                           squares_carry_3_reg);
 
   always @(posedge clk) begin
-    if (!rst_n || clear_reg) begin
+    if (!data_rst_n_reg || clear_reg) begin
       squares_0_reg <= {CHUNK{1'b0}};
       squares_1_reg <= {CHUNK{1'b0}};
       squares_2_reg <= {CHUNK{1'b0}};

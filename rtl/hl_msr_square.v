@@ -21,6 +21,7 @@ module hl_msr_square (
   localparam integer VALUE_HALF = VALUE_WIDTH / 2;
   localparam [VALUE_HALF-1:0] VALUE_HALF_ONE = 1;
 
+  reg                    data_rst_n_reg;
   reg  [VALUE_WIDTH-1:0] magnitude_reg;
   wire                   low_zero;
   wire [VALUE_WIDTH-1:0] negated;
@@ -63,9 +64,14 @@ module hl_msr_square (
   assign negated = {~value[VALUE_WIDTH-1:VALUE_HALF] + {{(VALUE_WIDTH - VALUE_HALF - 1) {1'b0}}, low_zero},
                     ~value[VALUE_HALF-1:0] + VALUE_HALF_ONE};
 
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
+
   // Take the magnitude, at most 2^47
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!data_rst_n_reg) begin
       magnitude_reg <= {VALUE_WIDTH{1'b0}};
     end else if (value[VALUE_WIDTH-1]) begin
       magnitude_reg <= negated;
@@ -100,7 +106,7 @@ module hl_msr_square (
       reg  [   PART_WIDTH-1:0] part_reg;
 
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!data_rst_n_reg) begin
           low_product_0_reg <= {PRODUCT_WIDTH{1'b0}};
           low_product_1_reg <= {PRODUCT_WIDTH{1'b0}};
           high_product_0_reg <= {PRODUCT_WIDTH{1'b0}};
@@ -145,7 +151,7 @@ module hl_msr_square (
   assign carry_5 = csa_carry(sum_4, carry_4, carry_3[1]);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!data_rst_n_reg) begin
       sum_reg <= {WIDTH{1'b0}};
       carry_reg <= {WIDTH{1'b0}};
     end else begin
