@@ -59,6 +59,8 @@ module hl_msr_mode (
   localparam [1:0] ARMED = 2'd1;
   localparam [1:0] STARTED = 2'd2;
 
+  reg                      data_rst_n_reg;
+
   // Mode state
   reg                      started_reg;
   reg  [              1:0] arm_state_reg;
@@ -205,6 +207,11 @@ module hl_msr_mode (
   wire [SIGNED_WIDTH-2*PART-1:0] result_high_borrowed;
   wire                     result_middle_borrow;
   wire [ SIGNED_WIDTH-1:0] result_difference;
+
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
 
   assign source_window = event_source == `HL_MSR_SOURCE_WINDOW;
   assign source_host = event_source == `HL_MSR_SOURCE_HOST;
@@ -354,7 +361,6 @@ module hl_msr_mode (
       op_count_1_reg <= 1'b0;
       distance_1_reg <= {NEAR{1'b0}};
       base_1_reg <= {TIME_WIDTH{1'b0}};
-      total_1_reg <= {TOTAL_WIDTH{1'b0}};
     end else begin
       op_valid_1_reg <= op_run_start || op_run_stop || op_capture || op_difference || op_count;
       op_run_start_1_reg <= op_run_start;
@@ -369,6 +375,14 @@ module hl_msr_mode (
         distance_1_reg <= event_time - event_horizon[NEAR-1:0];
         base_1_reg <= event_horizon;
       end
+    end
+  end
+
+  // Keep the total
+  always @(posedge clk) begin
+    if (!data_rst_n_reg) begin
+      total_1_reg <= {TOTAL_WIDTH{1'b0}};
+    end else begin
       total_1_reg <= total_reg;
     end
   end
@@ -396,7 +410,6 @@ module hl_msr_mode (
       op_capture_2_reg <= 1'b0;
       op_difference_2_reg <= 1'b0;
       op_count_2_reg <= 1'b0;
-      time_low_2_reg <= {NEAR{1'b0}};
       time_high_2_reg <= {HIGH_WIDTH{1'b0}};
       time_up_2_reg <= {HIGH_WIDTH{1'b0}};
       time_down_2_reg <= {HIGH_WIDTH{1'b0}};
@@ -404,7 +417,6 @@ module hl_msr_mode (
       carry_down_2_reg <= 1'b0;
       low_carry_2_reg <= 1'b0;
       distance_sign_2_reg <= 1'b0;
-      total_2_reg <= {TOTAL_WIDTH{1'b0}};
     end else begin
       op_valid_2_reg <= op_valid_1_reg;
       op_run_start_2_reg <= op_run_start_1_reg;
@@ -412,7 +424,6 @@ module hl_msr_mode (
       op_capture_2_reg <= op_capture_1_reg;
       op_difference_2_reg <= op_difference_1_reg;
       op_count_2_reg <= op_count_1_reg;
-      time_low_2_reg <= low_time[NEAR-1:0];
       time_high_2_reg <= base_1_reg[TIME_WIDTH-1:NEAR];
       time_up_2_reg <= time_up;
       time_down_2_reg <= time_down;
@@ -420,6 +431,16 @@ module hl_msr_mode (
       carry_down_2_reg <= !low_time[NEAR] && distance_1_reg[NEAR-1];
       low_carry_2_reg <= low_time[NEAR];
       distance_sign_2_reg <= distance_1_reg[NEAR-1];
+    end
+  end
+
+  // Keep the low time and the total
+  always @(posedge clk) begin
+    if (!data_rst_n_reg) begin
+      time_low_2_reg <= {NEAR{1'b0}};
+      total_2_reg <= {TOTAL_WIDTH{1'b0}};
+    end else begin
+      time_low_2_reg <= low_time[NEAR-1:0];
       total_2_reg <= total_1_reg;
     end
   end
@@ -461,15 +482,8 @@ module hl_msr_mode (
       op_run_stop_3_reg <= 1'b0;
       op_result_3_reg <= 1'b0;
       op_difference_3_reg <= 1'b0;
-      time_3_reg <= {TIME_WIDTH{1'b0}};
-      reference_high_3_reg <= {(TIME_WIDTH - MIDDLE_END) {1'b0}};
-      raw_low_3_reg <= {NEAR{1'b0}};
-      raw_low_borrow_3_reg <= 1'b0;
-      raw_middle_3_reg <= {MIDDLE_WIDTH{1'b0}};
-      raw_middle_borrow_3_reg <= 1'b0;
       raw_middle_borrowed_3_reg <= {MIDDLE_WIDTH{1'b0}};
       raw_middle_borrowed_borrow_3_reg <= 1'b0;
-      total_3_reg <= {TOTAL_WIDTH{1'b0}};
     end else begin
       if (op_capture_2_reg) begin
         reference_reg <= time_2;
@@ -479,14 +493,28 @@ module hl_msr_mode (
       op_run_stop_3_reg <= op_run_stop_2_reg;
       op_result_3_reg <= op_difference_2_reg || op_count_2_reg;
       op_difference_3_reg <= op_difference_2_reg;
+      raw_middle_borrowed_3_reg <= raw_middle_borrowed[MIDDLE_WIDTH-1:0];
+      raw_middle_borrowed_borrow_3_reg <= !raw_middle_borrowed[MIDDLE_WIDTH];
+    end
+  end
+
+  // Keep the time, the reference top and the low and middle differences
+  always @(posedge clk) begin
+    if (!data_rst_n_reg) begin
+      time_3_reg <= {TIME_WIDTH{1'b0}};
+      reference_high_3_reg <= {(TIME_WIDTH - MIDDLE_END) {1'b0}};
+      raw_low_3_reg <= {NEAR{1'b0}};
+      raw_low_borrow_3_reg <= 1'b0;
+      raw_middle_3_reg <= {MIDDLE_WIDTH{1'b0}};
+      raw_middle_borrow_3_reg <= 1'b0;
+      total_3_reg <= {TOTAL_WIDTH{1'b0}};
+    end else begin
       time_3_reg <= time_2;
       reference_high_3_reg <= reference_reg[TIME_WIDTH-1:MIDDLE_END];
       raw_low_3_reg <= raw_low[NEAR-1:0];
       raw_low_borrow_3_reg <= raw_low[NEAR];
       raw_middle_3_reg <= raw_middle[MIDDLE_WIDTH-1:0];
       raw_middle_borrow_3_reg <= raw_middle[MIDDLE_WIDTH];
-      raw_middle_borrowed_3_reg <= raw_middle_borrowed[MIDDLE_WIDTH-1:0];
-      raw_middle_borrowed_borrow_3_reg <= !raw_middle_borrowed[MIDDLE_WIDTH];
       total_3_reg <= total_2_reg;
     end
   end
@@ -506,13 +534,20 @@ module hl_msr_mode (
       op_run_start_4_reg <= 1'b0;
       op_run_stop_4_reg <= 1'b0;
       op_result_4_reg <= 1'b0;
-      time_4_reg <= {TIME_WIDTH{1'b0}};
-      raw_4_reg <= {TIME_WIDTH{1'b0}};
     end else begin
       op_valid_4_reg <= op_valid_3_reg;
       op_run_start_4_reg <= op_run_start_3_reg;
       op_run_stop_4_reg <= op_run_stop_3_reg;
       op_result_4_reg <= op_result_3_reg;
+    end
+  end
+
+  // Keep the time and the raw result
+  always @(posedge clk) begin
+    if (!data_rst_n_reg) begin
+      time_4_reg <= {TIME_WIDTH{1'b0}};
+      raw_4_reg <= {TIME_WIDTH{1'b0}};
+    end else begin
       time_4_reg <= time_3_reg;
       if (op_difference_3_reg) begin
         raw_4_reg <= raw_difference;
@@ -548,13 +583,20 @@ module hl_msr_mode (
       op_run_start_5_reg <= 1'b0;
       op_run_stop_5_reg <= 1'b0;
       op_result_5_reg <= 1'b0;
-      time_5_reg <= {TIME_WIDTH{1'b0}};
-      result_5_reg <= {SIGNED_WIDTH{1'b0}};
     end else begin
       op_valid_5_reg <= op_valid_4_reg;
       op_run_start_5_reg <= op_run_start_4_reg;
       op_run_stop_5_reg <= op_run_stop_4_reg;
       op_result_5_reg <= op_result_4_reg;
+    end
+  end
+
+  // Keep the time and the result
+  always @(posedge clk) begin
+    if (!data_rst_n_reg) begin
+      time_5_reg <= {TIME_WIDTH{1'b0}};
+      result_5_reg <= {SIGNED_WIDTH{1'b0}};
+    end else begin
       time_5_reg <= time_4_reg;
       result_5_reg <= result_difference;
     end
@@ -570,41 +612,54 @@ module hl_msr_mode (
   always @(posedge clk) begin
     if (!rst_n) begin
       accepting_reg <= 1'b0;
-      live_count_reg <= {COUNT_WIDTH{1'b0}};
-      overrange_reg <= {EVENT_COUNT_WIDTH{1'b0}};
-      start_time_reg <= {TIME_WIDTH{1'b0}};
-      end_time_reg <= {TIME_WIDTH{1'b0}};
       acc_clear_reg <= 1'b0;
       acc_valid_reg <= 1'b0;
-      acc_value_reg <= {RESULT_WIDTH{1'b0}};
       run_end_reg <= 1'b0;
       run_end_limit_reg <= 1'b0;
     end else begin
       acc_clear_reg <= 1'b0;
       acc_valid_reg <= take_result;
-      acc_value_reg <= result_5_reg[RESULT_WIDTH-1:0];
       run_end_reg <= 1'b0;
+      if (!start_command) begin
+        if (op_valid_5_reg && op_run_start_5_reg) begin
+          accepting_reg <= 1'b1;
+          acc_clear_reg <= 1'b1;
+        end else if (op_valid_5_reg && op_run_stop_5_reg && accepting_reg) begin
+          accepting_reg <= 1'b0;
+          run_end_reg <= 1'b1;
+          run_end_limit_reg <= 1'b0;
+        end else if (limit_reached) begin
+          accepting_reg <= 1'b0;
+          run_end_reg <= 1'b1;
+          run_end_limit_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count the run and keep its times and the result for the accumulator
+  always @(posedge clk) begin
+    if (!data_rst_n_reg) begin
+      live_count_reg <= {COUNT_WIDTH{1'b0}};
+      overrange_reg <= {EVENT_COUNT_WIDTH{1'b0}};
+      start_time_reg <= {TIME_WIDTH{1'b0}};
+      end_time_reg <= {TIME_WIDTH{1'b0}};
+      acc_value_reg <= {RESULT_WIDTH{1'b0}};
+    end else begin
+      acc_value_reg <= result_5_reg[RESULT_WIDTH-1:0];
       if (start_command) begin
         live_count_reg <= {COUNT_WIDTH{1'b0}};
         overrange_reg <= {EVENT_COUNT_WIDTH{1'b0}};
       end else if (op_valid_5_reg && op_run_start_5_reg) begin
-        accepting_reg <= 1'b1;
         live_count_reg <= {COUNT_WIDTH{1'b0}};
         overrange_reg <= {EVENT_COUNT_WIDTH{1'b0}};
         start_time_reg <= time_5_reg;
-        acc_clear_reg <= 1'b1;
       end else if (op_valid_5_reg && op_run_stop_5_reg && accepting_reg) begin
-        accepting_reg <= 1'b0;
         end_time_reg <= time_5_reg;
-        run_end_reg <= 1'b1;
-        run_end_limit_reg <= 1'b0;
       end else if (take_result) begin
         live_count_reg <= live_count_next;
         if (limit_reached) begin
-          accepting_reg <= 1'b0;
           end_time_reg <= time_5_reg;
-          run_end_reg <= 1'b1;
-          run_end_limit_reg <= 1'b1;
         end
       end else if (op_valid_5_reg && op_result_5_reg && accepting_reg && !(&overrange_reg)) begin
         overrange_reg <= overrange_reg + EVENT_COUNT_ONE;
