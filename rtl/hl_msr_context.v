@@ -60,6 +60,8 @@ module hl_msr_context #(
   localparam [WINDOW_WIDTH-1:0] WINDOW_ONE = 1;
   localparam [COUNT_WIDTH-1:0] LIMIT_MAX = `HL_MSR_LIMIT_MAX;
 
+  reg                      data_rst_n_reg;
+
   // Run settings, taken at the start command
   reg  [   MODE_WIDTH-1:0] run_mode_reg;
   reg  [CHANNEL_WIDTH-1:0] run_start_channel_reg;
@@ -146,6 +148,11 @@ module hl_msr_context #(
   reg  [  DELAY_WIDTH-1:0] snapshot_delay_reg;
   reg                      snapshot_reg;
 
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
+
   // Decode the roles of the mode
   assign mode_pulse = mode == `HL_MSR_MODE_PULSE_WIDTH;
   assign uses_stop = (mode == `HL_MSR_MODE_INTERVAL) || (mode == `HL_MSR_MODE_ARMED) || mode_pulse;
@@ -222,17 +229,26 @@ module hl_msr_context #(
   always @(posedge clk) begin
     if (!rst_n) begin
       start_push_reg <= 1'b0;
-      start_push_time_reg <= {NEAR{1'b0}};
       stop_push_reg <= 1'b0;
-      stop_push_time_reg <= {NEAR{1'b0}};
       ready_push_reg <= 1'b0;
-      ready_push_data_reg <= {READY_WIDTH{1'b0}};
     end else begin
       start_push_reg <= start_lane_event;
-      start_push_time_reg <= start_lane_time;
       stop_push_reg <= stop_lane_event;
-      stop_push_time_reg <= stop_lane_time;
       ready_push_reg <= ready_lane_event;
+    end
+  end
+
+  // Register the pushed times. A buffer stores a time only with its push, which
+  // stays low for two clocks after reset, so the times take the registered reset
+  // although they follow the bus.
+  always @(posedge clk) begin
+    if (!data_rst_n_reg) begin
+      start_push_time_reg <= {NEAR{1'b0}};
+      stop_push_time_reg <= {NEAR{1'b0}};
+      ready_push_data_reg <= {READY_WIDTH{1'b0}};
+    end else begin
+      start_push_time_reg <= start_lane_time;
+      stop_push_time_reg <= stop_lane_time;
       ready_push_data_reg <= {ready_end, bus_falling[run_ready_channel_reg], ready_lane_time};
     end
   end
@@ -289,7 +305,7 @@ module hl_msr_context #(
   assign lost_full = lost_low_full && (&lost_reg[EVENT_COUNT_WIDTH-1:LOST_SPLIT]);
 
   always @(posedge clk) begin
-    if (!rst_n || start_command) begin
+    if (!data_rst_n_reg || start_command) begin
       lost_reg <= {EVENT_COUNT_WIDTH{1'b0}};
     end else if (lost && running && !lost_full) begin
       lost_reg[LOST_SPLIT-1:0] <= lost_reg[LOST_SPLIT-1:0] + LOST_LOW_ONE;
