@@ -57,6 +57,9 @@ module hl_msr_regs (
   localparam integer FALLING_BIT = `HL_MSR_SOURCE_FALLING_BIT;
   localparam [SEQUENCE_WIDTH-1:0] SEQUENCE_ONE = 1;
 
+  reg                      data_rst_n_reg;
+  reg                      data_state_rst_n_reg;
+
   // Configuration, kept by the analysis soft reset
   reg  [   MODE_WIDTH-1:0] mode_reg;
   reg  [ SOURCE_WIDTH-1:0] start_source_reg;
@@ -104,6 +107,12 @@ module hl_msr_regs (
   wire [  STATUS_WIDTH-1:0]  status;
   wire [  STATUS_WIDTH-1:0]  snap_status;
   reg  [    DATA_WIDTH-1:0]  read_value;
+
+  // Register the resets of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+    data_state_rst_n_reg <= state_rst_n;
+  end
 
   // Expand the byte strobes
   genvar lane;
@@ -208,10 +217,20 @@ module hl_msr_regs (
     end
   end
 
-  // Copy the run's results at its end
+  // Flag the snapshot
   always @(posedge clk) begin
     if (!state_rst_n) begin
       snapshot_event_reg <= 1'b0;
+    end else begin
+      snapshot_event_reg <= snapshot;
+    end
+  end
+
+  // Copy the run's results at its end. The copies take the registered state
+  // reset, because the port issues no read in the clock after the first edge of
+  // a soft reset, and the registered reset has cleared them by its end.
+  always @(posedge clk) begin
+    if (!data_state_rst_n_reg) begin
       sequence_reg <= {SEQUENCE_WIDTH{1'b0}};
       snap_limit_reg <= 1'b0;
       snap_host_reg <= 1'b0;
@@ -224,22 +243,19 @@ module hl_msr_regs (
       snap_end_reg <= {TIME_WIDTH{1'b0}};
       snap_lost_reg <= {EVENT_COUNT_WIDTH{1'b0}};
       snap_overrange_reg <= {EVENT_COUNT_WIDTH{1'b0}};
-    end else begin
-      snapshot_event_reg <= snapshot;
-      if (snapshot) begin
-        sequence_reg <= sequence_reg + SEQUENCE_ONE;
-        snap_limit_reg <= run_end_limit;
-        snap_host_reg <= !run_end_limit;
-        snap_count_reg <= acc_count;
-        snap_sum_reg <= acc_sum;
-        snap_squares_reg <= acc_squares;
-        snap_minimum_reg <= acc_minimum;
-        snap_maximum_reg <= acc_maximum;
-        snap_start_reg <= run_start_time;
-        snap_end_reg <= run_end_time;
-        snap_lost_reg <= lost_count;
-        snap_overrange_reg <= overrange_count;
-      end
+    end else if (snapshot) begin
+      sequence_reg <= sequence_reg + SEQUENCE_ONE;
+      snap_limit_reg <= run_end_limit;
+      snap_host_reg <= !run_end_limit;
+      snap_count_reg <= acc_count;
+      snap_sum_reg <= acc_sum;
+      snap_squares_reg <= acc_squares;
+      snap_minimum_reg <= acc_minimum;
+      snap_maximum_reg <= acc_maximum;
+      snap_start_reg <= run_start_time;
+      snap_end_reg <= run_end_time;
+      snap_lost_reg <= lost_count;
+      snap_overrange_reg <= overrange_count;
     end
   end
 
@@ -296,7 +312,7 @@ module hl_msr_regs (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!data_rst_n_reg) begin
       read_data_reg <= {DATA_WIDTH{1'b0}};
     end else if (read) begin
       read_data_reg <= read_value;
