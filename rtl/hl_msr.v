@@ -36,6 +36,8 @@ module hl_msr #(
   localparam [RESET_WIDTH-1:0] RESET_CLOCKS = `HL_MSR_RESET_CLOCKS;
   localparam [RESET_WIDTH-1:0] RESET_ONE = 1;
 
+  reg                    data_rst_n_reg;
+
   // Analysis soft reset
   reg  [RESET_WIDTH-1:0] reset_count_reg;
   reg                    reset_busy_reg;
@@ -73,6 +75,11 @@ module hl_msr #(
   wire [     CONTEXTS-1:0] context_idle;
   reg                      idle_reg;
 
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
+
   // Hold the contexts in reset for a fixed time after the analysis soft reset
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -94,20 +101,29 @@ module hl_msr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       bus_valid_reg <= {CHANNELS{1'b0}};
-      bus_falling_reg <= {CHANNELS{1'b0}};
-      bus_time_reg <= {(CHANNELS * TIME_WIDTH) {1'b0}};
       horizon_1_reg <= {TIME_WIDTH{1'b0}};
       horizon_2_reg <= {TIME_WIDTH{1'b0}};
       horizon_3_reg <= {TIME_WIDTH{1'b0}};
       horizon_4_reg <= {TIME_WIDTH{1'b0}};
     end else begin
       bus_valid_reg <= bus_valid;
-      bus_falling_reg <= bus_falling;
-      bus_time_reg <= bus_time;
       horizon_1_reg <= bus_horizon;
       horizon_2_reg <= horizon_1_reg;
       horizon_3_reg <= horizon_2_reg;
       horizon_4_reg <= horizon_3_reg;
+    end
+  end
+
+  // Register the bus payload. The lane holds it in registers without a reset
+  // and the contexts read it only with its valid, so it takes the registered
+  // reset although it follows the bus.
+  always @(posedge clk) begin
+    if (!data_rst_n_reg) begin
+      bus_falling_reg <= {CHANNELS{1'b0}};
+      bus_time_reg <= {(CHANNELS * TIME_WIDTH) {1'b0}};
+    end else begin
+      bus_falling_reg <= bus_falling;
+      bus_time_reg <= bus_time;
     end
   end
 
@@ -137,7 +153,6 @@ module hl_msr #(
       answer_context_reg <= {CONTEXT_WIDTH{1'b0}};
       done_reg <= 1'b0;
       error_reg <= 1'b0;
-      read_data_reg <= {DATA_WIDTH{1'b0}};
     end else begin
       if (unit_request) begin
         pending_reg <= 1'b1;
@@ -149,11 +164,17 @@ module hl_msr #(
       answer_context_reg <= access_context;
       done_reg <= answer_reg;
       error_reg <= answer_reg && answer_error_reg;
-      if (answer_reg && !unit_write && !answer_error_reg) begin
-        read_data_reg <= context_read_data[answer_context_reg*DATA_WIDTH+:DATA_WIDTH];
-      end else if (answer_reg) begin
-        read_data_reg <= {DATA_WIDTH{1'b0}};
-      end
+    end
+  end
+
+  // Return the read data with the answer
+  always @(posedge clk) begin
+    if (!data_rst_n_reg) begin
+      read_data_reg <= {DATA_WIDTH{1'b0}};
+    end else if (answer_reg && !unit_write && !answer_error_reg) begin
+      read_data_reg <= context_read_data[answer_context_reg*DATA_WIDTH+:DATA_WIDTH];
+    end else if (answer_reg) begin
+      read_data_reg <= {DATA_WIDTH{1'b0}};
     end
   end
 
