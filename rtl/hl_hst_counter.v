@@ -21,6 +21,12 @@ module hl_hst_counter #(
   reg  [HIGH_WIDTH-1:0] high_reg;
   wire [   LOW_WIDTH:0] low_sum;
   wire [HIGH_WIDTH-1:0] high_value;
+  reg                   data_rst_n_reg;
+
+  // Register the reset of the count
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
 
   // Add the carry of the low half one clock later. The value adds a pending
   // carry back, so a read never sees the halves apart.
@@ -28,7 +34,7 @@ module hl_hst_counter #(
   assign high_value = high_reg + {{(HIGH_WIDTH - 1) {1'b0}}, carry_reg};
 
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!data_rst_n_reg || clear) begin
       low_reg   <= {LOW_WIDTH{1'b0}};
       carry_reg <= 1'b0;
       high_reg  <= {HIGH_WIDTH{1'b0}};

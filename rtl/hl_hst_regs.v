@@ -83,6 +83,9 @@ module hl_hst_regs #(
   localparam [3:0] MASK_AREA = MASK_OFFSET[10:7];
   localparam [3:0] COUNT_AREA = COUNT_OFFSET[10:7];
 
+  // Reset of the data registers
+  reg                             data_rst_n_reg;
+
   // Request
   reg                             pending_reg;
   reg                             waiting_bin_reg;
@@ -165,6 +168,11 @@ module hl_hst_regs #(
   wire [COUNTERS-1:0]             coinc_hit;
   reg  [BANK_COUNTERS*COUNTER_WIDTH-1:0] block_counters;
   reg  [COUNTER_WIDTH-1:0]        bank_counter;
+
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
 
   // Take a request outside the soft reset and the clock of its pulse
   assign take = pending_reg && !reset_busy && !flush;
@@ -350,7 +358,7 @@ module hl_hst_regs #(
 
   // Interval edges, cleared with the counters
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!data_rst_n_reg || flush) begin
       bank_open_reg   <= {(HST_BANKS * TIME_WIDTH) {1'b0}};
       bank_close_reg  <= {(HST_BANKS * TIME_WIDTH) {1'b0}};
       coinc_open_reg  <= {TIME_WIDTH{1'b0}};
@@ -501,7 +509,6 @@ module hl_hst_regs #(
       waiting_bin_reg  <= 1'b0;
       done_reg         <= 1'b0;
       error_reg        <= 1'b0;
-      data_reg         <= {DATA_WIDTH{1'b0}};
     end else if (bin_read) begin
       waiting_bin_reg  <= 1'b1;
       done_reg         <= 1'b0;
@@ -510,7 +517,6 @@ module hl_hst_regs #(
         waiting_bin_reg <= 1'b0;
         done_reg        <= 1'b1;
         error_reg       <= 1'b0;
-        data_reg        <= bin_value;
       end else if (flush) begin
         // The pulse empties the read path, so the pending request takes
         // the bin again after the reset
@@ -519,17 +525,33 @@ module hl_hst_regs #(
     end else if (take) begin
       done_reg  <= 1'b1;
       error_reg <= unit_write ? (bin_space_reg || !(bank_present_reg || coinc_space_reg) || read_error) : read_error;
-      data_reg  <= unit_write ? {DATA_WIDTH{1'b0}} : read_value;
     end else begin
       done_reg  <= 1'b0;
       error_reg <= 1'b0;
-      data_reg  <= {DATA_WIDTH{1'b0}};
+    end
+  end
+
+  // Load the answer data. It is read only with done_reg, which is low in
+  // every clock after a reset edge.
+  always @(posedge clk) begin
+    if (!data_rst_n_reg) begin
+      data_reg <= {DATA_WIDTH{1'b0}};
+    end else if (!bin_read) begin
+      if (waiting_bin_reg) begin
+        if (|read_done) begin
+          data_reg <= bin_value;
+        end
+      end else if (take) begin
+        data_reg <= unit_write ? {DATA_WIDTH{1'b0}} : read_value;
+      end else begin
+        data_reg <= {DATA_WIDTH{1'b0}};
+      end
     end
   end
 
   // Keep the high word of the last low-word read
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!data_rst_n_reg || flush) begin
       snapshot_reg <= {DATA_WIDTH{1'b0}};
     end else if (take && !unit_write && snapshot_load && !bin_space_reg) begin
       snapshot_reg <= snapshot_value;
