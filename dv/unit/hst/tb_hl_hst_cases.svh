@@ -5,10 +5,10 @@
 
   bit channel_level [CHANNELS];
 
-  task automatic reset_unit();
+  task automatic reset_unit(int clocks = 6);
     @(negedge clk);
     rst_n = 0;
-    wait_clocks(6);
+    wait_clocks(clocks);
     rst_n = 1;
     $fdisplay(log_file, "RESET %0d", bus_clock);
   endtask
@@ -654,6 +654,59 @@
     set_lags(3);
   endtask
 
+  // rst_n of two and three clocks while a bank and the coincidence counters
+  // count. Every count, interval edge and the high-word snapshot reads 0 in
+  // the first accesses after it, and counting then starts again from 0.
+  task automatic case_reset_in_traffic();
+    longint      first;
+    logic [31:0] data;
+    logic [31:0] masks [16];
+    note("case rst_n in mid-traffic");
+    set_lags(3);
+    foreach (masks[counter]) masks[counter] = 32'h0003_0003;
+    for (int clocks = 2; clocks <= 3; clocks++) begin
+      wait_plan();
+      for (int bank = 0; bank < HST_BANKS; bank++) wait_bank_idle(bank);
+      open_counters(masks, 16'd3000);
+      open_bank(0, bank_control(0, 0, 1, 1, 0, 8), 32'h0000_0006, 32'd0);
+      open_bank(1, bank_control(0, 0, 1, 1, 0, 12), 32'h0000_0006, 32'd0);
+      first = plan_start();
+      plan_channel(0, first, first + 4096 * 800, 8192, 16384);
+      plan_rotation('{1, 2}, first + 2000, first + 4096 * 800, 4096, 5000);
+      plan_sort();
+      wait_clocks(200);
+
+      // Leave a closed interval and a loaded snapshot behind
+      close_bank(1);
+      wait_bank_idle(1);
+      read_register(bank_register(1, HB_CLOSE), data);
+      wait_clocks(50);
+      reset_unit(clocks);
+      note($sformatf("rst_n for %0d clocks with bank 0 and the counters running", clocks));
+      read_register(bank_register(1, HB_CLOSE) + 20'h4, data);
+      read_register(CO_COUNT + 20'h4, data);
+      for (int bank = 0; bank < HST_BANKS; bank++) read_bank(bank, 0);
+      read_counters();
+    end
+
+    // Counting after the reset
+    wait_plan();
+    for (int bank = 0; bank < HST_BANKS; bank++) wait_bank_idle(bank);
+    open_counters(masks, 16'd3000);
+    open_bank(0, bank_control(0, 0, 1, 1, 0, 8), 32'h0000_0006, 32'd0);
+    first = plan_start();
+    plan_channel(0, first, first + 4096 * 300, 8192, 16384);
+    plan_rotation('{1, 2}, first + 2000, first + 4096 * 300, 4096, 5000);
+    plan_sort();
+    wait_plan();
+    close_bank(0);
+    write_register(CO_CTRL, 32'h0);
+    wait_bank_idle(0);
+    wait_counters_idle();
+    read_bank(0);
+    read_counters();
+  endtask
+
   task automatic run_cases();
     int rounds = 2;
     void'($value$plusargs("rounds=%d", rounds));
@@ -676,4 +729,5 @@
     case_access_near_reset();
     case_neighbour_bins();
     case_bin_periods();
+    case_reset_in_traffic();
   endtask
