@@ -18,12 +18,14 @@ module hl_msr_square (
   localparam integer PART_WIDTH = LIMB_WIDTH + HALF_WIDTH;
   localparam integer PRODUCT_WIDTH = HALF_WIDTH + QUARTER_WIDTH;
   localparam integer PARTS = 12;
-  localparam integer VALUE_HALF = VALUE_WIDTH / 2;
-  localparam [VALUE_HALF-1:0] VALUE_HALF_ONE = 1;
+  localparam integer NEGATE_PART = 12;
+  localparam integer NEGATE_PARTS = VALUE_WIDTH / NEGATE_PART;
+  localparam [NEGATE_PART-1:0] NEGATE_ONE = 1;
 
   reg                    data_rst_n_reg;
   reg  [VALUE_WIDTH-1:0] magnitude_reg;
-  wire                   low_zero;
+  wire [NEGATE_PARTS-2:0] part_zero;
+  wire [NEGATE_PARTS-1:0] below_zero;
   wire [VALUE_WIDTH-1:0] negated;
   reg  [     WIDTH-1:0] sum_reg;
   reg  [     WIDTH-1:0] carry_reg;
@@ -59,10 +61,25 @@ module hl_msr_square (
     end
   endfunction
 
-  // Negate by halves, the upper half taking the carry from a NOR of the lower
-  assign low_zero = ~|value[VALUE_HALF-1:0];
-  assign negated = {~value[VALUE_WIDTH-1:VALUE_HALF] + {{(VALUE_WIDTH - VALUE_HALF - 1) {1'b0}}, low_zero},
-                    ~value[VALUE_HALF-1:0] + VALUE_HALF_ONE};
+  // Negate in 12-bit parts. A part takes the carry of the +1 only when every
+  // bit below it is zero, so each part selects its complement or its
+  // increment, and no carry ripples across the 48 bits.
+  genvar negate_part;
+  generate
+    for (negate_part = 0; negate_part < NEGATE_PARTS; negate_part = negate_part + 1) begin : g_negate
+      wire [NEGATE_PART-1:0] bits = value[negate_part*NEGATE_PART+:NEGATE_PART];
+
+      if (negate_part < NEGATE_PARTS - 1) begin : g_zero
+        assign part_zero[negate_part] = ~|bits;
+      end
+      if (negate_part == 0) begin : g_first
+        assign below_zero[negate_part] = 1'b1;
+      end else begin : g_upper
+        assign below_zero[negate_part] = &part_zero[negate_part-1:0];
+      end
+      assign negated[negate_part*NEGATE_PART+:NEGATE_PART] = below_zero[negate_part] ? ~bits + NEGATE_ONE : ~bits;
+    end
+  endgenerate
 
   // Register the reset of the data registers
   always @(posedge clk) begin
