@@ -62,6 +62,8 @@ module hl_cdt_offset #(
   localparam [LIMIT_WIDTH-1:0] ELAPSED_ONE = 1;
   localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
 
+  reg                              data_rst_n_reg;
+
   // Run timing
   reg  [          LIMIT_WIDTH-1:0] elapsed_reg;
   reg  [                DELAY-1:0] use_pipe_reg;
@@ -151,6 +153,11 @@ module hl_cdt_offset #(
 
   integer index;
   genvar channel;
+
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
 
   // Count clocks from the start of the run
   always @(posedge clk) begin
@@ -421,7 +428,7 @@ module hl_cdt_offset #(
       assign high_down = sum[SUM_WIDTH-1:LOW_WIDTH] - HIGH_ONE;
 
       always @(posedge clk) begin
-        if (!rst_n || start) begin
+        if (!data_rst_n_reg || start) begin
           sum_reg[channel*SUM_WIDTH+:SUM_WIDTH] <= {SUM_WIDTH{1'b0}};
           carry_reg[channel] <= 1'b0;
         end else begin
@@ -438,11 +445,17 @@ module hl_cdt_offset #(
       end
 
       always @(posedge clk) begin
-        if (!rst_n || start) begin
+        if (!data_rst_n_reg || start) begin
           count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH] <= {COUNT_WIDTH{1'b0}};
-          complete_reg[channel] <= 1'b0;
         end else if (accumulate) begin
           count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH] <= count + COUNT_ONE;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || start) begin
+          complete_reg[channel] <= 1'b0;
+        end else if (accumulate) begin
           complete_reg[channel] <= (count == count_last);
         end
       end
@@ -452,11 +465,17 @@ module hl_cdt_offset #(
       assign fail_now[channel] = left_counted[channel] && (left_count == count_last);
 
       always @(posedge clk) begin
-        if (!rst_n || start) begin
+        if (!data_rst_n_reg || start) begin
           left_count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH] <= {COUNT_WIDTH{1'b0}};
-          failed_reg[channel] <= 1'b0;
         end else if (left_counted[channel]) begin
           left_count_reg[channel*COUNT_WIDTH+:COUNT_WIDTH] <= left_count + COUNT_ONE;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || start) begin
+          failed_reg[channel] <= 1'b0;
+        end else if (left_counted[channel]) begin
           failed_reg[channel] <= fail_now[channel];
         end
       end
@@ -485,12 +504,18 @@ module hl_cdt_offset #(
   always @(posedge clk) begin
     if (!rst_n || start) begin
       left_now_reg <= 6'd0;
-      close_count_reg <= 32'd0;
       fail_event_reg <= 1'b0;
     end else begin
       left_now_reg <= left_now;
-      close_count_reg <= close_count_next;
       fail_event_reg <= |fail_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!data_rst_n_reg || start) begin
+      close_count_reg <= 32'd0;
+    end else begin
+      close_count_reg <= close_count_next;
     end
   end
 
@@ -562,16 +587,22 @@ module hl_cdt_offset #(
   always @(posedge clk) begin
     if (!rst_n || start) begin
       mask_reg <= {CHANNELS{1'b0}};
-      proposal_reg <= {(CHANNELS * OFFSET_WIDTH) {1'b0}};
     end else if (shift_valid_reg) begin
       mask_reg <= mask_reg | shift_mask;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!data_rst_n_reg || start) begin
+      proposal_reg <= {(CHANNELS * OFFSET_WIDTH) {1'b0}};
+    end else if (shift_valid_reg) begin
       proposal_reg[shift_channel_reg*OFFSET_WIDTH+:OFFSET_WIDTH] <= proposal;
     end
   end
 
   // Time out once the last usable pair has been summed and proposed
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!data_rst_n_reg) begin
       timeout_at_reg <= {(LIMIT_WIDTH + 1) {1'b0}};
     end else if (start) begin
       timeout_at_reg <= {1'b0, limit} + TIMEOUT_MARGIN;
