@@ -44,6 +44,7 @@ module hl_cdt_count #(
   localparam [LIMIT_WIDTH-1:0] ELAPSED_ONE = 1;
   localparam [BIN_WIDTH-1:0] COUNT_ONE = 1;
 
+  reg                         data_rst_n_reg;
   reg  [       BIN_WIDTH-1:0] count_last_reg;
   reg  [     LIMIT_WIDTH-1:0] elapsed_reg;
   reg  [    STABLE_WIDTH-1:0] stable_reg;
@@ -65,9 +66,14 @@ module hl_cdt_count #(
   integer index;
   genvar line;
 
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
+
   // Take N - 1 with the settings of a start
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!data_rst_n_reg) begin
       count_last_reg <= {BIN_WIDTH{1'b0}};
     end else if (take_settings) begin
       count_last_reg <= (COUNT_ONE << k) - COUNT_ONE;
@@ -136,11 +142,17 @@ module hl_cdt_count #(
   generate
     for (line = 0; line < LINES; line = line + 1) begin : g_line
       always @(posedge clk) begin
-        if (!rst_n || flush || start) begin
+        if (!data_rst_n_reg || flush || start) begin
           line_count_reg[line*BIN_WIDTH+:BIN_WIDTH] <= {BIN_WIDTH{1'b0}};
-          line_done_reg[line] <= 1'b0;
         end else if (accept[line]) begin
           line_count_reg[line*BIN_WIDTH+:BIN_WIDTH] <= line_count_reg[line*BIN_WIDTH+:BIN_WIDTH] + COUNT_ONE;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || flush || start) begin
+          line_done_reg[line] <= 1'b0;
+        end else if (accept[line]) begin
           line_done_reg[line] <= (line_count_reg[line*BIN_WIDTH+:BIN_WIDTH] == count_last_reg);
         end
       end
