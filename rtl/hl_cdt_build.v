@@ -78,6 +78,8 @@ module hl_cdt_build (
   reg  [      SHIFT_WIDTH-1:0] shift_reg;
   reg  [        SUM_WIDTH-1:0] round_reg;
 
+  reg                          data_rst_n_reg;
+
   // Highest non-empty bin per line
   reg  [            LINES-1:0] filled_reg;
   reg  [LINES*CODE_WIDTH-1:0] highest_reg;
@@ -99,6 +101,11 @@ module hl_cdt_build (
 
   integer line;
   genvar window_line;
+
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
 
   // Step through every code of every line, as far as the FIFO has room
   assign issue = (phase_reg == PHASE_TABLE) && !issue_done_reg && (credit_reg != {(FIFO_ADDR_WIDTH + 1) {1'b0}});
@@ -210,7 +217,7 @@ module hl_cdt_build (
 
   // Track the highest non-empty bin of each line
   always @(posedge clk) begin
-    if (!rst_n || start) begin
+    if (!data_rst_n_reg || start) begin
       filled_reg <= {LINES{1'b0}};
       highest_reg <= {(LINES * CODE_WIDTH) {1'b0}};
     end else if (bin_valid_reg && (bin_reg != {BIN_WIDTH{1'b0}})) begin
