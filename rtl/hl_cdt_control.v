@@ -103,6 +103,8 @@ module hl_cdt_control #(
   localparam [3:0] STATE_SWAP = 4'd7;
   localparam [3:0] STATE_OFFSET = 4'd8;
 
+  reg                          data_rst_n_reg;
+
   // Register port
   reg                          request_pending_reg;
   reg                          unit_done_reg;
@@ -170,6 +172,11 @@ module hl_cdt_control #(
   reg  [         CHANNELS-1:0] timeout_mask_reg;
 
   integer index;
+
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
 
   // Stop at once on the calibration soft reset, and on a table soft reset
   // while busy, so that the table reset never meets a write phase
@@ -504,7 +511,6 @@ module hl_cdt_control #(
       timeout_flag_reg <= 1'b0;
       close_flag_reg <= 1'b0;
       stopped_reg <= 1'b0;
-      run_count_reg <= {DATA_WIDTH{1'b0}};
       done_mask_reg <= {CHANNELS{1'b0}};
       timeout_mask_reg <= {CHANNELS{1'b0}};
     end else begin
@@ -531,9 +537,6 @@ module hl_cdt_control #(
       end else if (enter_count || enter_offset) begin
         stopped_reg <= 1'b0;
       end
-      if (own_swap) begin
-        run_count_reg <= run_count_reg + 1'b1;
-      end
       done_mask_reg <= (done_mask_reg & ~((access_write && (register_offset == `HL_CDT_REG_DONE_MASK))
                                           ? write_bits[CHANNELS-1:0] : {CHANNELS{1'b0}}))
                        | (run_mask & {CHANNELS{own_swap}});
@@ -543,6 +546,15 @@ module hl_cdt_control #(
                                                   && !stop_now}})
                           | (offset_missing & {CHANNELS{(state_reg == STATE_OFFSET) && !offset_finished
                                                         && offset_timed_out && !stop_now}});
+    end
+  end
+
+  // Count the completed runs
+  always @(posedge clk) begin
+    if (!data_rst_n_reg) begin
+      run_count_reg <= {DATA_WIDTH{1'b0}};
+    end else if (own_swap) begin
+      run_count_reg <= run_count_reg + 1'b1;
     end
   end
 
