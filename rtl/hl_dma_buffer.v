@@ -41,6 +41,13 @@ module hl_dma_buffer #(
 
   genvar block;
 
+  reg data_rst_n_reg;
+
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
+
   // Records in order through the one-port RAM, four to a word
   localparam integer LANE_COUNT_WIDTH = 2;
 
@@ -120,8 +127,9 @@ module hl_dma_buffer #(
     for (block = 0; block < BUFFER_BLOCKS; block = block + 1) begin : g_block_time
       localparam [BLOCK_INDEX_BITS-1:0] BLOCK_INDEX = block;
 
+      // A stamp is read only by an issue, and no burst issues in the clock after reset
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!data_rst_n_reg) begin
           block_time_reg[block] <= {POINTER_WIDTH{1'b0}};
         end else if ((first_starts_block && write_position_reg[POSITION_WIDTH-1:BLOCK_BITS] == BLOCK_INDEX) ||
                      (second_starts_block && second_position[POSITION_WIDTH-1:BLOCK_BITS] == BLOCK_INDEX)) begin

@@ -47,6 +47,13 @@ module hl_dma_response #(
   wire [OUTSTANDING_WIDTH-1:0] outstanding_up;
   wire [OUTSTANDING_WIDTH-1:0] outstanding_down;
 
+  reg data_rst_n_reg;
+
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
+
   // Register each response before it is used
   assign response_taken = response_valid_reg;
   assign response_okay = !response_code_reg[1];
@@ -93,8 +100,6 @@ module hl_dma_response #(
     if (!rst_n || clear) begin
       head_reg <= {POINTER_WIDTH{1'b0}};
       stopped_reg <= 1'b0;
-      error_response_reg <= `HL_RESP_OKAY;
-      error_address_reg <= {`HL_AXI_ADDR_WIDTH{1'b0}};
       error_event_reg <= 1'b0;
     end else begin
       error_event_reg <= 1'b0;
@@ -103,12 +108,22 @@ module hl_dma_response #(
           head_reg <= head_after;
         end else begin
           stopped_reg <= 1'b1;
-          error_response_reg <= response_code_reg;
-          error_address_reg <= ring_base |
-                               ({{(`HL_AXI_ADDR_WIDTH - POINTER_WIDTH) {1'b0}}, head_reg} << BYTE_SHIFT & byte_mask);
           error_event_reg <= 1'b1;
         end
       end
+    end
+  end
+
+  // Record the failed response and its address. Only a host read of the
+  // status takes them, and no read is answered in the clock after reset.
+  always @(posedge clk) begin
+    if (!data_rst_n_reg || clear) begin
+      error_response_reg <= `HL_RESP_OKAY;
+      error_address_reg <= {`HL_AXI_ADDR_WIDTH{1'b0}};
+    end else if (response_taken && !stopped_reg && !response_okay) begin
+      error_response_reg <= response_code_reg;
+      error_address_reg <= ring_base |
+                           ({{(`HL_AXI_ADDR_WIDTH - POINTER_WIDTH) {1'b0}}, head_reg} << BYTE_SHIFT & byte_mask);
     end
   end
 
