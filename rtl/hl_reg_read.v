@@ -165,6 +165,13 @@ module hl_reg_read #(
   wire [CHANNEL_SHIFT-1:COUNTER_SHIFT] counter_offset;
   wire [       DATA_WIDTH-1:0] channel_word             [0:CHANNELS-1];
 
+  reg data_rst_n_reg;
+
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
+
   // Handshakes
   assign ar_handshake = s_axil_arvalid & ar_ready_reg;
   assign r_handshake = rvalid_reg & s_axil_rready;
@@ -355,13 +362,12 @@ module hl_reg_read #(
     end
   end
 
-  // Respond and update the snapshot
+  // Respond
   always @(posedge clk) begin
     if (!rst_n) begin
       rvalid_reg <= 1'b0;
       rresp_reg <= `HL_RESP_OKAY;
       rdata_reg <= {DATA_WIDTH{1'b0}};
-      snapshot_reg <= {SNAPSHOT_WIDTH{1'b0}};
     end else begin
       if (r_handshake) begin
         rvalid_reg <= 1'b0;
@@ -383,11 +389,20 @@ module hl_reg_read #(
           READ_SNAPSHOT: rdata_reg <= {{(DATA_WIDTH - SNAPSHOT_WIDTH) {1'b0}}, snapshot_reg};
           default: rdata_reg <= {DATA_WIDTH{1'b0}};
         endcase
-        if (read_kind_reg == READ_COUNTER) begin
-          snapshot_reg <= counter_mux_reg[COUNTER_WIDTH-1:DATA_WIDTH];
-        end else if (read_kind_reg == READ_DATA && read_coarse_reg) begin
-          snapshot_reg <= {{(SNAPSHOT_WIDTH - COARSE_HIGH_WIDTH) {1'b0}}, read_coarse_high_reg};
-        end
+      end
+    end
+  end
+
+  // Update the snapshot. Only a read answered from the last stage reads it,
+  // and none is answered in the clock after reset.
+  always @(posedge clk) begin
+    if (!data_rst_n_reg) begin
+      snapshot_reg <= {SNAPSHOT_WIDTH{1'b0}};
+    end else if (read_stage_reg[READ_STAGES-1] && !read_unit_reg) begin
+      if (read_kind_reg == READ_COUNTER) begin
+        snapshot_reg <= counter_mux_reg[COUNTER_WIDTH-1:DATA_WIDTH];
+      end else if (read_kind_reg == READ_DATA && read_coarse_reg) begin
+        snapshot_reg <= {{(SNAPSHOT_WIDTH - COARSE_HIGH_WIDTH) {1'b0}}, read_coarse_high_reg};
       end
     end
   end

@@ -55,6 +55,13 @@ module hl_reg_table #(
   reg  [         CHANNELS-1:0] window_write_valid_reg;
   wire [         CHANNELS-1:0] table_channel_select;
 
+  reg data_rst_n_reg;
+
+  // Register the reset of the data registers
+  always @(posedge clk) begin
+    data_rst_n_reg <= rst_n;
+  end
+
   // Check the selection of an entry or window write
   assign table_target_valid = ({1'b0, table_channel_reg} < TABLE_CHANNEL_LIMIT) &&
                               (write_window_data || (table_code_reg <= LAST_TABLE_CODE));
@@ -94,9 +101,10 @@ module hl_reg_table #(
     end
   end
 
-  // Hold the entry or window pair while the channel takes it
+  // Hold the entry or window pair while the channel takes it. A channel
+  // reads them only with a write valid, which is low after reset.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!data_rst_n_reg) begin
       table_value_reg <= {`HL_TABLE_WIDTH{1'b0}};
       window_reg <= WINDOW_MAX;
       guard_reg <= {`HL_GUARD_WIDTH{1'b0}};
