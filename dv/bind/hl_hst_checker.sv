@@ -146,8 +146,11 @@ module hl_hst_checker #(
     else $error("hl_hst: bank %0d counted while idle", bank);
   end
 
+  // The counts take the registered data reset, so after a one-clock rst_n
+  // they clear one clock late, which is no count
   a_idle_coinc_settled: assert property (@(posedge clk) disable iff (!rst_n)
-    !coinc_running && !coinc_busy && !coinc_clear && !soft_reset |=> $stable(coinc_counts) && $stable(coinc_lost))
+    $past(rst_n) && !coinc_running && !coinc_busy && !coinc_clear && !soft_reset |=>
+      $stable(coinc_counts) && $stable(coinc_lost))
   else $error("hl_hst: coincidence counters counted while idle");
 
 endmodule
