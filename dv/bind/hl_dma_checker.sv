@@ -125,8 +125,10 @@ module hl_dma_checker (
   // At most sixteen bursts outstanding
   assert_outstanding: assert property (outstanding <= MAX_BURSTS);
 
-  // Head moves forward by at most one block, or to zero at a soft reset
-  assert_head_monotone: assert property (!soft_reset_done |-> ring_head - $past(ring_head) <= `HL_BURST_RECORDS);
+  // Head moves forward by at most one block, or to zero at a soft reset. The clock before is out of
+  // reset too, because a reset of one clock leaves the head of before it in $past.
+  assert_head_monotone: assert property (!soft_reset_done && $past(rst_n) |->
+                                         ring_head - $past(ring_head) <= `HL_BURST_RECORDS);
 
   // The writer never passes the tail
   assert_issue_behind_tail: assert property (issue |-> issue_pointer_after - ring_tail <= ring_records);
