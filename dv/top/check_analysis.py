@@ -624,9 +624,9 @@ class Checker:
                 self.compare(f"coincidence address 0x{address:05x}", values[address], expected[address])
 
 
-def check(run, events, settings, expected, report):
-    items = read_log(run)
-    checker = Checker(events, settings, expected, report)
+def replay(checker, items, report):
+    """Feed the logged writes and notes to the checker in order, with the reads of each result block after its
+    marker. Returns the number of blocks."""
     markers = 0
     position = 0
     while position < len(items):
@@ -670,7 +670,12 @@ def check(run, events, settings, expected, report):
             checker.bank_block(int(item[3][0]), int(item[3][1]), int(item[3][2]), reads)
         else:
             checker.co_block(reads)
+    return markers
 
+
+def check(run, events, settings, expected, report):
+    checker = Checker(events, settings, expected, report)
+    markers = replay(checker, read_log(run), report)
     if not markers:
         report.error("analysis", "the run read back no analysis result")
     # Histogram intake of the banks opened together

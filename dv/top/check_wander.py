@@ -263,13 +263,8 @@ def check_absent(accesses, report):
     report.note(f"wander range: {checked} accesses answered SLVERR in the build without the unit")
 
 
-def check(run, events, settings, expected, report):
-    path = Path(run) / "events.txt"
-    accesses = read_host_log(path)
-    if events.test == "wander-absent":
-        check_absent(accesses, report)
-        return
-    replay = Replay(events, settings, expected, report)
+def replay_accesses(replay, accesses, report):
+    """Replay the host's accesses in log order, comparing every wander register read with the model."""
     for access in accesses:
         address = access["address"]
         if access["kind"] == "W":
@@ -295,6 +290,16 @@ def check(run, events, settings, expected, report):
             replay.result_read(access)
         else:
             replay.other_read(access)
+
+
+def check(run, events, settings, expected, report):
+    path = Path(run) / "events.txt"
+    accesses = read_host_log(path)
+    if events.test == "wander-absent":
+        check_absent(accesses, report)
+        return
+    replay = Replay(events, settings, expected, report)
+    replay_accesses(replay, accesses, report)
     if replay.pending is not None:
         report.error("wander", f"snapshot requested at edge {replay.pending['request']} was never read")
     kinds = replay.missing_kinds

@@ -829,6 +829,7 @@ module tb_hl_tdc;
   `include "tb_hl_tdc_storage.svh"
   `include "tb_hl_tdc_compress.svh"
   `include "tb_hl_tdc_reset_race.svh"
+  `include "tb_hl_tdc_reset_pulse.svh"
   `include "tb_hl_tdc_msr_carries.svh"
   `include "tb_hl_tdc_pairing.svh"
 
@@ -877,6 +878,7 @@ module tb_hl_tdc;
         if (!found) run_storage_test(test_name, found);
         if (!found) run_compress_test(test_name, found);
         if (!found) run_reset_race_test(test_name, found);
+        if (!found) run_reset_pulse_test(test_name, found);
         if (!found) run_msr_carries_test(test_name, found);
         if (!found) run_pairing_test(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
