@@ -325,6 +325,22 @@ top-reset-race         A read of a setting of each unit (calibration, measuremen
                        while their reset runs
 top-reset-race-no-hst  The same races on the build without hl_hst, for the
                        calibration, measurement and wander units
+top-reset-pulse        ``rst_n`` low for one clock, for two and for 3 to 12, each in
+                       mid-traffic at a clock drawn from the seed: streamed
+                       channels with bursts outstanding, eight contexts, two
+                       histogram banks, the coincidence counters, a wander run
+                       whose engine holds a window and a calibration run on the
+                       source. A read, a write or both in the first clock after
+                       each pulse, the long pulse with both valids raised during
+                       it. Every register read after a pulse against its reset
+                       value, no subordinate ready or manager valid in a clock
+                       after an edge with ``rst_n`` low, no burst, interrupt or
+                       source select before the testbench enables them, and a
+                       calibration START during the histogram clear beginning in
+                       cycle 193. Then fresh traffic on every unit with no clear
+                       command, against the model: tags, counters, context
+                       results, bins, coincidences, the wander snapshot and the
+                       line counts of a timed-out calibration run
 top-msr-carries        Measurement contexts on event times placed to the LSB
                        (mirrored lines, one phase, channel offsets) after counter
                        loads below time bit 39. Windows of 2^20 - 1, 2^20 and
