@@ -535,10 +535,10 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Compressed stream target, 2^20 tags at one tag per clock, write latency 100 to 400 clocks | Verilator half: 1,048,578 tags in 356,966 ring records, 2.937 tags per record, no loss, no overflow record, the ring decoded equal to the model's plain stream and bit for bit equal to the model's encoder (on the RTL before the second round of timing changes, which left the stream writer alone); the simulator half gave 356,964 records before this release's encoder changes | no loss; at least 2.5 tags per record | `make test-top-cmp-stream-long-verilator`, `make test-top-cmp-stream-long-sim` |
 | Compressed stream, 2^16 tags at one tag per clock | 2.937 tags per record under both simulators, no loss, no overflow record | at least 2.5 tags per record | `make test-top-cmp-stream` |
 | Ring held full for 10,000 clocks at one tag per clock, compression on | every loss reported with its exact count, no loss after the release | | `make test-top-cmp-held-full` |
-| Sixteen-channel build, slow corner | 531,186 um2, 1,586,459 cells, 330,640 flops, 161 macros; 107 ps to spare by the layout estimate, the latest paths under the 60 ps mark (3.3 to 48.0 ps); worst ideal slack -65.0 ps, 86 endpoints failing it, all reset paths into one measurement context's accumulator (see `syn/README.rst`); misses the limit of `make synth` | 480 MHz; ideal slack at least 0 with no endpoint failing, estimated slack at least 0, and the synthesis notes' 60 ps mark | `make synth` |
-| Two-channel, one-bank build, slow corner | 160,130 um2, 463,559 cells, 108,142 flops, 43 macros; 109 ps to spare by the layout estimate, the latest paths under the 60 ps mark (5.2 to 51.0 ps); worst ideal slack +57.7 ps, no endpoint failing; within the limit of `make layout-synth` | as above | `make layout-synth` |
+| Sixteen-channel build, slow corner | 530,982 um2, 1,582,251 cells, 331,366 flops, 161 macros; worst ideal slack +43.0 ps, no endpoint failing; 108 ps to spare by the layout estimate, the latest paths under the 60 ps mark (3.5 to 20.6 ps, see Known issues); within the limit of `make synth` | 480 MHz; ideal slack at least 0 with no endpoint failing, estimated slack at least 0, and the synthesis notes' 60 ps mark | `make synth` |
+| Two-channel, one-bank build, slow corner | 159,988 um2, 460,663 cells, 108,022 flops, 43 macros; worst ideal slack +85.6 ps, no endpoint failing; 119 ps to spare by the layout estimate, the latest paths under the 60 ps mark (14.9 to 15.8 ps); within the limit of `make layout-synth` | as above | `make layout-synth` |
 | Stream encoder and stream writer alone, slow corner | `hl_cmp` 430.5 um2, 742 flops, 286 ps to spare by the layout estimate, worst ideal slack +245 ps; `hl_dma` 3,616.2 um2, 3,504 flops, 200 ps to spare, worst ideal slack +254 ps; no path under the 60 ps mark in either | 480 MHz | `make synth SYNTH_TOP=hl_cmp`, `make synth SYNTH_TOP=hl_dma` |
-| Layout of the two-channel, one-bank build | every net routed, 0 router violations, final GDS written; setup +307.5 ps (WC) and +1,055.4 ps (BC); hold +45.7 ps (WC) and +16.8 ps (BC); 545,236 cells, 43 macros, 169,377 um2 of cells at 42.1% utilization; the flow took 7 min 21 s from the synthesized netlist to the final GDS on four threads, with other runs beside it | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
+| Layout of the two-channel, one-bank build | every net routed, 0 router violations, final GDS written; setup +379.1 ps (WC) and +1,072.0 ps (BC); hold +37.0 ps (WC) and +13.7 ps (BC); 540,153 cells, 43 macros, 169,147 um2 of cells at 42.0% utilization; the flow took 22 min 3 s from the synthesized netlist to the final GDS on four threads, with `make check` and a synthesis beside it | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
 | Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 212,373 between the netlist and its copy-free form; 3 min 9 s, 14.6 GB, with the gate-level tests beside it | | `make equiv` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
 | Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back`, `accuracy-short` and `cmp-random` (compression on: 930 tags in 434 ring records, equal to the model's encoder) pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (2 min 54 s for the four, with the equivalence check beside them) | | `make test-gate` |
@@ -636,32 +636,26 @@ equal to its RTL (see Measured results).
   two copies of every bin and a live-value table of 16,384 flip-flops per bank,
   so the sixteen-channel build grew from 297,650 to 520,255 um2 and from
   1,091,528 to 1,472,896 cells (`make synth`).
-- The sixteen-channel build misses the limit of `make synth`: 86 endpoints
-  fail the ideal figure by up to 65.0 ps, all reset paths from the `rst_n`
-  port, with its input delay of 20% of the period, through the buffer trees
-  that synthesis builds for the reset, into the accumulator of one
-  measurement context (`make synth`). They appear because synthesis now
-  buffers every net past 16 loads, which took the unbuffered wide nets out of
-  the ideal figure. The reset is buffered in layout, where the two-channel
-  build meets the clock with 307.5 ps at the slow corner. Across the runs of
-  this round the sixteen-channel ideal figure moved between +0.1 ps (no
-  endpoint failing, on an earlier commit of the round with the fan-out limit)
-  and -102.0 ps as unrelated changes moved the latest path, so the issue's
-  lesser aim (at most 34.7 ps short on at most three endpoints) is missed
-  too. The two-channel build is within its limit (`make layout-synth`).
 - Neither build meets the 60 ps mark of the synthesis notes by the estimate,
   which is why the limits of `make synth` and `make layout-synth` ask only
   that no path fails the estimate. In the sixteen-channel build the latest
-  paths run from the merge's rollover input count to the last channel
-  queue's prefetch entries (3.3 to 8.4 ps) and from the reset port (29.7 to
-  48.0 ps). In the two-channel build they run from the register block's unit
-  address to a histogram bank's table lookup (5.2 ps) and its snapshot
-  (48.4 ps), in the wander sampler's window test (29.4 ps) and to a bank's open
-  flag (51.0 ps). Two rounds of structural changes (see `syn/README.rst`)
-  mended every path that earlier runs named, and each round moved the latest
-  paths to structures that no change had touched, because synthesis spends
-  the time that a change frees on area. The estimate shows four paths of each
-  kind, so more may be under the mark.
+  paths run from the register block's unit address to a histogram bank's
+  table lookup (3.5 ps), from a bank's clear flag to the histogram register
+  read data (16.5 ps), inside a calibration histogram's write stage
+  (20.3 ps) and between two merge inputs' keys (20.6 ps). In the two-channel
+  build they run to the same table lookup (14.9 ps) and from the analysis soft
+  reset's busy flag to a measurement context's far open time (15.2 to
+  15.8 ps). The estimate shows four paths of each kind, so more may be under
+  the mark (`syn/README.rst`, "Results").
+- The data registers reset from a registered copy of the reset in the
+  measurement, histogram, calibration and channel capture units, the stream
+  writer and the register block (the microarchitecture's "Resets"). The
+  wander unit, the measurement order stage (whose registers `formal-msr-near`
+  pairs by name with an earlier commit) and the channel counters (which the
+  `counter_value` port reads in every clock) keep `rst_n` on every register.
+  That each moved register keeps the two rules of that section was read from
+  the RTL and tested, in the unit tests and in `top-reset-pulse` with resets
+  of one and two clocks in mid-traffic; it is not proved.
 - Synthesis is not part of `make check`, so a change can move these figures
   without failing the check.
 - `make check` meets its aims on this eight-core machine (15.2 minutes and
