@@ -541,7 +541,7 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Layout of the two-channel, one-bank build | every net routed, 0 router violations, final GDS written; setup +379.1 ps (WC) and +1,072.0 ps (BC); hold +37.0 ps (WC) and +13.7 ps (BC); 540,153 cells, 43 macros, 169,147 um2 of cells at 42.0% utilization; the flow took 22 min 3 s from the synthesized netlist to the final GDS on four threads, with `make check` and a synthesis beside it | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
 | Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 212,373 between the netlist and its copy-free form; 3 min 9 s, 14.6 GB, with the gate-level tests beside it | | `make equiv` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
-| Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back`, `accuracy-short` and `cmp-random` (compression on: 930 tags in 434 ring records, equal to the model's encoder) pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (2 min 54 s for the four, with the equivalence check beside them) | | `make test-gate` |
+| Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back`, `accuracy-short` and `cmp-random` (compression on: 930 tags in 434 ring records, equal to the model's encoder) pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (about 9 minutes for the four, with `make check` and the equivalence check beside them) | | `make test-gate` |
 | Line coverage of `rtl/`, three shipped builds | 99.7% (5,171 of 5,187) | 90% | `make coverage` (the counts of `make check`'s Verilator runs) |
 | Branch coverage of `rtl/` | 99.4% (1,709 of 1,720) | 90% | `make coverage` |
 | Test plan cover points | 62 of 62 hit, the eleven compression points among them | every point | `make coverage` |
