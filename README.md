@@ -539,7 +539,7 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Two-channel, one-bank build, slow corner | 159,988 um2, 460,663 cells, 108,022 flops, 43 macros; worst ideal slack +85.6 ps, no endpoint failing; 119 ps to spare by the layout estimate, the latest paths under the 60 ps mark (14.9 to 15.8 ps); within the limit of `make layout-synth` | as above | `make layout-synth` |
 | Stream encoder and stream writer alone, slow corner | `hl_cmp` 430.5 um2, 742 flops, 286 ps to spare by the layout estimate, worst ideal slack +245 ps; `hl_dma` 3,616.2 um2, 3,504 flops, 200 ps to spare, worst ideal slack +254 ps; no path under the 60 ps mark in either | 480 MHz | `make synth SYNTH_TOP=hl_cmp`, `make synth SYNTH_TOP=hl_dma` |
 | Layout of the two-channel, one-bank build | every net routed, 0 router violations, final GDS written; setup +379.1 ps (WC) and +1,072.0 ps (BC); hold +37.0 ps (WC) and +13.7 ps (BC); 540,153 cells, 43 macros, 169,147 um2 of cells at 42.0% utilization; the flow took 22 min 3 s from the synthesized netlist to the final GDS on four threads, with `make check` and a synthesis beside it | every net routed, no violation, no negative slack at WC and BC | `make pnr` |
-| Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 212,373 between the netlist and its copy-free form; 3 min 9 s, 14.6 GB, with the gate-level tests beside it | | `make equiv` |
+| Equivalence of the routed two-channel netlist and its RTL, from a two-clock reset | equal: 3,292 compare points (285 outputs, 3,007 macro pins), and 219,334 between the netlist and its copy-free form; 11 min 23 s, 14.1 GB, with `make check` beside it | | `make equiv` |
 | Register, calibration and stream writer units before and after their split into files | equal: 4,313, 9,569 and 19,004 equivalence points proven (hl_reg also at `CHANNELS = 2`, with and without the histogram and wander units) | | `make formal-split` |
 | Gate-level tests, synthesized two-channel netlist from unknown values | `main`, `load-back`, `accuracy-short` and `cmp-random` (compression on: 930 tags in 434 ring records, equal to the model's encoder) pass, every control output known after reset, every output and macro input equal to the RTL's in every clock (about 9 minutes for the four, with `make check` and the equivalence check beside them) | | `make test-gate` |
 | Line coverage of `rtl/`, three shipped builds | 99.7% (5,171 of 5,187) | 90% | `make coverage` (the counts of `make check`'s Verilator runs) |
