@@ -142,7 +142,11 @@ register takes ``data_rst_n_reg`` only where neither can be seen:
    which the module's ``rst_n`` is low.
 
 A register that keeps both rules holds its reset value in the clock after
-reset anyway, and the step that it takes as ``rst_n`` falls is never read. The
+reset anyway, and the step that it takes as ``rst_n`` falls is never read. A
+payload that loads its input in every clock (a context's pushed times, the
+measurement bus) breaks the first rule, and may still take ``data_rst_n_reg``
+where everything that reads it does so only under a valid that is also low in
+the first clock after reset, so neither differing clock is read. The
 same holds where a module's ``rst_n`` is already joined with a soft reset, as
 in a measurement context. The path from the port then ends at the ``rst_n``
 registers and at one ``data_rst_n_reg`` per module, and every wide join of a
