@@ -546,7 +546,7 @@ with the channel count. The sixteen-channel build is synthesized and timed by
 | Branch coverage of `rtl/` | 99.4% (1,709 of 1,720) | 90% | `make coverage` |
 | Test plan cover points | 62 of 62 hit, the eleven compression points among them | every point | `make coverage` |
 | Mutants | 71 of 71 killed or proved equivalent: 69 killed, 2 waived as proved equivalent (M33, M37; M33's proof ran on the histogram registers before their address decode was registered, and on the current module it did not end within 15 minutes); M74 and M75, written by hand for the calibration unit's offset sums, among the killed | | `make mutants` |
-| `make check` on eight cores | 15.2 minutes (909 s) and 89.2 CPU-minutes (5,139 s user, 213 s system) in `.ci/run` on a clean clone, with nothing else heavy on the machine; every test, proof and mutant passed | 30 minutes, 150 CPU-minutes | `.ci/run` |
+| `make check` on eight cores | 15.2 minutes (909 s) and 89.2 CPU-minutes (5,139 s user, 213 s system) in `.ci/run` on a clean clone, with nothing else heavy on the machine, on the RTL before the registered data reset; every test, proof and mutant passed. On the final RTL, with a layout, the equivalence check and the gate-level tests beside it, every test group passed; the run's time, coverage and mutant figures were not read before this was written | 30 minutes, 150 CPU-minutes | `.ci/run` |
 
 The stream target was run under both simulators on the RTL before the second
 round of timing repairs, which changed the histogram, measurement, wander,
